@@ -5,6 +5,7 @@ JOBS ?= 2
 TB ?=
 TEST ?=
 VERILATOR ?= verilator
+BUILD_DIR ?= build
 SLANG ?= slang
 YOSYS ?= yosys
 
@@ -67,7 +68,7 @@ lint:
 	@failed=0; \
 	for entry in $(LINT_TOPS); do \
 	  IFS=: read -r lists top params <<< "$$entry"; \
-	  work=build/lint/$${entry//[:,=+]/_}; \
+	  work=$(BUILD_DIR)/lint/$${entry//[:,=+]/_}; \
 	  mkdir -p $$work; \
 	  files=(); \
 	  design=(); \
@@ -95,14 +96,14 @@ lint:
 
 # Self-checking testbenches dv/tb_*/, see dv/run_tests.sh
 test:
-	@JOBS=$(JOBS) dv/run_tests.sh $(TB) $(TEST)
+	@JOBS=$(JOBS) BUILD_ROOT=$(BUILD_DIR)/test dv/run_tests.sh $(TB) $(TEST)
 
 # Yosys elaboration checks on every build in ELAB_TOPS
 elab:
 	@failed=0; \
 	for entry in $(ELAB_TOPS); do \
 	  IFS=: read -r lists top params <<< "$$entry"; \
-	  work=build/elab/$${entry//[:,=+]/_}; \
+	  work=$(BUILD_DIR)/elab/$${entry//[:,=+]/_}; \
 	  mkdir -p $$work; \
 	  syn/filelist.sh $$(for list in $${lists//+/ }; do echo rtl/$$list.f; done) \
 	    > $$work/files.f || { failed=1; continue; }; \

@@ -96,7 +96,25 @@ offset   name              access     fields
 0x3C     ``ERR_INFO``      RO         [7:0] SQ index of the failing job, [10:8] kind, [31] valid
 =======  ================  =========  ======================================================
 
-Every register resets to zero except ``ID``, ``VERSION``, ``RING_SIZE`` (``0x101``, the smallest legal rings) and ``STATUS.PHASE`` (1). ``STATE`` is 0 IDLE, 1 ENABLED, 2 DRAINING or 3 ERROR. The ``ERR_INFO`` kind is 1 for a descriptor fetch, 2 for a data read, 3 for a data write and 4 for a completion write. Offsets 0x40 to 0x7F are reserved for per-queue statistics and read zero.
+Every register resets to zero except ``ID``, ``VERSION``, ``RING_SIZE`` (``0x101``, the smallest legal rings) and ``STATUS.PHASE`` (1). ``STATE`` is 0 IDLE, 1 ENABLED, 2 DRAINING or 3 ERROR. The ``ERR_INFO`` kind is 1 for a descriptor fetch, 2 for a data read, 3 for a data write and 4 for a completion write. Offsets 0x40 to 0x7F hold the statistics below.
+
+Statistics
+~~~~~~~~~~
+
+Each queue has five 32-bit counters at the offsets below, within its register block. A counter changes in the cycle in which the queue's ``CQ_TAIL`` advances after a completion entry's write response, by the fields of that entry. A job retired without an entry (a queue in ERROR, see ``DROPPED``) is not counted.
+
+=======  ====================  ======  ================================================================
+offset   name                  access  counts
+=======  ====================  ======  ================================================================
+0x40     ``STAT_JOBS``         RW      completion entries written
+0x44     ``STAT_CBS``          RW      code blocks, the sum of the entries' ``cb_count``
+0x48     ``STAT_CRC_FAIL``     RW      entries with status CRC_FAIL
+0x4C     ``STAT_ERRORS``       RW      entries with status DESC_ERROR or BUS_ERROR
+0x50     ``STAT_HALF_ITERS``   RW      half-iterations, the sum of the entries' ``half_iters``
+0x7C     ``STAT_CLEAR``        WO      [0] write 1 to clear the five counters of the queue; reads zero
+=======  ====================  ======  ================================================================
+
+Every counter saturates at ``0xFFFFFFFF`` and resets to zero. A write loads the written value and can be made in any queue state. When a write or a clear meets an update in one cycle, the counter takes the written value (zero for a clear) plus the update, saturated, so no completion is lost. Offsets 0x54 to 0x78 are reserved and read zero with SLVERR, like any unmapped address.
 
 Rings
 -----
@@ -188,7 +206,28 @@ A bus error on a job's transfer completes that job with BUS_ERROR, and its queue
 Q-channel
 ---------
 
-The block denies every quiescence request: when ``qreqn_i`` falls, ``qdeny_o`` rises two to three cycles later, and it falls again after ``qreqn_i`` rises. ``qacceptn_o`` stays high, so the clock is never stopped under the block. ``qactive_o`` is the OR of the register port's ``awvalid``, ``wvalid`` and ``arvalid``, taken straight from the port with no clock, and of the block's busy flags. A waiting register access therefore raises ``qactive_o`` even while the clock is stopped, and the power controller that will accept requests must keep that path.
+``qreqn_i`` passes through a two-flop synchronizer. The controller follows the AMBA Q-channel handshake:
+
+==========  ===========  ==============  ===========  ==============================================
+state       ``qreqn_i``  ``qacceptn_o``  ``qdeny_o``  register port
+==========  ===========  ==============  ===========  ==============================================
+RUN         1            1               0            open
+REQUEST     0            1               0            closed, accepted transfers finish
+STOPPED     0            0               0            closed
+EXIT        1            0               0            closed
+DENIED      0            1               1            open
+CONTINUE    1            1               1            open
+==========  ===========  ==============  ===========  ==============================================
+
+When the synchronized ``qreqn_i`` is seen low in RUN, the register port stops accepting addresses and write data. Every transfer already accepted takes effect and returns its response. Once the port holds no transfer and no response, the controller decides in the next cycle. It accepts (``qacceptn_o`` falls) only when no job is in flight, no AXI transaction is outstanding, no ENABLED queue has an undispatched descriptor (even one that waits for a CQ slot), and no coalescing timer is running. Otherwise it denies (``qdeny_o`` rises) and the register port opens again. A doorbell accepted in the cycle that the request is seen therefore leaves a descriptor pending and the request is denied. With the register port's manager taking every response in the cycle it is offered, ``qacceptn_o`` or ``qdeny_o`` answers within 8 cycles of ``qreqn_i`` falling.
+
+In STOPPED every unit clock is gated and the register port accepts nothing. When the synchronized ``qreqn_i`` rises, ``qacceptn_o`` rises in the next cycle and the port opens in that same cycle, so an access presented in the first cycle after the exit is accepted. From DENIED, ``qdeny_o`` falls in the cycle after the synchronized ``qreqn_i`` rises.
+
+``qactive_o`` is the OR of the register port's ``awvalid``, ``wvalid`` and ``arvalid``, taken from the port with no clock in between, and of registered busy flags (a job in flight, an undispatched descriptor in an ENABLED queue, a coalescing timer running, any unit busy). A waiting register access therefore raises ``qactive_o`` while the clock is stopped, and the access completes once the clock runs again and the channel has left STOPPED.
+
+``qacceptn_o`` leaves reset high and ``qdeny_o`` low, so ``qreqn_i`` must be high when ``rst_ni`` is released (the Q-channel's RUN reset state).
+
+Each unit (register bank, descriptor fetch, DMA read and write engines, loader, turbo decoder, Viterbi decoder, decode output, transmit path, completion writer) runs on its own gated clock, enabled by a request from upstream or by its own busy flag, and every SRAM macro has its memory enable low in every cycle without an access. None of this changes what is seen at the ports.
 
 Interrupts
 ----------
@@ -210,4 +249,7 @@ read and write accepted in one cycle                           the read returns 
 abort and the completion of one of the queue's jobs            a job whose completion entry write has been issued completes with its own status; every later job completes ABORTED
 bus error and abort of the same job                            BUS_ERROR
 two completion-ready jobs                                      dispatch order
+statistics write or clear and an update in one cycle           written value (zero for a clear) plus the update, saturated
+doorbell accepted in the cycle the Q-channel request is seen   the descriptor counts as pending work and the request is denied
+``qreqn_i`` falls with a HARQ write-back burst outstanding      denied, the burst finishes normally
 =============================================================  ===============================================================
