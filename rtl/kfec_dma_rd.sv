@@ -136,6 +136,9 @@ module kfec_dma_rd
   // BURST ISSUE
   logic        [NUM_CLIENTS-1:0][BUF_COUNT_W-1:0] reserved_q;  // buffer beats of issued bursts
   logic        [   NUM_TAGS-1:0]                  failed_q;
+  logic        [NUM_CLIENTS-1:0][BEAT_ADDR_W-1:0] iss_beat_addr;
+  logic        [NUM_CLIENTS-1:0][    BEATS_W-1:0] iss_beats;
+  logic        [NUM_CLIENTS-1:0][    BEATS_W-1:0] iss_issued;
   logic        [NUM_CLIENTS-1:0]                  iss_valid;
   logic        [NUM_CLIENTS-1:0]                  iss_stop;
   logic        [NUM_CLIENTS-1:0]                  iss_request;
@@ -146,26 +149,22 @@ module kfec_dma_rd
   logic                                           iss_grant_valid;
   logic                                           ar_free;
   logic                                           slot_free;
-  logic                                           ar_valid_q;
-  logic        [   CLIENT_W-1:0]                  ar_id_q;
-  logic        [BEAT_ADDR_W-1:0]                  ar_beat_addr_q;
-  logic        [            7:0]                  ar_len_q;
   burst_info_t                                    iss_info;
 
-  assign ar_free = !ar_valid_q || m_axi_arready_i;
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+      iss_beat_addr[c] = entry_q[c][iss_ptr_q[c][REQ_IDX_W-1:0]].beat_addr;
+      iss_beats[c] = entry_q[c][iss_ptr_q[c][REQ_IDX_W-1:0]].beats;
+      iss_issued[c] = entry_q[c][iss_ptr_q[c][REQ_IDX_W-1:0]].issued;
+    end
+  end
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
       automatic logic [REQ_IDX_W-1:0] index = iss_ptr_q[c][REQ_IDX_W-1:0];
-      automatic logic [  BEATS_W-1:0] remaining;
-      automatic logic [  BURST_W-1:0] to_boundary;
       automatic logic [BUF_COUNT_W:0] reserved_after;
-      remaining = entry_q[c][index].beats - entry_q[c][index].issued;
-      to_boundary = BURST_W'(BURST_MAX) - BURST_W'(entry_q[c][index].beat_addr[3:0]);
       iss_valid[c] = iss_ptr_q[c] != acc_ptr_q[c];
       iss_stop[c] = failed_q[entry_q[c][index].tag] || job_kill_i[entry_q[c][index].tag];
-      iss_burst_beats[c] = (remaining < BEATS_W'(to_boundary)) ? BURST_W'(remaining) : to_boundary;
-      iss_entry_done[c] = remaining == BEATS_W'(iss_burst_beats[c]);
       reserved_after = (BUF_COUNT_W + 1)'(reserved_q[c]) + (BUF_COUNT_W + 1)'(iss_burst_beats[c]);
       iss_request[c] = live && iss_valid[c] && !iss_stop[c] && ar_free && slot_free
           && reserved_after <= (BUF_COUNT_W + 1)'(CLIENT_BUF_BEATS);
@@ -185,35 +184,32 @@ module kfec_dma_rd
 
   assign iss_info.tag = entry_q[iss_grant_index][iss_ptr_q[iss_grant_index][REQ_IDX_W-1:0]].tag;
   assign iss_info.entry = iss_ptr_q[iss_grant_index][REQ_IDX_W-1:0];
-  assign iss_info.beat_addr =
-      entry_q[iss_grant_index][iss_ptr_q[iss_grant_index][REQ_IDX_W-1:0]].beat_addr;
+  assign iss_info.beat_addr = iss_beat_addr[iss_grant_index];
 
-  // AR REGISTER
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_valid_q <= 1'b0;
-    end else if (ar_free) begin
-      ar_valid_q <= iss_grant_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (iss_grant_valid) begin
-      ar_id_q <= iss_grant_index;
-      ar_beat_addr_q <= iss_info.beat_addr;
-      ar_len_q <= 8'(iss_burst_beats[iss_grant_index] - 1'b1);
-    end
-  end
-
-  assign m_axi_arid_o = AXI_ID_W'(ar_id_q);
-  assign m_axi_araddr_o = {ar_beat_addr_q, 3'b000};
-  assign m_axi_arlen_o = ar_len_q;
-  assign m_axi_arsize_o = 3'd3;
-  assign m_axi_arburst_o = AXI_BURST_INCR;
-  assign m_axi_arlock_o = 1'b0;
-  assign m_axi_arcache_o = 4'b0011;
-  assign m_axi_arprot_o = 3'b000;
-  assign m_axi_arvalid_o = ar_valid_q;
+  kfec_dma_burst_issue #(
+      .NUM_CLIENTS(NUM_CLIENTS)
+  ) u_burst_issue (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .entry_beat_addr_i (iss_beat_addr),
+      .entry_beats_i     (iss_beats),
+      .entry_issued_i    (iss_issued),
+      .burst_beats_o     (iss_burst_beats),
+      .burst_entry_done_o(iss_entry_done),
+      .burst_valid_i     (iss_grant_valid),
+      .burst_client_i    (iss_grant_index),
+      .ax_free_o         (ar_free),
+      .m_axi_axid_o      (m_axi_arid_o),
+      .m_axi_axaddr_o    (m_axi_araddr_o),
+      .m_axi_axlen_o     (m_axi_arlen_o),
+      .m_axi_axsize_o    (m_axi_arsize_o),
+      .m_axi_axburst_o   (m_axi_arburst_o),
+      .m_axi_axlock_o    (m_axi_arlock_o),
+      .m_axi_axcache_o   (m_axi_arcache_o),
+      .m_axi_axprot_o    (m_axi_arprot_o),
+      .m_axi_axvalid_o   (m_axi_arvalid_o),
+      .m_axi_axready_i   (m_axi_arready_i)
+  );
 
   // OUTSTANDING BURSTS
   logic                               r_handshake;
@@ -573,6 +569,6 @@ module kfec_dma_rd
   end
 
   assign dma_rd_tag_busy_o = tag_busy;
-  assign dma_rd_busy_o = (|dma_rd_client_busy_o) || (|slot_used) || ar_valid_q;
+  assign dma_rd_busy_o = (|dma_rd_client_busy_o) || (|slot_used) || m_axi_arvalid_o;
 
 endmodule

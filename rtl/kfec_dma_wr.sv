@@ -209,44 +209,43 @@ module kfec_dma_wr
   assign dma_client_wr_beat_ready_o = pack_grant & pack_take & {NUM_CLIENTS{pack_grant_valid}};
 
   // BURST ISSUE
-  logic        [   NUM_TAGS-1:0]              failed_q;
-  logic        [NUM_CLIENTS-1:0]              iss_valid;
-  logic        [NUM_CLIENTS-1:0]              iss_stop;
-  logic        [NUM_CLIENTS-1:0]              iss_request;
-  logic        [NUM_CLIENTS-1:0][BURST_W-1:0] iss_burst_beats;
-  logic        [NUM_CLIENTS-1:0]              iss_entry_done;
-  wq_entry_t   [NUM_CLIENTS-1:0]              iss_wq_entry;
-  logic        [NUM_CLIENTS-1:0]              iss_grant;
-  logic        [   CLIENT_W-1:0]              iss_grant_index;
-  logic                                       iss_grant_valid;
-  logic                                       iss_burst;  // the grant issues an AXI burst
-  logic                                       aw_free;
-  logic                                       slot_free;
-  logic                                       wq_full;
-  logic                                       aw_valid_q;
-  logic        [   CLIENT_W-1:0]              aw_id_q;
-  logic        [BEAT_ADDR_W-1:0]              aw_beat_addr_q;
-  logic        [            7:0]              aw_len_q;
-  burst_info_t                                iss_info;
-
-  assign aw_free = !aw_valid_q || m_axi_awready_i;
+  logic        [   NUM_TAGS-1:0]                  failed_q;
+  logic        [NUM_CLIENTS-1:0][BEAT_ADDR_W-1:0] iss_beat_addr;
+  logic        [NUM_CLIENTS-1:0][    BEATS_W-1:0] iss_beats;
+  logic        [NUM_CLIENTS-1:0][    BEATS_W-1:0] iss_issued;
+  logic        [NUM_CLIENTS-1:0]                  iss_valid;
+  logic        [NUM_CLIENTS-1:0]                  iss_stop;
+  logic        [NUM_CLIENTS-1:0]                  iss_request;
+  logic        [NUM_CLIENTS-1:0][    BURST_W-1:0] iss_burst_beats;
+  logic        [NUM_CLIENTS-1:0]                  iss_entry_done;
+  wq_entry_t   [NUM_CLIENTS-1:0]                  iss_wq_entry;
+  logic        [NUM_CLIENTS-1:0]                  iss_grant;
+  logic        [   CLIENT_W-1:0]                  iss_grant_index;
+  logic                                           iss_grant_valid;
+  logic                                           iss_burst;  // the grant issues an AXI burst
+  logic                                           aw_free;
+  logic                                           slot_free;
+  logic                                           wq_full;
+  burst_info_t                                    iss_info;
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
-      automatic logic [REQ_IDX_W-1:0] index = iss_ptr_q[c][REQ_IDX_W-1:0];
-      automatic logic [BEATS_W-1:0] remaining;
-      automatic logic [BURST_W-1:0] to_boundary;
+      iss_beat_addr[c] = entry_q[c][iss_ptr_q[c][REQ_IDX_W-1:0]].beat_addr;
+      iss_beats[c] = entry_q[c][iss_ptr_q[c][REQ_IDX_W-1:0]].beats;
+      iss_issued[c] = entry_q[c][iss_ptr_q[c][REQ_IDX_W-1:0]].issued;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+      automatic logic [ REQ_IDX_W-1:0] index = iss_ptr_q[c][REQ_IDX_W-1:0];
       automatic logic [AXI_STRB_W-1:0] strb_end;
-      remaining = entry_q[c][index].beats - entry_q[c][index].issued;
-      to_boundary = BURST_W'(BURST_MAX) - BURST_W'(entry_q[c][index].beat_addr[3:0]);
       strb_end = (entry_q[c][index].end_bytes == 3'd0) ? '1
           : ~({AXI_STRB_W{1'b1}} << entry_q[c][index].end_bytes);
       iss_valid[c] = iss_ptr_q[c] != acc_ptr_q[c];
       // Once one burst of a request is dropped, the rest of it is dropped too.
       iss_stop[c] = failed_q[entry_q[c][index].tag] || job_kill_i[entry_q[c][index].tag]
           || entry_q[c][index].stopped;
-      iss_burst_beats[c] = (remaining < BEATS_W'(to_boundary)) ? BURST_W'(remaining) : to_boundary;
-      iss_entry_done[c] = remaining == BEATS_W'(iss_burst_beats[c]);
       iss_request[c] = live && iss_valid[c] && !wq_full
           && unassigned_q[c] >= BUF_COUNT_W'(iss_burst_beats[c])
           && (iss_stop[c] || (aw_free && slot_free));
@@ -273,35 +272,32 @@ module kfec_dma_wr
   assign iss_burst = iss_grant_valid && !iss_stop[iss_grant_index];
   assign iss_info.tag = entry_q[iss_grant_index][iss_ptr_q[iss_grant_index][REQ_IDX_W-1:0]].tag;
   assign iss_info.entry = iss_ptr_q[iss_grant_index][REQ_IDX_W-1:0];
-  assign iss_info.beat_addr =
-      entry_q[iss_grant_index][iss_ptr_q[iss_grant_index][REQ_IDX_W-1:0]].beat_addr;
+  assign iss_info.beat_addr = iss_beat_addr[iss_grant_index];
 
-  // AW REGISTER
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_valid_q <= 1'b0;
-    end else if (aw_free) begin
-      aw_valid_q <= iss_burst;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (iss_burst) begin
-      aw_id_q <= iss_grant_index;
-      aw_beat_addr_q <= iss_info.beat_addr;
-      aw_len_q <= 8'(iss_burst_beats[iss_grant_index] - 1'b1);
-    end
-  end
-
-  assign m_axi_awid_o = AXI_ID_W'(aw_id_q);
-  assign m_axi_awaddr_o = {aw_beat_addr_q, 3'b000};
-  assign m_axi_awlen_o = aw_len_q;
-  assign m_axi_awsize_o = 3'd3;
-  assign m_axi_awburst_o = AXI_BURST_INCR;
-  assign m_axi_awlock_o = 1'b0;
-  assign m_axi_awcache_o = 4'b0011;
-  assign m_axi_awprot_o = 3'b000;
-  assign m_axi_awvalid_o = aw_valid_q;
+  kfec_dma_burst_issue #(
+      .NUM_CLIENTS(NUM_CLIENTS)
+  ) u_burst_issue (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .entry_beat_addr_i (iss_beat_addr),
+      .entry_beats_i     (iss_beats),
+      .entry_issued_i    (iss_issued),
+      .burst_beats_o     (iss_burst_beats),
+      .burst_entry_done_o(iss_entry_done),
+      .burst_valid_i     (iss_burst),
+      .burst_client_i    (iss_grant_index),
+      .ax_free_o         (aw_free),
+      .m_axi_axid_o      (m_axi_awid_o),
+      .m_axi_axaddr_o    (m_axi_awaddr_o),
+      .m_axi_axlen_o     (m_axi_awlen_o),
+      .m_axi_axsize_o    (m_axi_awsize_o),
+      .m_axi_axburst_o   (m_axi_awburst_o),
+      .m_axi_axlock_o    (m_axi_awlock_o),
+      .m_axi_axcache_o   (m_axi_awcache_o),
+      .m_axi_axprot_o    (m_axi_awprot_o),
+      .m_axi_axvalid_o   (m_axi_awvalid_o),
+      .m_axi_axready_i   (m_axi_awready_i)
+  );
 
   // BURST QUEUE OF THE W CHANNEL
   // Bursts and discards in issue order, so write data follows the write addresses.
@@ -629,7 +625,7 @@ module kfec_dma_wr
   end
 
   assign dma_wr_tag_busy_o = tag_busy;
-  assign dma_wr_busy_o = (|dma_wr_client_busy_o) || (|slot_used) || aw_valid_q || wq_valid
+  assign dma_wr_busy_o = (|dma_wr_client_busy_o) || (|slot_used) || m_axi_awvalid_o || wq_valid
       || m_axi_wvalid_o;
 
 endmodule

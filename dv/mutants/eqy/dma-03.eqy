@@ -2,7 +2,7 @@
 
 [gold]
 read_liberty -lib sram/RM_IHPSG13_*_typ_1p20V_25C.lib
-read_slang -D SYNTHESIS --top kfec_dma_rd gold/rtl/kfec_pkg.sv gold/rtl/kfec_ram_2p.sv gold/rtl/kfec_dma_rr_arb.sv gold/rtl/kfec_dma_track.sv gold/rtl/kfec_dma_rd.sv
+read_slang -D SYNTHESIS --top kfec_dma_rd gold/rtl/kfec_pkg.sv gold/rtl/kfec_ram_2p.sv gold/rtl/kfec_dma_rr_arb.sv gold/rtl/kfec_dma_track.sv gold/rtl/kfec_dma_burst_issue.sv gold/rtl/kfec_dma_rd.sv
 prep -top kfec_dma_rd
 flatten
 memory_map
@@ -10,7 +10,7 @@ opt_clean
 
 [gate]
 read_liberty -lib sram/RM_IHPSG13_*_typ_1p20V_25C.lib
-read_slang -D SYNTHESIS --top kfec_dma_rd gate/rtl/kfec_pkg.sv gate/rtl/kfec_ram_2p.sv gate/rtl/kfec_dma_rr_arb.sv gate/rtl/kfec_dma_track.sv gate/rtl/kfec_dma_rd.sv
+read_slang -D SYNTHESIS --top kfec_dma_rd gate/rtl/kfec_pkg.sv gate/rtl/kfec_ram_2p.sv gate/rtl/kfec_dma_rr_arb.sv gate/rtl/kfec_dma_track.sv gate/rtl/kfec_dma_burst_issue.sv gate/rtl/kfec_dma_rd.sv
 prep -top kfec_dma_rd
 flatten
 memory_map
