@@ -34,6 +34,7 @@ LINT_TOPS ?= \
 	kfec_plat:kfec_irq \
 	kfec_viterbi:kfec_viterbi \
 	kfec_rx:kfec_rx_path \
+	kfec_power:kfec_power_ctrl \
 	kfec_top:kfec_top
 
 # make elab and make synth take TOP, LISTS and PARAMS from the command line.

@@ -1,0 +1,3 @@
+-f rtl/kfec_power.f
+-f rtl/kfec_power_sva.f
+dv/tb_power/tb_power.sv

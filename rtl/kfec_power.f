@@ -1,0 +1,2 @@
+-f rtl/kfec_common.f
+rtl/kfec_power_ctrl.sv
