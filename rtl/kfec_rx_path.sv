@@ -143,11 +143,87 @@ module kfec_rx_path
   logic                                           vit_busy;
   logic                                           out_busy;
 
+  // UNIT CLOCKS
+  logic                                           kill_any;
+  logic                                           ldr_wake;
+  logic                                           ldr_clk;
+  logic                                           ldr_clk_en;
+  logic                                           turbo_wake;
+  logic                                           turbo_clk;
+  logic                                           turbo_clk_en;
+  logic                                           vit_wake;
+  logic                                           vit_clk;
+  logic                                           vit_clk_en;
+  logic                                           out_wake;
+  logic                                           out_clk;
+  // Read only by the bound clock-gate checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                           out_clk_en;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                           llr_clk;
+  logic                                           llr_clk_en;
+
+  // Each unit wakes on a request at its inputs, on its own busy flag, and on any kill, so
+  // that it can drop a killed tag. The LLR buffer and the decoder select serve the loader
+  // and both decoders, so they run whenever one of those runs. A decoder's clock also runs
+  // while the output unit reads or releases its hard-decision memory.
+  assign kill_any = |job_kill_i;
+  assign ldr_wake = ldr_busy || fetch_rx_job_valid_i || dma_rx_llr_rd_beat_valid_i
+      || dma_rx_harq_rd_beat_valid_i || dma_rx_harq_wr_done_valid_i || kill_any;
+  assign turbo_wake = dec_busy || ldr_turbo_cb_valid || out_dec_hd_rd_en || out_dec_hd_release
+      || kill_any;
+  assign vit_wake = vit_busy || ldr_vit_cb_valid || out_vit_hd_rd_en || out_vit_hd_release
+      || kill_any;
+  assign out_wake = out_busy || dec_out_valid || vit_out_valid || dma_rx_hard_wr_done_valid_i
+      || kill_any;
+
+  kfec_unit_clock u_ldr_clock (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .wake_i  (ldr_wake),
+      .clk_o   (ldr_clk),
+      .clk_en_o(ldr_clk_en)
+  );
+
+  kfec_unit_clock u_turbo_clock (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .wake_i  (turbo_wake),
+      .clk_o   (turbo_clk),
+      .clk_en_o(turbo_clk_en)
+  );
+
+  kfec_unit_clock u_vit_clock (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .wake_i  (vit_wake),
+      .clk_o   (vit_clk),
+      .clk_en_o(vit_clk_en)
+  );
+
+  kfec_unit_clock u_out_clock (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .wake_i  (out_wake),
+      .clk_o   (out_clk),
+      .clk_en_o(out_clk_en)
+  );
+
+  // The three enables already carry their own hangover.
+  assign llr_clk_en = ldr_clk_en || turbo_clk_en || vit_clk_en;
+
+  kfec_clock_gate u_llr_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (llr_clk_en),
+      .test_en_i(1'b0),        // the block has no scan port yet
+      .clk_o    (llr_clk)
+  );
+
   // RATE RECOVERY
   kfec_rate_recovery #(
       .MAX_E(MAX_E)
   ) u_loader (
-      .clk_i                      (clk_i),
+      .clk_i                      (ldr_clk),
       .rst_ni                     (rst_ni),
       .job_kill_i                 (job_kill_i),
       .fetch_rx_job_valid_i       (fetch_rx_job_valid_i),
@@ -202,7 +278,7 @@ module kfec_rx_path
   kfec_llr_buf #(
       .MAX_K(MAX_K)
   ) u_llr_buf (
-      .clk_i                  (clk_i),
+      .clk_i                  (llr_clk),
       .rst_ni                 (rst_ni),
       .llr_ldr_free_o         (llr_ldr_free),
       .ldr_llr_wr_en_i        (ldr_llr_wr_en),
@@ -242,7 +318,7 @@ module kfec_rx_path
   assign dec_ldr_cb_ready   = cb_to_vit ? (vit_ldr_cb_ready && !turbo_open_q)
       : (turbo_ldr_cb_ready && !vit_open_q);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge llr_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       turbo_open_q <= 1'b0;
       vit_open_q   <= 1'b0;
@@ -280,7 +356,7 @@ module kfec_rx_path
   kfec_turbo_dec #(
       .MAX_K(MAX_K)
   ) u_turbo_dec (
-      .clk_i                  (clk_i),
+      .clk_i                  (turbo_clk),
       .rst_ni                 (rst_ni),
       .job_kill_i             (job_kill_i),
       .ldr_dec_cb_valid_i     (ldr_turbo_cb_valid),
@@ -313,7 +389,7 @@ module kfec_rx_path
   kfec_viterbi #(
       .MAX_K(MAX_CC_K)
   ) u_viterbi (
-      .clk_i                  (clk_i),
+      .clk_i                  (vit_clk),
       .rst_ni                 (rst_ni),
       .job_kill_i             (job_kill_i),
       .ldr_vit_cb_valid_i     (ldr_vit_cb_valid),
@@ -342,7 +418,7 @@ module kfec_rx_path
 
   // DECODE OUTPUT
   kfec_rx_output u_output (
-      .clk_i                      (clk_i),
+      .clk_i                      (out_clk),
       .rst_ni                     (rst_ni),
       .job_kill_i                 (job_kill_i),
       .ldr_out_job_valid_i        (ldr_out_job_valid),

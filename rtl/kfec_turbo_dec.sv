@@ -38,6 +38,8 @@ module kfec_turbo_dec
 );
 
   // CONTROL
+  logic ctrl_busy;
+  logic mem_hd_rd_busy;
   logic [K_W-1:0] ctrl_dec_k;
   logic [K_W-1:0] ctrl_dec_f1;
   logic [K_W-1:0] ctrl_dec_f2;
@@ -113,7 +115,7 @@ module kfec_turbo_dec
       .out_dec_ready_i       (out_dec_ready_i),
       .dec_out_block_o       (dec_out_block_o),
       .out_dec_hd_release_i  (out_dec_hd_release_i),
-      .dec_busy_o            (dec_busy_o),
+      .dec_busy_o            (ctrl_busy),
       .dec_llr_claim_o       (dec_llr_claim_o),
       .dec_llr_claim_half_o  (dec_llr_claim_half_o),
       .dec_llr_release_o     (dec_llr_release_o),
@@ -290,7 +292,11 @@ module kfec_turbo_dec
       .out_dec_hd_rd_copy_i       (out_dec_hd_rd_copy_i),
       .out_dec_hd_rd_addr_i       (out_dec_hd_rd_addr_i),
       .dec_out_hd_rd_valid_o      (dec_out_hd_rd_valid_o),
-      .dec_out_hd_rd_data_o       (dec_out_hd_rd_data_o)
+      .dec_out_hd_rd_data_o       (dec_out_hd_rd_data_o),
+      .mem_hd_rd_busy_o           (mem_hd_rd_busy)
   );
+
+  // Hard-decision reads of the output unit run on after the hand-off.
+  assign dec_busy_o = ctrl_busy || mem_hd_rd_busy;
 
 endmodule

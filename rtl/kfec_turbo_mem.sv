@@ -45,7 +45,8 @@ module kfec_turbo_mem
     input logic out_dec_hd_rd_copy_i,
     input logic [HD_ADDR_W-1:0] out_dec_hd_rd_addr_i,
     output logic dec_out_hd_rd_valid_o,
-    output logic [HD_WORD_W-1:0] dec_out_hd_rd_data_o
+    output logic [HD_WORD_W-1:0] dec_out_hd_rd_data_o,
+    output logic mem_hd_rd_busy_o
 );
 
   localparam int unsigned BANK_DEPTH = MAX_K / 2;
@@ -304,6 +305,7 @@ module kfec_turbo_mem
   assign mem_ctrl_hd_rd_data_o = port_data_s3[PORT_CRC];
   assign dec_out_hd_rd_valid_o = port_valid_s3[PORT_OUT];
   assign dec_out_hd_rd_data_o  = port_data_s3[PORT_OUT];
+  assign mem_hd_rd_busy_o      = (|port_valid_s1) || (|port_valid_s2) || (|port_valid_s3);
 
   // WINDOW NII
   for (genvar e = 0; e < 2; e++) begin : g_nii

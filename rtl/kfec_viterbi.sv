@@ -513,6 +513,7 @@ module kfec_viterbi
 
   assign vit_out_hd_rd_valid_o = hd_valid_s3;
   assign vit_out_hd_rd_data_o = hd_data_s3;
-  assign vit_busy_o = (state_q != VIT_IDLE) || held_q || release_q || trace_ctrl_busy;
+  assign vit_busy_o = (state_q != VIT_IDLE) || held_q || release_q || trace_ctrl_busy
+      || hd_valid_s1 || hd_valid_s2 || hd_valid_s3;
 
 endmodule
