@@ -71,6 +71,49 @@ Transmit path
 
 The transmit path gathers the TB, attaches the TB CRC, inserts filler at the start of block 0, attaches CRC24B per block when there are several, encodes one bit per cycle per stream, and rate matches each block into an output bit buffer in channel-interleaved order. It packs the coded bits of all blocks into one byte stream.
 
+Power
+-----
+
+The power controller (``kfec_power_ctrl``) runs on the free clock with the AXI4-Lite front end, ``kfec_irq`` and the reset logic. It synchronizes ``qreqn_i`` with ``kfec_sync`` and holds four registered states. EXIT and CONTINUE of the Q-channel are the cycles in which STOPPED or DENIED sees the synchronized request high, and the outputs answer at the next edge.
+
+============  =====================================================================================
+state         what happens
+============  =====================================================================================
+RUN           register port open; a low synchronized request moves to REQUEST
+REQUEST       register port closed (``csr_port_close_i``), accepted transfers finish; one cycle after the port holds nothing, the controller goes to STOPPED or DENIED
+STOPPED       ``qacceptn_o`` low, port closed, every unit clock off; a high synchronized request moves to RUN
+DENIED        ``qdeny_o`` high, port open; a high synchronized request moves to RUN
+============  =====================================================================================
+
+The decision ORs the queues' in-flight and pending flags, the coalescing timers, both DMA engines' busy flags and the busy flags of the descriptor fetch and both paths, in the decision cycle and in the cycle before. ``qacceptn_o`` and ``qdeny_o`` come straight from flops. ``qactive_o`` is the port's ``awvalid``, ``wvalid`` and ``arvalid`` ORed with the registered work flag, so a waiting access raises it with the clock stopped.
+
+We reach the answer at the seventh clock edge after the first edge that samples ``qreqn_i`` low, for a doorbell taken at the last open edge: two synchronizer edges, the edge into REQUEST, the write taking effect, its response, the edge that sees the port empty and the decision. The scheduler shows the doorbell's descriptor in the cycle of the write response, two cycles before the decision. With an empty port the answer comes at the fifth edge. A write whose data follows its address by a cycle adds one edge, which is the eighth and still inside the specified bound.
+
+Unit clocks
+~~~~~~~~~~~
+
+Each unit sits behind ``kfec_unit_clock``, which holds a ``kfec_clock_gate`` and a two-cycle hangover. The hangover covers flags that fall a cycle after busy, such as the write engine's done pulses and the fetch result. Its reset value runs every unit clock for the first two cycles after reset, when the units' reset-release flops rise (the DMA engines' two-stage ``live_q``). The scan-test enable is tied low, because the block has no scan port yet.
+
+===================  ============================================================================
+unit clock           wakes on
+===================  ============================================================================
+descriptor fetch     its busy flag, a dispatch, a descriptor beat, any kill
+DMA read engine      its busy flag (entries, bursts outstanding, ``arvalid``), a client request, ``rvalid``, any kill
+DMA write engine     its busy flag (entries, bursts outstanding, queued W beats), a client request or beat, ``bvalid``, any kill
+transmit path        its busy flag, a job offer, a TB beat, a coded-bit write done, any kill
+loader               its busy flag, a job offer, an LLR or HARQ beat, a HARQ write done, any kill
+turbo decoder        its busy flag (including the output's hard-decision reads in flight), a code-block record, an output read or release, any kill
+Viterbi decoder      its busy flag (including the bit-memory reads in flight), a code-block record, an output read or release, any kill
+decode output        its busy flag, a decoded block from either decoder, a hard-bit write done, any kill
+LLR buffer           the loader's, the turbo decoder's or the Viterbi decoder's clock enable
+===================  ============================================================================
+
+The decoder select of the receive path sits on the LLR buffer's clock. The register bank and the completion writer have gates of their own inside ``kfec_csr`` and ``kfec_queue_sched``. A kill lasts until the job's completion entry is issued, so waking every unit on any kill costs a few hundred cycles per abort and saves a per-tag match in each unit.
+
+Every SRAM macro sits on its unit's gated clock. The macros have no retention pin, so their low-power state is memory enable low with the clock stopped. The RAM wrappers hold the enable low in every cycle without an access, and the gate stops the clock when the unit has no work.
+
+``kfec_clock_gate_checker`` is bound once per unit clock and asserts that no output of the unit changes between two cycles in which its enable is low. With the real gate in simulation this holds by construction for outputs driven by the unit's flops, so it mainly guards outputs decoded from the unit's state and inputs. Outputs that follow the inputs of another unit alone are left out of its vector.
+
 Budgets
 -------
 

@@ -138,6 +138,8 @@ module kfec_top
   kfec_result_t                                          rx_sched_result;
   logic               [  NUM_TAGS-1:0]                   job_kill;
 
+  logic                                                  power_port_close;
+
   kfec_csr u_csr (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_n),
@@ -160,7 +162,7 @@ module kfec_top
       .s_axil_rready_i          (s_axil_rready_i),
       .s_axil_rdata_o           (s_axil_rdata_o),
       .s_axil_rresp_o           (s_axil_rresp_o),
-      .csr_port_close_i         (!port_open_q),
+      .csr_port_close_i         (!port_open_q || power_port_close),
       .csr_port_idle_o          (csr_port_idle),
       .csr_access_pending_o     (csr_access_pending),
       .csr_sched_sq_base_o      (csr_sched_sq_base),
@@ -291,6 +293,16 @@ module kfec_top
       .irq_o                  (irq_o)
   );
 
+  // UNIT CLOCKS
+  logic      fetch_clk;
+  logic      fetch_clk_en;
+  logic      tx_clk;
+  logic      tx_clk_en;
+  logic      dma_rd_clk;
+  logic      dma_rd_clk_en;
+  logic      dma_wr_clk;
+  logic      dma_wr_clk_en;
+
   // DESCRIPTOR FETCH
   logic      fetch_tx_job_valid;
   logic      tx_fetch_job_ready;
@@ -301,7 +313,7 @@ module kfec_top
   logic      fetch_busy;
 
   kfec_desc_fetch u_desc_fetch (
-      .clk_i                     (clk_i),
+      .clk_i                     (fetch_clk),
       .rst_ni                    (rst_n),
       .job_kill_i                (job_kill),
       .sched_fetch_valid_i       (sched_fetch_valid),
@@ -328,7 +340,7 @@ module kfec_top
   logic tx_busy;
 
   kfec_tx_path u_tx_path (
-      .clk_i                  (clk_i),
+      .clk_i                  (tx_clk),
       .rst_ni                 (rst_n),
       .job_kill_i             (job_kill),
       .fetch_tx_job_valid_i   (fetch_tx_job_valid),
@@ -398,7 +410,7 @@ module kfec_top
 
   // DMA
   kfec_dma_rd u_dma_rd (
-      .clk_i                     (clk_i),
+      .clk_i                     (dma_rd_clk),
       .rst_ni                    (rst_n),
       .job_kill_i                (job_kill),
       .client_dma_rd_req_valid_i (client_dma_rd_req_valid),
@@ -431,7 +443,7 @@ module kfec_top
   );
 
   kfec_dma_wr u_dma_wr (
-      .clk_i                     (clk_i),
+      .clk_i                     (dma_wr_clk),
       .rst_ni                    (rst_n),
       .job_kill_i                (job_kill),
       .client_dma_wr_req_valid_i (client_dma_wr_req_valid),
@@ -468,33 +480,77 @@ module kfec_top
       .dma_wr_busy_o             (dma_wr_busy)
   );
 
-  // Q-CHANNEL
-  // Every quiescence request is denied, which the Q-channel protocol allows,
-  // so the clock is never stopped under a running job.
-  logic qreq_sync;
-  logic qdeny_q;
+  // UNIT CLOCK GATES
+  // A unit wakes on a request at its inputs or on its own busy flag. Units that take the
+  // kill vector also wake on any kill, so that they drop a killed tag they hold.
+  logic kill_any;
+  logic fetch_wake;
+  logic tx_wake;
+  logic dma_rd_wake;
+  logic dma_wr_wake;
 
-  kfec_sync #(
-      .WIDTH      (1),
-      .RESET_VALUE(1'b1)
-  ) u_qreq_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_n),
-      .d_i   (qreqn_i),
-      .q_o   (qreq_sync)
+  assign kill_any = |job_kill;
+  assign fetch_wake = fetch_busy || sched_fetch_valid || dma_client_rd_beat_valid[RD_CLIENT_DESC]
+      || kill_any;
+  assign tx_wake = tx_busy || fetch_tx_job_valid || dma_client_rd_beat_valid[RD_CLIENT_TB]
+      || dma_client_wr_done_valid[WR_CLIENT_CODED] || kill_any;
+  assign dma_rd_wake = dma_rd_busy || (|client_dma_rd_req_valid) || m_axi_rvalid_i || kill_any;
+  assign dma_wr_wake = dma_wr_busy || (|client_dma_wr_req_valid) || (|client_dma_wr_beat_valid)
+      || m_axi_bvalid_i || kill_any;
+
+  kfec_unit_clock u_fetch_clock (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_n),
+      .wake_i  (fetch_wake),
+      .clk_o   (fetch_clk),
+      .clk_en_o(fetch_clk_en)
   );
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      qdeny_q <= 1'b0;
-    end else begin
-      qdeny_q <= !qreq_sync;
-    end
-  end
+  kfec_unit_clock u_tx_clock (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_n),
+      .wake_i  (tx_wake),
+      .clk_o   (tx_clk),
+      .clk_en_o(tx_clk_en)
+  );
 
-  assign qacceptn_o = 1'b1;
-  assign qdeny_o = qdeny_q;
-  assign qactive_o  = csr_access_pending | sched_jobs_in_flight | sched_work_pending
-      | irq_timer_running | fetch_busy | tx_busy | rx_busy | dma_rd_busy | dma_wr_busy;
+  kfec_unit_clock u_dma_rd_clock (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_n),
+      .wake_i  (dma_rd_wake),
+      .clk_o   (dma_rd_clk),
+      .clk_en_o(dma_rd_clk_en)
+  );
+
+  kfec_unit_clock u_dma_wr_clock (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_n),
+      .wake_i  (dma_wr_wake),
+      .clk_o   (dma_wr_clk),
+      .clk_en_o(dma_wr_clk_en)
+  );
+
+  // Q-CHANNEL
+  localparam int unsigned POWER_UNITS = 3;
+
+  kfec_power_ctrl #(
+      .NUM_UNITS(POWER_UNITS)
+  ) u_power_ctrl (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_n),
+      .qreqn_i               (qreqn_i),
+      .qacceptn_o            (qacceptn_o),
+      .qdeny_o               (qdeny_o),
+      .qactive_o             (qactive_o),
+      .csr_access_pending_i  (csr_access_pending),
+      .csr_port_idle_i       (csr_port_idle),
+      .power_port_close_o    (power_port_close),
+      .sched_jobs_in_flight_i(sched_jobs_in_flight),
+      .sched_work_pending_i  (sched_work_pending),
+      .irq_timer_running_i   (irq_timer_running),
+      .dma_rd_busy_i         (dma_rd_busy),
+      .dma_wr_busy_i         (dma_wr_busy),
+      .unit_busy_i           ({fetch_busy, tx_busy, rx_busy})
+  );
 
 endmodule
