@@ -7,5 +7,6 @@ interface kfec_sys_if (
   logic qacceptn;
   logic qdeny;
   logic qactive;
+  logic clk_stop;  // holds the testbench clock low
   longint unsigned cycle;  // clock edges since time zero
 endinterface

@@ -7,7 +7,9 @@ module tb_top;
   localparam realtime HALF_PERIOD = 7.8ns;
 
   logic clk = 1'b0;
-  always #(HALF_PERIOD) clk = ~clk;
+
+  // The clock stays low while sys.clk_stop is set, as under a stopped clock tree.
+  always #(HALF_PERIOD) clk = sys.clk_stop ? 1'b0 : ~clk;
 
   kfec_sys_if sys (.clk_i(clk));
   kfec_axi_if axi (
@@ -23,6 +25,7 @@ module tb_top;
   initial begin
     sys.rst_ni = 1'b1;
     sys.qreqn = 1'b1;
+    sys.clk_stop = 1'b0;
     sys.cycle = 0;
     #(1ns);
     sys.rst_ni = 1'b0;
@@ -161,6 +164,24 @@ module tb_top;
   );
 
   // Q-CHANNEL
+  kfec_qchannel_checker u_qchannel_checker (
+      .clk_i           (clk),
+      .rst_ni          (sys.rst_ni),
+      .qreqn_i         (sys.qreqn),
+      .qacceptn_i      (sys.qacceptn),
+      .qdeny_i         (sys.qdeny),
+      .qactive_i       (sys.qactive),
+      .s_axil_awvalid_i(axil.awvalid),
+      .s_axil_awready_i(axil.awready),
+      .s_axil_wvalid_i (axil.wvalid),
+      .s_axil_wready_i (axil.wready),
+      .s_axil_arvalid_i(axil.arvalid),
+      .s_axil_arready_i(axil.arready),
+      .m_axi_awvalid_i (axi.awvalid),
+      .m_axi_wvalid_i  (axi.wvalid),
+      .m_axi_arvalid_i (axi.arvalid)
+  );
+
   // With no quiescence request the block never accepts or denies one.
   logic [3:0] qreqn_high_q;
 
@@ -194,7 +215,7 @@ module tb_top;
 
   initial begin
     kfec_tb_env env;
-    kfec_tb_figures tests;
+    kfec_tb_power_tests tests;
     static string name = "smoke";
     static longint unsigned seed = 1;
     void'($value$plusargs("test=%s", name));
