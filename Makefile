@@ -58,7 +58,7 @@ FLOW_ENV = KFEC_ROOT=$(CURDIR) KFEC_TOP=$(TOP) KFEC_TOP_PARAMS="$(subst =, ,$(su
 	KFEC_INCLUDE_DIRS="$$(sed -n 's/^+incdir+//p' $(SYNTH_WORK)/elab/files.f | tr '\n' ' ')" \
 	KFEC_MACROS="$$(tr '\n' ' ' < $(SYNTH_WORK)/elab/macros.txt)"
 
-.PHONY: all lint test elab synth sta-report mutants mutants-equivalence clean
+.PHONY: all lint test elab synth sta-report pnr layout mutants mutants-equivalence clean
 
 all: lint test elab
 
@@ -132,6 +132,51 @@ synth:
 sta-report:
 	TMPDIR=/tmp $(FLOW_ENV) $(FLOW_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/sta_report.tcl \
 	  RUN_LOG_NAME_STEM=kfec_sta_report | grep -v '^\[INFO'
+
+# LAYOUT
+# make pnr lays out each entry of PNR_UNITS (<list>:<top>[:<parameter>=<value>,...])
+# in its own work folder under PNR_ROOT, every one from syn/config.mk and
+# syn/constraint.sdc. The top is far past the cell count up to which the
+# specification asks for a whole layout, and most of its logic does not shrink with
+# the block sizes, so the units below it are laid out one by one.
+PNR_UNITS ?= \
+	kfec_turbo_dec:kfec_turbo_dec \
+	kfec_viterbi:kfec_viterbi \
+	kfec_rx:kfec_rate_recovery \
+	kfec_turbo_dec:kfec_llr_buf \
+	kfec_rx:kfec_rx_output \
+	kfec_tx:kfec_tx_path \
+	kfec_plat:kfec_csr \
+	kfec_plat:kfec_queue_sched \
+	kfec_plat:kfec_irq \
+	kfec_dma:kfec_desc_fetch \
+	kfec_dma:kfec_dma_rd \
+	kfec_dma:kfec_dma_wr \
+	kfec_power:kfec_power_ctrl
+PNR_ROOT ?= /tmp/kfec_pnr
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@failed=0; \
+	for entry in $(PNR_UNITS); do \
+	  IFS=: read -r lists top params <<< "$$entry"; \
+	  work=$(PNR_ROOT)/$${entry//[:,=+]/_}; \
+	  if $(MAKE) --no-print-directory synth TOP=$$top LISTS=$$lists PARAMS=$$params SYNTH_WORK=$$work \
+	     && $(MAKE) --no-print-directory layout TOP=$$top LISTS=$$lists PARAMS=$$params SYNTH_WORK=$$work; then \
+	    echo "pnr $$entry: passed"; \
+	  else \
+	    echo "pnr $$entry: FAILED, see $$work/logs"; \
+	    failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
+
+# Layout of a synthesized TOP in SYNTH_WORK, then its routed figures
+layout:
+	TMPDIR=/tmp $(FLOW_ENV) $(FLOW_MAKE) finish
+	TMPDIR=/tmp $(FLOW_ENV) $(FLOW_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl \
+	  RUN_LOG_NAME_STEM=kfec_pnr_sta | grep -v '^\[INFO'
+	python3 syn/pnr_report.py $(SYNTH_WORK) $(TOP)
 
 # Mutants from dv/mutants/mutants.tsv, each in a copy of the tree under build/mutants/
 mutants:

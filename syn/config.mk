@@ -21,5 +21,14 @@ export ADDITIONAL_TYP_LIBS = $(foreach macro,$(KFEC_MACROS),$(SRAM_DIR)/lib/$(ma
 export ADDITIONAL_FAST_LIBS = $(foreach macro,$(KFEC_MACROS),$(SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
 
 # FLOORPLAN
+# The power ring needs 20 um between core and die edge.
 export CORE_UTILIZATION ?= 40
+export CORE_MARGIN = 20
 export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 20 20
+export PDN_TCL = $(KFEC_ROOT)/syn/pdn.tcl
+
+# LAYOUT
+# Decap cells break rule M1.b of the KLayout deck, so only fill cells are used.
+export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
+export TNS_END_PERCENT = 100

@@ -1,8 +1,18 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-puts "Setup at the slow corner, after synthesis:"
-report_checks -path_delay max -scenes slow -format slack_only -digits 3
+# Recovery and removal are left to the layout report, because before placement the
+# synchronized reset is one unbuffered net with a flop pin per controlled flop.
+set sta_recovery_removal_checks_enabled 0
+
+foreach scene {slow fast} {
+  puts "Setup at the $scene corner, after synthesis:"
+  report_checks -path_delay max -scenes $scene -format slack_only -digits 3
+  puts "Hold at the $scene corner, after synthesis:"
+  report_checks -path_delay min -scenes $scene -format slack_only -digits 3
+}
+
+puts "Worst setup path at the slow corner:"
 report_checks -path_delay max -scenes slow -digits 3
-puts "Hold at the fast corner, after synthesis:"
-report_checks -path_delay min -scenes fast -format slack_only -digits 3
+puts "Worst hold path at the fast corner:"
+report_checks -path_delay min -scenes fast -digits 3
