@@ -58,7 +58,7 @@ FLOW_ENV = KFEC_ROOT=$(CURDIR) KFEC_TOP=$(TOP) KFEC_TOP_PARAMS="$(subst =, ,$(su
 	KFEC_INCLUDE_DIRS="$$(sed -n 's/^+incdir+//p' $(SYNTH_WORK)/elab/files.f | tr '\n' ' ')" \
 	KFEC_MACROS="$$(tr '\n' ' ' < $(SYNTH_WORK)/elab/macros.txt)"
 
-.PHONY: all lint test elab synth sta-report pnr layout mutants mutants-equivalence clean
+.PHONY: all lint test elab synth sta-report pnr layout coverage mutants mutants-equivalence clean
 
 all: lint test elab
 
@@ -177,6 +177,11 @@ layout:
 	TMPDIR=/tmp $(FLOW_ENV) $(FLOW_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl \
 	  RUN_LOG_NAME_STEM=kfec_pnr_sta | grep -v '^\[INFO'
 	python3 syn/pnr_report.py $(SYNTH_WORK) $(TOP)
+
+# Line and branch coverage of the RTL over every test, with the test plan's cover points
+coverage:
+	@COVERAGE=1 TEST_TIMEOUT=$${TEST_TIMEOUT:-3600} JOBS=$(JOBS) BUILD_ROOT=$(BUILD_DIR)/coverage dv/run_tests.sh; \
+	tests=$$?; python3 dv/coverage/report.py $(BUILD_DIR)/coverage && exit $$tests
 
 # Mutants from dv/mutants/mutants.tsv, each in a copy of the tree under build/mutants/
 mutants:

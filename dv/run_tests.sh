@@ -9,7 +9,8 @@
 #   dv/known_failures.txt holds "tb_<name>/<test> <reason>" lines: those tests
 #   run and are reported, but do not fail the run.
 # Usage: dv/run_tests.sh [<name> [<test>]], with JOBS parallel builds and tests
-# and TEST_TIMEOUT seconds of wall clock per test.
+# and TEST_TIMEOUT seconds of wall clock per test. COVERAGE=1 builds with line,
+# branch and user coverage and has each test write <test>.dat beside its log.
 set -uo pipefail
 
 JOBS=${JOBS:-2}
@@ -24,6 +25,10 @@ verilator_flags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
   --timescale 1ns/1ps --x-assign unique --x-initial unique -j "$JOBS")
 if command -v ccache > /dev/null; then
   verilator_flags+=(-MAKEFLAGS OBJCACHE=ccache)
+fi
+coverage=${COVERAGE:-0}
+if [[ $coverage -eq 1 ]]; then
+  verilator_flags+=(--coverage-line --coverage-user)
 fi
 
 # BUILD
@@ -62,6 +67,11 @@ run_test() {
   local tb=$1 test=$2
   shift 2
   local log=$BUILD_ROOT/$tb/$test.log seed=1 start=$SECONDS verdict=PASS status
+  local coverage_args=()
+  if [[ $coverage -eq 1 ]]; then
+    rm -f "$BUILD_ROOT/$tb/$test.dat"
+    coverage_args=("+verilator+coverage+file+$BUILD_ROOT/$tb/$test.dat")
+  fi
   for arg in "$@"; do
     [[ $arg == +seed=* ]] && seed=${arg#+seed=}
   done
@@ -70,7 +80,7 @@ run_test() {
     return
   fi
   timeout --kill-after=10 "$TEST_TIMEOUT" "$BUILD_ROOT/$tb/sim" "$@" \
-    +verilator+rand+reset+2 "+verilator+seed+$seed" > "$log" 2>&1
+    +verilator+rand+reset+2 "+verilator+seed+$seed" "${coverage_args[@]}" > "$log" 2>&1
   status=$?
   if [[ $status -eq 124 || $status -eq 137 ]]; then
     verdict="FAIL timeout after ${TEST_TIMEOUT} s"
