@@ -38,6 +38,7 @@ module kfec_dma_checker
     input logic resp_last_i,
     input logic resp_valid_i,
     input logic resp_ready_i,
+    input logic resp_err_i,  // SLVERR or DECERR
     // CLIENTS
     input logic [NUM_CLIENTS-1:0] req_valid_i,
     input logic [NUM_CLIENTS-1:0] req_ready_i,
@@ -46,6 +47,12 @@ module kfec_dma_checker
     input logic [NUM_CLIENTS-1:0] beat_ready_i,
     input logic [NUM_CLIENTS-1:0][BEAT_W-1:0] beat_i,
     input logic [NUM_CLIENTS-1:0] done_valid_i,
+    // COMPLETIONS AND ERROR RECORDS, THE READ SIDE HAS NO COMPLETIONS
+    /* verilator lint_off UNUSEDSIGNAL */
+    input kfec_dma_wr_done_t [NUM_CLIENTS-1:0] done_i,
+    input logic error_valid_i,
+    input kfec_dma_error_t error_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // ENGINE STATE
     input logic issue_i,  // a burst is issued
     input logic issue_stopped_i,  // ... for a failed or killed tag
@@ -162,6 +169,57 @@ module kfec_dma_checker
     resp_valid_i |-> id_outstanding_q[resp_id_i] != '0)
   else $error("response of ID %0d without an outstanding burst", resp_id_i);
 
+  // ERROR RECORDS
+  // An error record names the ID and address of the burst whose response failed, one cycle
+  // after its last beat. IDs answer in order, so each keeps its bursts in a ring.
+  logic [NUM_CLIENTS-1:0][BURSTS_IN_FLIGHT-1:0][AXI_ADDR_W-1:0] id_addr_q;
+  logic [NUM_CLIENTS-1:0][2:0] id_wptr_q;
+  logic [NUM_CLIENTS-1:0][2:0] id_rptr_q;
+  logic [NUM_CLIENTS-1:0] id_failed_q;  // an earlier beat of the oldest burst failed
+  logic error_expected_q;
+  logic [AXI_ID_W-1:0] error_id_q;
+  logic [AXI_ADDR_W-1:0] error_addr_q;
+  logic resp_handshake;
+
+  assign resp_handshake = resp_valid_i && resp_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      id_wptr_q <= '0;
+      id_rptr_q <= '0;
+      id_failed_q <= '0;
+      error_expected_q <= 1'b0;
+      error_id_q <= '0;
+      error_addr_q <= '0;
+    end else begin
+      if (ax_handshake) id_wptr_q[ax_id_i] <= id_wptr_q[ax_id_i] + 1'b1;
+      if (resp_last_handshake) id_rptr_q[resp_id_i] <= id_rptr_q[resp_id_i] + 1'b1;
+      if (resp_handshake) begin
+        id_failed_q[resp_id_i] <= !resp_last_i && (id_failed_q[resp_id_i] || resp_err_i);
+      end
+      error_expected_q <= resp_last_handshake && (resp_err_i || id_failed_q[resp_id_i]);
+      error_id_q <= resp_id_i;
+      error_addr_q <= id_addr_q[resp_id_i][id_rptr_q[resp_id_i]];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ax_handshake) id_addr_q[ax_id_i][id_wptr_q[ax_id_i]] <= ax_addr_i;
+  end
+
+  a_error_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    !(error_valid_i != error_expected_q))
+  else $error("error record %0s a failed response", error_valid_i ? "without" : "missing after");
+
+  a_error_burst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    !(error_valid_i && (error_i.client != 2'(error_id_q) || error_i.addr != error_addr_q)))
+  else
+    $error(
+        "error record names ID %0d at %h, not the failed burst", error_i.client, error_i.addr
+    );
+
   // Responses are taken at once, so a slow client never blocks the bus.
   a_resp_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
@@ -266,6 +324,10 @@ module kfec_dma_checker
   // CLIENT STREAMS
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_client
     logic [REQ_TRACK-1:0][BEATS_W-1:0] beats_q;  // beats of each accepted request
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [REQ_TRACK-1:0][  TAG_W-1:0] tags_q;  // read only on the write side
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [  REQ_IDX_W:0]              done_ptr_q;  // oldest request without its done
     logic [  REQ_IDX_W:0]              req_wptr_q;
     logic [  REQ_IDX_W:0]              req_rptr_q;
     logic [  REQ_IDX_W:0]              done_count_q;
@@ -282,6 +344,7 @@ module kfec_dma_checker
       if (!rst_ni) begin
         req_wptr_q   <= '0;
         req_rptr_q   <= '0;
+        done_ptr_q   <= '0;
         beat_count_q <= '0;
         done_count_q <= '0;
       end else begin
@@ -290,6 +353,7 @@ module kfec_dma_checker
           beat_count_q <= beat_i[c][LAST_BIT] ? '0 : beat_count_q + 1'b1;
           if (beat_i[c][LAST_BIT]) req_rptr_q <= req_rptr_q + 1'b1;
         end
+        if (done_valid_i[c]) done_ptr_q <= done_ptr_q + 1'b1;
         if (done_valid_i[c] != (req_handshake && WRITE)) begin
           done_count_q <= done_valid_i[c] ? done_count_q - 1'b1 : done_count_q + 1'b1;
         end
@@ -299,6 +363,7 @@ module kfec_dma_checker
     always_ff @(posedge clk_i) begin
       if (req_handshake) begin
         beats_q[req_wptr_q[REQ_IDX_W-1:0]] <= BEATS_W'((21'(req_i[c].len) + 21'd7) >> 3);
+        tags_q[req_wptr_q[REQ_IDX_W-1:0]]  <= req_i[c].tag;
       end
     end
 
@@ -351,6 +416,11 @@ module kfec_dma_checker
       assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
         done_valid_i[c] |-> done_count_q != '0)
       else $error("client %0d completion without a request", c);
+
+      a_done_tag :
+      assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+        !(done_valid_i[c] && done_i[c].tag != tags_q[done_ptr_q[REQ_IDX_W-1:0]]))
+      else $error("client %0d completion of tag %0d, not its oldest request", c, done_i[c].tag);
     end
   end
 
@@ -388,6 +458,7 @@ bind kfec_dma_rd kfec_dma_checker #(
     .resp_last_i    (m_axi_rlast_i),
     .resp_valid_i   (m_axi_rvalid_i),
     .resp_ready_i   (m_axi_rready_o),
+    .resp_err_i     (m_axi_rresp_i[1]),
     .req_valid_i    (client_dma_rd_req_valid_i),
     .req_ready_i    (dma_client_rd_req_ready_o),
     .req_i          (client_dma_rd_req_i),
@@ -395,6 +466,9 @@ bind kfec_dma_rd kfec_dma_checker #(
     .beat_ready_i   (client_dma_rd_beat_ready_i),
     .beat_i         (dma_client_rd_beat_o),
     .done_valid_i   ('0),
+    .done_i         ('0),
+    .error_valid_i  (dma_sched_rd_error_valid_o),
+    .error_i        (dma_sched_rd_error_o),
     .issue_i        (iss_grant_valid),
     .issue_stopped_i(failed_q[iss_info.tag] || job_kill_i[iss_info.tag]),
     .buf_used_i     (reserved_q),
@@ -434,6 +508,7 @@ bind kfec_dma_wr kfec_dma_checker #(
     .resp_last_i    (1'b1),
     .resp_valid_i   (m_axi_bvalid_i),
     .resp_ready_i   (m_axi_bready_o),
+    .resp_err_i     (m_axi_bresp_i[1]),
     .req_valid_i    (client_dma_wr_req_valid_i),
     .req_ready_i    (dma_client_wr_req_ready_o),
     .req_i          (client_dma_wr_req_i),
@@ -441,6 +516,9 @@ bind kfec_dma_wr kfec_dma_checker #(
     .beat_ready_i   (dma_client_wr_beat_ready_o),
     .beat_i         (client_dma_wr_beat_i),
     .done_valid_i   (dma_client_wr_done_valid_o),
+    .done_i         (dma_client_wr_done_o),
+    .error_valid_i  (dma_sched_wr_error_valid_o),
+    .error_i        (dma_sched_wr_error_o),
     .issue_i        (iss_burst),
     .issue_stopped_i(failed_q[iss_info.tag] || job_kill_i[iss_info.tag]),
     .buf_used_i     (buf_count_q),

@@ -2,6 +2,7 @@
 module kfec_power_ctrl_checker (
     input logic       clk_i,
     input logic       rst_ni,
+    input logic       qreqn_i,
     input logic       qreq_sync_i,
     input logic       qacceptn_i,
     input logic       qdeny_i,
@@ -112,11 +113,46 @@ module kfec_power_ctrl_checker (
   ) && state_i == QCH_REQUEST))
   else $error("drained request not decided in the next cycle");
 
+  // ANSWER BOUND
+  // An answer comes within 8 cycles of the fall of qreqn_i, given that the closed port
+  // finishes its transfers within 3 cycles, as it does when the manager takes every
+  // response at once. A slower drain is left unchecked until the request ends.
+  localparam int unsigned PORT_DRAIN = 3;
+  localparam int unsigned ANSWER_MAX = 8;
+
+  logic [3:0] wait_q;
+  logic [3:0] close_age_q;
+  logic       slow_drain_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+      close_age_q <= '0;
+      slow_drain_q <= 1'b0;
+    end else begin
+      if (qreqn_i || !qacceptn_i || qdeny_i) wait_q <= '0;
+      else if (wait_q != '1) wait_q <= wait_q + 1'b1;
+      if (!port_close_i) close_age_q <= '0;
+      else if (close_age_q != '1) close_age_q <= close_age_q + 1'b1;
+      if (qreqn_i) begin
+        slow_drain_q <= 1'b0;
+      end else if (port_close_i && close_age_q >= 4'(PORT_DRAIN) && !port_idle_i) begin
+        slow_drain_q <= 1'b1;
+      end
+    end
+  end
+
+  a_answer_bound :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
+    !(!qreqn_i && qacceptn_i && !qdeny_i && wait_q >= 4'(ANSWER_MAX) && !slow_drain_q))
+  else $error("no Q-channel answer within %0d cycles of the request", ANSWER_MAX);
+
 endmodule
 
 bind kfec_power_ctrl kfec_power_ctrl_checker u_power_ctrl_checker (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
+    .qreqn_i         (qreqn_i),
     .qreq_sync_i     (qreq_sync),
     .qacceptn_i      (qacceptn_o),
     .qdeny_i         (qdeny_o),

@@ -5,6 +5,7 @@ module kfec_qpp_agen_checker
     input logic           clk_i,
     input logic           rst_ni,
     input logic           start_i,
+    input logic           advance_i,
     input logic [K_W-1:0] k_i,
     input logic [K_W-1:0] f1_i,
     input logic [K_W-1:0] f2_i,
@@ -56,12 +57,65 @@ module kfec_qpp_agen_checker
       && (agen_step_low_q == (K_W + 2)'(agen_step_q) - (K_W + 2)'(agen_k_q)))
   else $error("QPP g - K or 2 f2 - K out of step");
 
+  // BLOCK SHADOW
+  // Step t counts the advances since the generator became valid. A position is marked
+  // seen with the number of its block, so nothing has to be cleared at a start.
+  localparam int unsigned HALF_MAX = K_MAX / 2;
+
+  int unsigned    block_q;
+  int unsigned    step_q;
+  int unsigned    seen_block_q     [K_MAX];
+  logic [K_W-1:0] first_q          [HALF_MAX];
+  logic [K_W-1:0] half_k;
+  logic           second_half;
+  logic [K_W-1:0] partner;
+  logic [K_W-1:0] partner_moved;
+
+  assign half_k = agen_k_q >> 1;
+  assign second_half = valid_o && step_q >= int'(half_k) && step_q < int'(agen_k_q);
+  assign partner = second_half ? first_q[step_q-int'(half_k)] : '0;
+  assign partner_moved = (partner >= half_k) ? partner - half_k : partner + half_k;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_q <= 1;
+      step_q  <= 0;
+    end else if (start_i) begin
+      block_q <= block_q + 1;
+      step_q  <= 0;
+    end else if (valid_o && advance_i && step_q < int'(agen_k_q)) begin
+      step_q <= step_q + 1;
+      if (int'(index_o) < K_MAX) seen_block_q[index_o] <= block_q;
+      if (step_q < HALF_MAX) first_q[step_q] <= index_o;
+    end
+  end
+
+  // PERMUTATION AND BANKS
+  // Engine 0 reads pi(t) and engine 1 pi(t) + M mod K in step t of a half-iteration, which
+  // is right only if the generator's own pi(t + M) is that position.
+  a_permutation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    !(valid_o && step_q < int'(agen_k_q) && int'(index_o) < K_MAX
+      && seen_block_q[index_o] == block_q))
+  else $error("QPP position %0d addressed twice in one block", index_o);
+
+  a_bank_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    !(second_half && (index_o >= half_k) == (partner >= half_k)))
+  else $error("QPP steps %0d and %0d hit one bank", step_q - int'(half_k), step_q);
+
+  a_partner_offset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    !(second_half && index_o != partner_moved))
+  else $error("QPP pi(t + M) = %0d is not pi(t) + M mod K = %0d", index_o, partner_moved);
+
 endmodule
 
 bind kfec_qpp_agen kfec_qpp_agen_checker u_qpp_agen_checker (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .start_i        (start_i),
+    .advance_i      (advance_i),
     .k_i            (k_i),
     .f1_i           (f1_i),
     .f2_i           (f2_i),

@@ -25,6 +25,7 @@ module kfec_queue_sched_checker
     input logic                                                done_valid_i,
     input logic              [     TAG_W-1:0]                  done_tag_i,
     input logic              [NUM_QUEUES-1:0][RING_LOG2_W-1:0] cq_log2_i,
+    input logic              [NUM_QUEUES-1:0][RING_LOG2_W-1:0] sq_log2_i,
     input logic              [NUM_QUEUES-1:0]                  ring_write_i,
 
     // INTERNALS
@@ -271,6 +272,87 @@ module kfec_queue_sched_checker
     else $error("queue %0d ring registers written outside IDLE", q);
   end
 
+  // PER-QUEUE ORDER
+  // A job ends when its entry request is taken or it is retired. Each queue dispatches in SQ
+  // order, its jobs end once each in the same order, the entry names the job's SQ index,
+  // and a tag goes to a new job only after the old one's entry response or retirement.
+  logic [  NUM_TAGS-1:0][SQ_INDEX_W-1:0] job_index_q;
+  logic [  NUM_TAGS-1:0][   QUEUE_W-1:0] job_queue_q;
+  logic [  NUM_TAGS-1:0]                 job_ended_q;
+  logic [  NUM_TAGS-1:0]                 job_held_q;
+  logic [NUM_QUEUES-1:0][SQ_INDEX_W-1:0] next_dispatch_q;
+  logic [NUM_QUEUES-1:0][SQ_INDEX_W-1:0] next_end_q;
+  logic [NUM_QUEUES-1:0][SQ_INDEX_W-1:0] sq_mask;
+  logic                                  job_end;
+
+  assign job_end = (req_valid_i && req_ready_i) || writer_retire_i;
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_sq_mask
+    assign sq_mask[q] = SQ_INDEX_W'((9'(1) << sq_log2_i[q]) - 1'b1);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_index_q <= '0;
+      job_queue_q <= '0;
+      job_ended_q <= '0;
+      job_held_q <= '0;
+      next_dispatch_q <= '0;
+      next_end_q <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (ring_write_i[q]) begin
+          next_dispatch_q[q] <= '0;
+          next_end_q[q] <= '0;
+        end else begin
+          if (dispatch_accept && dispatch_i.queue_id == QUEUE_W'(q)) begin
+            next_dispatch_q[q] <= (next_dispatch_q[q] + 1'b1) & sq_mask[q];
+          end
+          if (job_end && job_queue_q[head_tag_i] == QUEUE_W'(q)) begin
+            next_end_q[q] <= (next_end_q[q] + 1'b1) & sq_mask[q];
+          end
+        end
+      end
+      if (job_end) job_ended_q[head_tag_i] <= 1'b1;
+      if (done_valid_i) job_held_q[done_tag_i] <= 1'b0;
+      if (writer_retire_i) job_held_q[head_tag_i] <= 1'b0;
+      if (dispatch_accept) begin
+        job_index_q[dispatch_i.tag] <= dispatch_i.sq_index;
+        job_queue_q[dispatch_i.tag] <= dispatch_i.queue_id;
+        job_ended_q[dispatch_i.tag] <= 1'b0;
+        job_held_q[dispatch_i.tag] <= 1'b1;
+      end
+    end
+  end
+
+  a_tag_after_response :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !started_q)
+    !(dispatch_accept && job_held_q[dispatch_i.tag]))
+  else $error("tag %0d dispatched before its last job's entry response", dispatch_i.tag);
+
+  a_dispatch_sq_order :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !started_q)
+    !(dispatch_accept && dispatch_i.sq_index != next_dispatch_q[dispatch_i.queue_id]))
+  else $error("queue %0d dispatched SQ entry %0d out of order", dispatch_i.queue_id,
+               dispatch_i.sq_index);
+
+  a_end_held :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !started_q)
+    !(job_end && (!job_held_q[head_tag_i] || job_ended_q[head_tag_i])))
+  else $error("tag %0d ended twice or without a job", head_tag_i);
+
+  a_end_sq_order :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !started_q)
+    !(job_end && job_index_q[head_tag_i] != next_end_q[job_queue_q[head_tag_i]]))
+  else $error("queue %0d ended SQ entry %0d out of order", job_queue_q[head_tag_i],
+               job_index_q[head_tag_i]);
+
+  a_entry_index :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !started_q)
+    !(beat_valid_i && beat_ready_i && !beat_i.last
+      && beat_i.data[47:32] != 16'(job_index_q[req_i.tag])))
+  else $error("completion entry of tag %0d carries the wrong SQ index", req_i.tag);
+
   // KILL VECTOR
   for (genvar t = 0; t < NUM_TAGS; t++) begin : g_tag
     a_kill_in_use :
@@ -325,6 +407,7 @@ bind kfec_queue_sched kfec_queue_sched_checker u_queue_sched_checker (
     .done_valid_i        (dma_sched_wr_done_valid_i),
     .done_tag_i          (dma_sched_wr_done_i.tag),
     .cq_log2_i           (csr_sched_cq_log2_i),
+    .sq_log2_i           (csr_sched_sq_log2_i),
     .ring_write_i        (csr_sched_ring_write_i),
     .state_i             (state_q),
     .sq_next_i           (sq_next_q),
