@@ -72,13 +72,15 @@ module kfec_cc_enc
   assign rd_last = rd && (rd_word_q == word_count_q - 1'b1);
 
   // READ PIPELINE
-  logic                 s1_valid_q;
-  logic                 s1_last_q;
-  logic [IN_ADDR_W-1:0] s1_word_q;
-  logic                 s2_valid_q;
-  logic                 s2_last_q;
-  logic [IN_ADDR_W-1:0] s2_word_q;
-  logic [TX_WORD_W-1:0] s2_data_q;
+  typedef struct packed {
+    logic                 last;
+    logic [IN_ADDR_W-1:0] word;
+  } read_info_t;
+
+  read_info_t                 rd_info;
+  logic                       s2_valid;
+  read_info_t                 s2_info;
+  logic       [TX_WORD_W-1:0] s2_data;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -94,7 +96,7 @@ module kfec_cc_enc
           if (rd_last) cc_state_q <= CC_DRAIN;
         end
         CC_DRAIN: begin
-          if (s2_valid_q && s2_last_q) cc_state_q <= CC_HANDOVER;
+          if (s2_valid && s2_info.last) cc_state_q <= CC_HANDOVER;
         end
         CC_HANDOVER: begin
           if (handover) cc_state_q <= CC_IDLE;
@@ -122,33 +124,25 @@ module kfec_cc_enc
     end
   end
 
-  assign enc_in_rd_en_o   = rd;
+  assign enc_in_rd_en_o = rd;
   assign enc_in_rd_addr_o = IN_ADDR_W'(rd_word_q);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-      s2_valid_q <= 1'b0;
-    end else begin
-      s1_valid_q <= rd;
-      s2_valid_q <= s1_valid_q && !job_drop_i;
-    end
-  end
+  assign rd_info.last = rd_last;
+  assign rd_info.word = IN_ADDR_W'(rd_word_q);
 
-  always_ff @(posedge clk_i) begin
-    if (rd) begin
-      s1_last_q <= rd_last;
-      s1_word_q <= IN_ADDR_W'(rd_word_q);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s1_valid_q) begin
-      s2_last_q <= s1_last_q;
-      s2_word_q <= s1_word_q;
-      s2_data_q <= in_enc_rd_data_i;
-    end
-  end
+  kfec_enc_read #(
+      .INFO_W($bits(read_info_t))
+  ) u_read (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .job_drop_i      (job_drop_i),
+      .rd_i            (rd),
+      .rd_info_i       (rd_info),
+      .in_enc_rd_data_i(in_enc_rd_data_i),
+      .s2_valid_o      (s2_valid),
+      .s2_info_o       (s2_info),
+      .s2_data_o       (s2_data)
+  );
 
   // SHIFT REGISTER
   // The register starts with the last six bits of the block, so it ends in
@@ -156,19 +150,19 @@ module kfec_cc_enc
   logic [  MEMORY-1:0] history_q;
   logic [WINDOW_W-1:0] window;
 
-  assign window = {s2_data_q, history_q};
+  assign window = {s2_data, history_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       history_q <= '0;
-    end else if (accept || s2_valid_q) begin
+    end else if (accept || s2_valid) begin
       history_q <= accept ? seg_enc_blk_i.cc_state : window[WINDOW_W-1-:MEMORY];
     end
   end
 
   // CODED MEMORY WRITES
-  assign enc_coded_wr_en_o = s2_valid_q;
-  assign enc_coded_wr_addr_o = s2_word_q;
+  assign enc_coded_wr_en_o = s2_valid;
+  assign enc_coded_wr_addr_o = s2_info.word;
   assign enc_coded_wr_data_o = {
     cc_stream(window, GEN2), cc_stream(window, GEN1), cc_stream(window, GEN0)
   };
@@ -180,12 +174,12 @@ module kfec_cc_enc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       coded_valid_q <= 1'b0;
-    end else if ((s2_valid_q && s2_last_q && !job_drop_i) || handover) begin
+    end else if ((s2_valid && s2_info.last && !job_drop_i) || handover) begin
       coded_valid_q <= !handover;
     end
   end
 
-  assign enc_seg_release_o = (cc_state_q == CC_DRAIN) && s2_valid_q && s2_last_q;
+  assign enc_seg_release_o = (cc_state_q == CC_DRAIN) && s2_valid && s2_info.last;
   assign enc_rm_coded_valid_o = coded_valid_q;
   assign enc_rm_coded_o.blk = blk_q;
   assign enc_rm_coded_o.tail = '0;

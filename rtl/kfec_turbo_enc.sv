@@ -115,19 +115,20 @@ module kfec_turbo_enc
   assign interleaved_rd_last = interleaved_rd && (rd_step_q == blk_q.k - K_W'(1));
 
   // PIPELINE
-  logic                    s1_natural_q;
-  logic                    s1_interleaved_q;
-  logic                    s1_last_q;
-  logic [   IN_ADDR_W-1:0] s1_word_q;
-  logic [         K_W-1:0] s1_step_q;
-  logic [TX_BIT_SEL_W-1:0] s1_bit_q;
-  logic                    s2_natural_q;
-  logic                    s2_interleaved_q;
-  logic                    s2_last_q;
-  logic [   IN_ADDR_W-1:0] s2_word_q;
-  logic [         K_W-1:0] s2_step_q;
-  logic [TX_BIT_SEL_W-1:0] s2_bit_q;
-  logic [   TX_WORD_W-1:0] s2_data_q;
+  typedef struct packed {
+    logic                    interleaved;
+    logic                    last;
+    logic [IN_ADDR_W-1:0]    word;
+    logic [K_W-1:0]          step;
+    logic [TX_BIT_SEL_W-1:0] bit_sel;
+  } read_info_t;
+
+  read_info_t                 rd_info;
+  logic                       s2_valid;
+  read_info_t                 s2_info;
+  logic       [TX_WORD_W-1:0] s2_data;
+  logic                       s2_natural;
+  logic                       s2_interleaved;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -143,13 +144,13 @@ module kfec_turbo_enc
           if (natural_rd_last) enc_state_q <= ENC_NATURAL_DRAIN;
         end
         ENC_NATURAL_DRAIN: begin
-          if (s2_natural_q && s2_last_q) enc_state_q <= ENC_INTERLEAVED;
+          if (s2_natural && s2_info.last) enc_state_q <= ENC_INTERLEAVED;
         end
         ENC_INTERLEAVED: begin
           if (interleaved_rd_last) enc_state_q <= ENC_INTERLEAVED_DRAIN;
         end
         ENC_INTERLEAVED_DRAIN: begin
-          if (s2_interleaved_q && s2_last_q) enc_state_q <= ENC_HANDOVER;
+          if (s2_interleaved && s2_info.last) enc_state_q <= ENC_HANDOVER;
         end
         ENC_HANDOVER: begin
           if (handover) enc_state_q <= ENC_IDLE;
@@ -204,50 +205,40 @@ module kfec_turbo_enc
       : IN_ADDR_W'(agen_index >> TX_BIT_SEL_W);
 
   // READ PIPELINE
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_natural_q     <= 1'b0;
-      s1_interleaved_q <= 1'b0;
-      s2_natural_q     <= 1'b0;
-      s2_interleaved_q <= 1'b0;
-    end else begin
-      s1_natural_q     <= natural_rd;
-      s1_interleaved_q <= interleaved_rd;
-      s2_natural_q     <= s1_natural_q && !job_drop_i;
-      s2_interleaved_q <= s1_interleaved_q && !job_drop_i;
-    end
-  end
+  assign rd_info.interleaved = interleaved_rd;
+  assign rd_info.last = natural_rd ? natural_rd_last : interleaved_rd_last;
+  assign rd_info.word = IN_ADDR_W'(rd_word_q);
+  assign rd_info.step = rd_step_q;
+  assign rd_info.bit_sel = agen_index[TX_BIT_SEL_W-1:0];
 
-  always_ff @(posedge clk_i) begin
-    if (natural_rd || interleaved_rd) begin
-      s1_last_q <= natural_rd ? natural_rd_last : interleaved_rd_last;
-      s1_word_q <= IN_ADDR_W'(rd_word_q);
-      s1_step_q <= rd_step_q;
-      s1_bit_q  <= agen_index[TX_BIT_SEL_W-1:0];
-    end
-  end
+  kfec_enc_read #(
+      .INFO_W($bits(read_info_t))
+  ) u_read (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .job_drop_i      (job_drop_i),
+      .rd_i            (natural_rd || interleaved_rd),
+      .rd_info_i       (rd_info),
+      .in_enc_rd_data_i(in_enc_rd_data_i),
+      .s2_valid_o      (s2_valid),
+      .s2_info_o       (s2_info),
+      .s2_data_o       (s2_data)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (s1_natural_q || s1_interleaved_q) begin
-      s2_last_q <= s1_last_q;
-      s2_word_q <= s1_word_q;
-      s2_step_q <= s1_step_q;
-      s2_bit_q  <= s1_bit_q;
-      s2_data_q <= in_enc_rd_data_i;
-    end
-  end
+  assign s2_natural = s2_valid && !s2_info.interleaved;
+  assign s2_interleaved = s2_valid && s2_info.interleaved;
 
   // CONSTITUENT ENCODER 1
   logic      [STATE_W-1:0] enc1_state_q;
   rsc_word_t               enc1_word;
   rsc_tail_t               enc1_tail_q;
 
-  assign enc1_word = rsc_word(enc1_state_q, s2_data_q, s2_last_q && half_last_q);
+  assign enc1_word = rsc_word(enc1_state_q, s2_data, s2_info.last && half_last_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enc1_state_q <= '0;
-    end else if (accept || s2_natural_q) begin
+    end else if (accept || s2_natural) begin
       enc1_state_q <= accept ? '0 : enc1_word.state;
     end
   end
@@ -255,7 +246,7 @@ module kfec_turbo_enc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enc1_tail_q <= '0;
-    end else if (s2_natural_q && s2_last_q) begin
+    end else if (s2_natural && s2_info.last) begin
       enc1_tail_q <= rsc_tail(enc1_word.state);
     end
   end
@@ -268,20 +259,20 @@ module kfec_turbo_enc
   logic                      enc2_word_end;
   rsc_tail_t                 enc2_tail_q;
 
-  assign enc2_step = rsc_step(enc2_state_q, s2_data_q[s2_bit_q]);
+  assign enc2_step = rsc_step(enc2_state_q, s2_data[s2_info.bit_sel]);
 
   always_comb begin
     enc2_parity = enc2_parity_q;
-    enc2_parity[s2_step_q[TX_BIT_SEL_W-1:0]] = enc2_step[0];
+    enc2_parity[s2_info.step[TX_BIT_SEL_W-1:0]] = enc2_step[0];
   end
 
-  assign enc2_word_end = s2_interleaved_q
-      && ((s2_step_q[TX_BIT_SEL_W-1:0] == TX_BIT_SEL_W'(TX_WORD_W - 1)) || s2_last_q);
+  assign enc2_word_end = s2_interleaved
+      && ((s2_info.step[TX_BIT_SEL_W-1:0] == TX_BIT_SEL_W'(TX_WORD_W - 1)) || s2_info.last);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enc2_state_q <= '0;
-    end else if (accept || s2_interleaved_q) begin
+    end else if (accept || s2_interleaved) begin
       enc2_state_q <= accept ? '0 : enc2_step[STATE_W:1];
     end
   end
@@ -289,7 +280,7 @@ module kfec_turbo_enc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enc2_parity_q <= '0;
-    end else if (s2_interleaved_q) begin
+    end else if (s2_interleaved) begin
       enc2_parity_q <= enc2_parity;
     end
   end
@@ -297,7 +288,7 @@ module kfec_turbo_enc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enc2_tail_q <= '0;
-    end else if (s2_interleaved_q && s2_last_q) begin
+    end else if (s2_interleaved && s2_info.last) begin
       enc2_tail_q <= rsc_tail(enc2_step[STATE_W:1]);
     end
   end
@@ -305,16 +296,16 @@ module kfec_turbo_enc
   // CODED MEMORY WRITES
   always_comb begin
     enc_coded_wr_en_o   = 1'b0;
-    enc_coded_wr_addr_o = s2_word_q;
+    enc_coded_wr_addr_o = s2_info.word;
     enc_coded_wr_data_o = '0;
     enc_coded_wr_mask_o = '0;
-    if (s2_natural_q) begin
+    if (s2_natural) begin
       enc_coded_wr_en_o   = 1'b1;
-      enc_coded_wr_data_o = {{TX_WORD_W{1'b0}}, enc1_word.parity, s2_data_q};
+      enc_coded_wr_data_o = {{TX_WORD_W{1'b0}}, enc1_word.parity, s2_data};
       enc_coded_wr_mask_o = {{TX_WORD_W{1'b0}}, {2 * TX_WORD_W{1'b1}}};
     end else if (enc2_word_end) begin
       enc_coded_wr_en_o   = 1'b1;
-      enc_coded_wr_addr_o = IN_ADDR_W'(s2_step_q >> TX_BIT_SEL_W);
+      enc_coded_wr_addr_o = IN_ADDR_W'(s2_info.step >> TX_BIT_SEL_W);
       enc_coded_wr_data_o = {enc2_parity, {2 * TX_WORD_W{1'b0}}};
       enc_coded_wr_mask_o = {{TX_WORD_W{1'b1}}, {2 * TX_WORD_W{1'b0}}};
     end
@@ -326,13 +317,13 @@ module kfec_turbo_enc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       coded_valid_q <= 1'b0;
-    end else if ((s2_interleaved_q && s2_last_q && !job_drop_i) || handover) begin
+    end else if ((s2_interleaved && s2_info.last && !job_drop_i) || handover) begin
       coded_valid_q <= !handover;
     end
   end
 
-  assign enc_seg_release_o = (enc_state_q == ENC_INTERLEAVED_DRAIN) && s2_interleaved_q
-      && s2_last_q;
+  assign enc_seg_release_o = (enc_state_q == ENC_INTERLEAVED_DRAIN) && s2_interleaved
+      && s2_info.last;
   assign enc_rm_coded_valid_o = coded_valid_q;
 
   // Tail bits in the order of the specification's stream table.

@@ -4,6 +4,7 @@ rtl/kfec_crc.sv
 rtl/kfec_qpp_agen.sv
 rtl/kfec_tx_seg_gather.sv
 rtl/kfec_tx_seg.sv
+rtl/kfec_enc_read.sv
 rtl/kfec_turbo_enc.sv
 rtl/kfec_cc_enc.sv
 rtl/kfec_rate_match_walk.sv
