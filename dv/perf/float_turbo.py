@@ -18,7 +18,7 @@ EXTRINSIC_MIN, EXTRINSIC_MAX = -128, 127
 KNOWN_OTHER = -128
 FLOAT_NEGATIVE = -1.0e30
 TARGET_FER = 0.01
-QPP_TABLE = pathlib.Path(__file__).resolve().parents[1] / "fixtures" / "qpp_table.txt"
+QPP_TABLE = pathlib.Path(__file__).resolve().parents[1] / "tests" / "fixtures" / "qpp_table.txt"
 
 # TRELLIS
 # State 4 s1 + 2 s2 + s3; a = u ^ s2 ^ s3, p = a ^ s1 ^ s3, next (a, s1, s2).

@@ -621,10 +621,12 @@ endclass
 class kfec_ref_desc_builder;
 
   // QPP TABLE
-  // Path from +qpp_table=..., else dv/fixtures/qpp_table.txt from the working directory.
+  // Path from +qpp_table=..., else dv/tests/fixtures/qpp_table.txt from the working directory.
   static function bit load_table(string path = "");
     if (kfec_ref_qpp::table_k.size() > 0) return 1;
-    if (path == "" && !$value$plusargs("qpp_table=%s", path)) path = "dv/fixtures/qpp_table.txt";
+    if (path == "" && !$value$plusargs("qpp_table=%s", path)) begin
+      path = "dv/tests/fixtures/qpp_table.txt";
+    end
     if (!kfec_ref_qpp::load_table(path)) begin
       $display("kfec_ref_desc_builder: cannot read QPP table %s", path);
       return 0;

@@ -15,7 +15,7 @@ class kfec_tb_tests;
 
   // HELPERS
   function void load_sizes();
-    string path = "dv/fixtures/qpp_table.txt";
+    string path = "dv/tests/fixtures/qpp_table.txt";
     string line;
     int fd;
     int unsigned k;

@@ -11,7 +11,7 @@ class tb_settings;
   bit idle_garbage = 1'b0;  // random record while ldr_dec_cb_valid_i is low
   bit one_at_a_time = 1'b0;  // next record only after the previous copy was read
   longint unsigned progress_limit = 400000;  // cycles without a handed-out block
-  string table_path = "dv/fixtures/qpp_table.txt";
+  string table_path = "dv/tests/fixtures/qpp_table.txt";
 endclass
 
 // ONE CODE BLOCK, STIMULUS AND EXPECTATION
