@@ -23,5 +23,5 @@ Weaknesses
 * The loader has one write port and one read port into the LLR input buffer, so the clear, the HARQ gather and the write-back each take 2K + 12 cycles. A K = 6,144 block takes about 43,100 cycles to load, inside the 49,890-cycle decode but with less margin than planned. With CRC early termination at high SNR the loader, not the decoder, sets the throughput.
 * The turbo decoder and the Viterbi decoder take turns on the LLR buffer, so a turbo block and a convolutional block never decode at the same time.
 * The transmit path takes one job at a time, and the encoding of block r + 1 waits for the rate matching of block r. No transmit throughput is specified.
-* Mutant ``tx-03`` survives and is waived. The flag it changes only gates the encoders' ready, which both encoders ignore while a job is dropped, and the drop lasts until the flag is clear again. We found no proof from reset: eqy starts unmatched flops at arbitrary values.
+* Mutant ``tx-03`` survives and is waived. The flag it changes only gates the encoders' ready, which both encoders ignore while a job is dropped, and the drop lasts until the flag is clear again. eqy finds no proof, because it starts unmatched flops at arbitrary values. An SBY proof at reduced sizes (``dv/mutants/eqy/tx-03.sby``) shows that the changed flag never differs from the real one while a block waits for an encoder outside a drop, which is the invariant the argument rests on.
 * Hold slack at the fast corner after synthesis is -0.26 ns on SRAM macro inputs, before clock-tree synthesis. It is expected to close in layout, which has not been run.
