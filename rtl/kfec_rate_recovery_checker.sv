@@ -128,6 +128,24 @@ module kfec_rate_recovery_checker
       && (wb_pending_q != '1))
   else $error("HARQ write-back count out of range");
 
+  // The same order counted at the ports, apart from the unit's own count.
+  logic [WB_COUNT_W-1:0] wb_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_open_q <= '0;
+    end else begin
+      wb_open_q <= wb_open_q
+          + WB_COUNT_W'(rx_dma_harq_wr_req_valid_o && dma_rx_harq_wr_req_ready_i)
+          - WB_COUNT_W'(dma_rx_harq_wr_done_valid_i);
+    end
+  end
+
+  a_gather_behind_responses :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
+    !(rx_dma_harq_rd_req_valid_o && wb_open_q != '0))
+  else $error("HARQ gather requested with %0d write-backs awaiting their response", wb_open_q);
+
   // STAGING RAM
   // The gather writes only an empty staging RAM, within the block; the walk
   // reads only a full one, within the block.
