@@ -58,7 +58,7 @@ FLOW_ENV = KFEC_ROOT=$(CURDIR) KFEC_TOP=$(TOP) KFEC_TOP_PARAMS="$(subst =, ,$(su
 	KFEC_INCLUDE_DIRS="$$(sed -n 's/^+incdir+//p' $(SYNTH_WORK)/elab/files.f | tr '\n' ' ')" \
 	KFEC_MACROS="$$(tr '\n' ' ' < $(SYNTH_WORK)/elab/macros.txt)"
 
-.PHONY: all lint test elab synth sta-report pnr layout coverage mutants mutants-equivalence clean
+.PHONY: all lint test elab formal synth sta-report pnr layout coverage mutants mutants-equivalence clean
 
 all: lint test elab
 
@@ -182,6 +182,12 @@ layout:
 coverage:
 	@COVERAGE=1 TEST_TIMEOUT=$${TEST_TIMEOUT:-3600} JOBS=$(JOBS) BUILD_ROOT=$(BUILD_DIR)/coverage dv/run_tests.sh; \
 	tests=$$?; python3 dv/coverage/report.py $(BUILD_DIR)/coverage && exit $$tests
+
+# SymbiYosys proofs of dv/formal/*/, JOBS tasks at a time; PROOF=<folder> narrows them
+PROOF ?=
+
+formal:
+	@JOBS=$(JOBS) BUILD_ROOT=$(BUILD_DIR)/formal dv/formal/run_formal.sh $(PROOF)
 
 # Mutants from dv/mutants/mutants.tsv, each in a copy of the tree under build/mutants/
 mutants:
