@@ -559,6 +559,8 @@ class tb_env;
                       ));
   endtask
 
+  `include "tb_turbo_dec_cover.svh"
+
   task count_reads();
     read_last = 0;
     read_starts.delete();
@@ -654,6 +656,7 @@ class tb_env;
       "window5": test_window5();
       "stall": test_stall();
       "kill": test_kill();
+      "kill_waiting": test_kill_waiting();
       "single": test_single();
       "reset": test_reset();
       "throughput": test_throughput();
