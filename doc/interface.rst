@@ -114,7 +114,11 @@ offset   name                  access  counts
 0x7C     ``STAT_CLEAR``        WO      [0] write 1 to clear the five counters of the queue; reads zero
 =======  ====================  ======  ================================================================
 
-Every counter saturates at ``0xFFFFFFFF`` and resets to zero. A write loads the written value and can be made in any queue state. When a write or a clear meets an update in one cycle, the counter takes the written value (zero for a clear) plus the update, saturated, so no completion is lost. Offsets 0x54 to 0x78 are reserved and read zero with SLVERR, like any unmapped address.
+Every counter saturates at ``0xFFFFFFFF`` and resets to zero. Only a reset, a write or a clear sets it back, so a write to the ring registers leaves it as it is. An entry whose write fails is not counted, because ``CQ_TAIL`` does not advance. ABORTED entries count in ``STAT_JOBS``, ``STAT_CBS`` and ``STAT_HALF_ITERS`` only.
+
+A write loads the written value and can be made in any queue state. Bits 31:1 of ``STAT_CLEAR`` are ignored, and a write with bit 0 low changes nothing and completes with OKAY. A write or a clear takes effect at the clock edge at which its write response becomes valid, and an update at the edge at which ``CQ_TAIL`` advances. When the two fall on one edge, the counter takes the written value (zero for a clear) plus the update, saturated, so no completion is lost.
+
+Offsets 0x54 to 0x78 are reserved. A read returns zero with SLVERR and a write completes with SLVERR, like any unmapped address.
 
 Rings
 -----

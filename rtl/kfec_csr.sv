@@ -61,13 +61,20 @@ module kfec_csr
     output logic [     IRQ_W-1:0]                   csr_irq_clear_o,
     output logic [NUM_QUEUES-1:0][COAL_COUNT_W-1:0] csr_irq_coal_count_o,
     output logic [NUM_QUEUES-1:0][COAL_TIMER_W-1:0] csr_irq_coal_timer_o,
-    input  logic [     IRQ_W-1:0]                   irq_csr_status_i
+    input  logic [     IRQ_W-1:0]                   irq_csr_status_i,
+
+    // RETIRED COMPLETION ENTRIES
+    input logic                    sched_csr_retire_valid_i,
+    input logic      [QUEUE_W-1:0] sched_csr_retire_queue_i,
+    input kfec_cqe_t               sched_csr_retire_entry_i
 );
 
   localparam int unsigned SQ_ALIGN = 6;  // 64-byte descriptors
   localparam int unsigned CQ_ALIGN = 4;  // 16-byte completion entries
   localparam int unsigned WORD = 32;
   localparam int unsigned QUEUE_OFFSET_W = 7;  // 0x80 bytes per queue
+  localparam int unsigned NUM_STATS = 5;  // counters per queue
+  localparam int unsigned STAT_INDEX_W = 3;
 
   localparam logic [WORD-1:0] ID_VALUE = 32'h4B46_4543;
   localparam logic [WORD-1:0] VERSION_VALUE = 32'h0001_0000;
@@ -98,7 +105,9 @@ module kfec_csr
   localparam logic [QUEUE_OFFSET_W-1:0] OFFSET_ERR_ADDR_LO = 7'h34;
   localparam logic [QUEUE_OFFSET_W-1:0] OFFSET_ERR_ADDR_HI = 7'h38;
   localparam logic [QUEUE_OFFSET_W-1:0] OFFSET_ERR_INFO = 7'h3C;
-  localparam logic [QUEUE_OFFSET_W-1:0] OFFSET_RESERVED = 7'h40;  // statistics window up to 0x7F
+  localparam logic [QUEUE_OFFSET_W-1:0] OFFSET_STAT_FIRST = 7'h40;
+  localparam logic [QUEUE_OFFSET_W-1:0] OFFSET_STAT_LAST = 7'h50;
+  localparam logic [QUEUE_OFFSET_W-1:0] OFFSET_STAT_CLEAR = 7'h7C;
 
   // FIELDS
   localparam int unsigned RING_SQ_LSB = 0;
@@ -110,6 +119,7 @@ module kfec_csr
   localparam int unsigned STATUS_PHASE = 16;
   localparam int unsigned ERR_KIND_LSB = 8;
   localparam int unsigned ERR_VALID = 31;
+  localparam int unsigned STAT_CLEAR_BIT = 0;
 
   typedef enum logic [4:0] {
     REG_NONE,
@@ -133,12 +143,14 @@ module kfec_csr
     REG_ERR_ADDR_LO,
     REG_ERR_ADDR_HI,
     REG_ERR_INFO,
-    REG_RESERVED
+    REG_STAT,
+    REG_STAT_CLEAR
   } kfec_reg_e;
 
   typedef struct packed {
-    kfec_reg_e          name;
-    logic [QUEUE_W-1:0] queue_id;
+    kfec_reg_e               name;
+    logic [QUEUE_W-1:0]      queue_id;
+    logic [STAT_INDEX_W-1:0] stat;      // counter of REG_STAT
   } kfec_reg_sel_t;
 
   function automatic kfec_reg_sel_t decode(input logic [AXIL_ADDR_W-1:2] word);
@@ -149,6 +161,7 @@ module kfec_csr
     offset = word_addr[QUEUE_OFFSET_W-1:0];
     sel.name = REG_NONE;
     sel.queue_id = {word_addr[9], word_addr[7]};
+    sel.stat = STAT_INDEX_W'((offset - OFFSET_STAT_FIRST) >> 2);
     if (word_addr[AXIL_ADDR_W-1:8] == 4'h0) begin
       case (word_addr)
         ADDR_ID: sel.name = REG_ID;
@@ -175,7 +188,9 @@ module kfec_csr
         OFFSET_ERR_ADDR_LO: sel.name = REG_ERR_ADDR_LO;
         OFFSET_ERR_ADDR_HI: sel.name = REG_ERR_ADDR_HI;
         OFFSET_ERR_INFO: sel.name = REG_ERR_INFO;
-        default: sel.name = (offset >= OFFSET_RESERVED) ? REG_RESERVED : REG_NONE;
+        OFFSET_STAT_CLEAR: sel.name = REG_STAT_CLEAR;
+        default:
+        sel.name = (offset >= OFFSET_STAT_FIRST && offset <= OFFSET_STAT_LAST) ? REG_STAT : REG_NONE;
       endcase
     end
     return sel;
@@ -345,6 +360,8 @@ module kfec_csr
   logic [NUM_QUEUES-1:0] ring_size_en;
   logic [NUM_QUEUES-1:0] coal_count_en;
   logic [NUM_QUEUES-1:0] coal_timer_en;
+  logic [NUM_QUEUES-1:0][NUM_STATS-1:0] csr_stats_write;
+  logic [NUM_QUEUES-1:0] csr_stats_clear;
 
   assign write_sel = decode(aw_addr_q[AXIL_ADDR_W-1:2]);
   assign write_state = sched_csr_state_i[write_sel.queue_id];
@@ -360,7 +377,8 @@ module kfec_csr
       write_error = 1'b1;
     end else begin
       case (write_sel.name)
-        REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_SQ_TAIL, REG_CQ_HEAD, REG_COAL_COUNT, REG_COAL_TIMER:
+        REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_SQ_TAIL, REG_CQ_HEAD, REG_COAL_COUNT, REG_COAL_TIMER,
+            REG_STAT, REG_STAT_CLEAR:
         write_error = 1'b0;
         REG_SQ_BASE_LO, REG_SQ_BASE_HI, REG_CQ_BASE_LO, REG_CQ_BASE_HI:
         write_error = write_state != QUEUE_IDLE;
@@ -390,6 +408,8 @@ module kfec_csr
     csr_sched_sq_tail_write_o = '0;
     csr_sched_cq_head_write_o = '0;
     csr_sched_ctrl_write_o = '0;
+    csr_stats_write = '0;
+    csr_stats_clear = '0;
     if (write_ok) begin
       case (write_sel.name)
         REG_IRQ_STATUS: csr_irq_clear_o = w_data_q[IRQ_W-1:0];
@@ -404,6 +424,8 @@ module kfec_csr
         REG_CTRL: csr_sched_ctrl_write_o[write_sel.queue_id] = 1'b1;
         REG_COAL_COUNT: coal_count_en[write_sel.queue_id] = 1'b1;
         REG_COAL_TIMER: coal_timer_en[write_sel.queue_id] = 1'b1;
+        REG_STAT: csr_stats_write[write_sel.queue_id][write_sel.stat] = 1'b1;
+        REG_STAT_CLEAR: csr_stats_clear[write_sel.queue_id] = w_data_q[STAT_CLEAR_BIT];
         default: ;
       endcase
     end
@@ -493,6 +515,24 @@ module kfec_csr
   assign csr_irq_coal_count_o = coal_count_q;
   assign csr_irq_coal_timer_o = coal_timer_q;
 
+  // STATISTICS
+  logic [NUM_QUEUES-1:0][NUM_STATS-1:0][WORD-1:0] stats_csr_count;
+
+  kfec_stats #(
+      .NUM_STATS(NUM_STATS),
+      .STAT_W   (WORD)
+  ) u_stats (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .sched_stats_retire_valid_i(sched_csr_retire_valid_i),
+      .sched_stats_retire_queue_i(sched_csr_retire_queue_i),
+      .sched_stats_retire_entry_i(sched_csr_retire_entry_i),
+      .csr_stats_write_i         (csr_stats_write),
+      .csr_stats_clear_i         (csr_stats_clear),
+      .csr_stats_data_i          (w_data_q),
+      .stats_csr_count_o         (stats_csr_count)
+  );
+
   // READ MUX
   kfec_reg_sel_t read_sel;
   logic [QUEUE_W-1:0] read_queue;
@@ -538,7 +578,8 @@ module kfec_csr
         read_data[ERR_KIND_LSB+:ERR_KIND_W] = sched_csr_err_kind_i[read_queue];
         read_data[ERR_VALID] = sched_csr_err_valid_i[read_queue];
       end
-      REG_RESERVED: read_data = '0;
+      REG_STAT: read_data = stats_csr_count[read_queue][read_sel.stat];
+      REG_STAT_CLEAR: read_data = '0;
       default: read_error = 1'b1;
     endcase
   end

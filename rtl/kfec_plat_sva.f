@@ -1,3 +1,4 @@
 rtl/kfec_csr_checker.sv
+rtl/kfec_stats_checker.sv
 rtl/kfec_queue_sched_checker.sv
 rtl/kfec_irq_checker.sv

@@ -67,6 +67,11 @@ module kfec_queue_sched
     output logic [NUM_QUEUES-1:0] sched_irq_entry_error_o,
     output logic [NUM_QUEUES-1:0] sched_irq_queue_error_o,
 
+    // RETIRED COMPLETION ENTRIES
+    output logic                    sched_csr_retire_valid_o,
+    output logic      [QUEUE_W-1:0] sched_csr_retire_queue_o,
+    output kfec_cqe_t               sched_csr_retire_entry_o,
+
     // POWER CONTROL
     output logic sched_jobs_in_flight_o,
     output logic sched_work_pending_o
@@ -642,6 +647,11 @@ module kfec_queue_sched
   assign sched_dma_wr_beat_o.data = writer_beat_second_q ? writer_entry_q[2*BEAT_W-1:BEAT_W]
       : writer_entry_q[BEAT_W-1:0];
   assign sched_dma_wr_beat_o.last = writer_beat_second_q;
+
+  // RETIRED COMPLETION ENTRIES
+  assign sched_csr_retire_valid_o = writer_done && !writer_fail;
+  assign sched_csr_retire_queue_o = writer_queue_q;
+  assign sched_csr_retire_entry_o = writer_entry_q;
 
   // REGISTER VIEW
   assign sched_csr_state_o = state_q;

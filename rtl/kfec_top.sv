@@ -126,6 +126,9 @@ module kfec_top
   logic                                                  sched_jobs_in_flight;
   logic                                                  sched_work_pending;
   logic                                                  irq_timer_running;
+  logic                                                  sched_csr_retire_valid;
+  logic               [   QUEUE_W-1:0]                   sched_csr_retire_queue;
+  kfec_cqe_t                                             sched_csr_retire_entry;
 
   logic                                                  sched_fetch_valid;
   logic                                                  fetch_sched_ready;
@@ -192,7 +195,10 @@ module kfec_top
       .csr_irq_clear_o          (csr_irq_clear),
       .csr_irq_coal_count_o     (csr_irq_coal_count),
       .csr_irq_coal_timer_o     (csr_irq_coal_timer),
-      .irq_csr_status_i         (irq_csr_status)
+      .irq_csr_status_i         (irq_csr_status),
+      .sched_csr_retire_valid_i (sched_csr_retire_valid),
+      .sched_csr_retire_queue_i (sched_csr_retire_queue),
+      .sched_csr_retire_entry_i (sched_csr_retire_entry)
   );
 
   // DMA CLIENT BUSES
@@ -274,6 +280,9 @@ module kfec_top
       .sched_irq_entry_o         (sched_irq_entry),
       .sched_irq_entry_error_o   (sched_irq_entry_error),
       .sched_irq_queue_error_o   (sched_irq_queue_error),
+      .sched_csr_retire_valid_o  (sched_csr_retire_valid),
+      .sched_csr_retire_queue_o  (sched_csr_retire_queue),
+      .sched_csr_retire_entry_o  (sched_csr_retire_entry),
       .sched_jobs_in_flight_o    (sched_jobs_in_flight),
       .sched_work_pending_o      (sched_work_pending)
   );

@@ -44,6 +44,12 @@
 #define KFEC_ERR_INFO               0x3Cu
 #define KFEC_STATS_FIRST            0x40u
 #define KFEC_STATS_LAST             0x7Cu
+#define KFEC_STAT_JOBS              0x40u
+#define KFEC_STAT_CBS               0x44u
+#define KFEC_STAT_CRC_FAIL          0x48u
+#define KFEC_STAT_ERRORS            0x4Cu
+#define KFEC_STAT_HALF_ITERS        0x50u
+#define KFEC_STAT_CLEAR             0x7Cu
 
 #define KFEC_SQ_BASE_ALIGN          64u
 #define KFEC_CQ_BASE_ALIGN          16u
@@ -77,6 +83,9 @@
 #define KFEC_STATE_ENABLED          1u
 #define KFEC_STATE_DRAINING         2u
 #define KFEC_STATE_ERROR            3u
+
+#define KFEC_STAT_CLEAR_ALL         0x00000001u
+#define KFEC_STAT_MAX               0xFFFFFFFFu
 
 #define KFEC_COAL_COUNT_MASK        0x000000FFu
 #define KFEC_COAL_TIMER_MASK        0x00FFFFFFu

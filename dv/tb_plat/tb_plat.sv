@@ -44,6 +44,9 @@ module tb_plat;
   logic [NUM_QUEUES-1:0] sched_irq_entry;
   logic [NUM_QUEUES-1:0] sched_irq_entry_error;
   logic [NUM_QUEUES-1:0] sched_irq_queue_error;
+  logic sched_csr_retire_valid;
+  logic [QUEUE_W-1:0] sched_csr_retire_queue;
+  kfec_cqe_t sched_csr_retire_entry;
 
   kfec_csr u_csr (
       .clk_i                    (clk),
@@ -97,7 +100,10 @@ module tb_plat;
       .csr_irq_clear_o          (csr_irq_clear),
       .csr_irq_coal_count_o     (csr_irq_coal_count),
       .csr_irq_coal_timer_o     (csr_irq_coal_timer),
-      .irq_csr_status_i         (irq_csr_status)
+      .irq_csr_status_i         (irq_csr_status),
+      .sched_csr_retire_valid_i (sched_csr_retire_valid),
+      .sched_csr_retire_queue_i (sched_csr_retire_queue),
+      .sched_csr_retire_entry_i (sched_csr_retire_entry)
   );
 
   kfec_queue_sched u_queue_sched (
@@ -153,6 +159,9 @@ module tb_plat;
       .sched_irq_entry_o         (sched_irq_entry),
       .sched_irq_entry_error_o   (sched_irq_entry_error),
       .sched_irq_queue_error_o   (sched_irq_queue_error),
+      .sched_csr_retire_valid_o  (sched_csr_retire_valid),
+      .sched_csr_retire_queue_o  (sched_csr_retire_queue),
+      .sched_csr_retire_entry_o  (sched_csr_retire_entry),
       .sched_jobs_in_flight_o    (vif.jobs_in_flight),
       .sched_work_pending_o      (vif.work_pending)
   );
@@ -305,8 +314,14 @@ module tb_plat;
       expect_reg(queue_reg(q, ERR_ADDR_LO), 32'h0);
       expect_reg(queue_reg(q, ERR_ADDR_HI), 32'h0);
       expect_reg(queue_reg(q, ERR_INFO), 32'h0);
-      for (int unsigned offset = 'h40; offset < 'h80; offset += 4) begin
+      for (int unsigned offset = STAT_JOBS; offset <= STAT_HALF_ITERS; offset += 4) begin
         expect_reg(queue_reg(q, offset), 32'h0);
+      end
+      expect_reg(queue_reg(q, STAT_CLEAR), 32'h0);
+      for (
+          int unsigned offset = STAT_RESERVED_FIRST; offset <= STAT_RESERVED_LAST; offset += 4
+      ) begin
+        axil.read_expect(queue_reg(q, offset), 32'h0, SLVERR);
       end
     end
     unmapped = '{12'h008, 12'h00C, 12'h018, 12'h0FC, 12'h300, 12'h37C, 12'h400, 12'h800, 12'hFFC};
@@ -367,8 +382,9 @@ module tb_plat;
         queue_reg(1, ERR_ADDR_LO),
         queue_reg(1, ERR_ADDR_HI),
         queue_reg(1, ERR_INFO),
-        queue_reg(1, 'h40),
-        queue_reg(1, 'h7C),
+        queue_reg(1, STAT_RESERVED_FIRST),
+        queue_reg(1, 'h68),
+        queue_reg(1, STAT_RESERVED_LAST),
         12'h008,
         12'h300,
         12'hFFC
@@ -1372,6 +1388,7 @@ module tb_plat;
     join
     stop_handler();
     wait_quiet();
+    check_all_stats("after random traffic");
     foreach (queues[q]) begin
       axil.read_value(queue_reg(q, STATUS), value);
       check(int'(value[1:0]) == STATE_ENABLED && value[6:4] == 0, $sformatf(
@@ -1380,6 +1397,208 @@ module tb_plat;
       queues[q].stop();
       queues[q].wait_state(STATE_IDLE);
     end
+  endtask
+
+  // STATISTICS EDGES
+  // The write of a register takes effect at the edge where its response becomes valid, and a
+  // counter update at the edge where the scheduler takes a good completion-write response.
+  longint unsigned edge_count;
+  longint unsigned write_edge;
+  longint unsigned retire_edge;
+  bit bvalid_before;
+
+  always @(posedge clk) begin
+    edge_count++;
+    if (vif.bvalid && !bvalid_before) write_edge = edge_count - 1;
+    bvalid_before = vif.bvalid;
+    if (vif.rst_ni && vif.done_valid && !vif.done.err) retire_edge = edge_count;
+  end
+
+  task automatic check_all_stats(string when);
+    foreach (queues[q]) queues[q].check_stats(when);
+  endtask
+
+  // TEST: STATISTICS OF EVERY STATUS
+  task automatic test_stats_status();
+    plat_plan plans[$];
+    plat_plan held [$];
+
+    queues[1].configure(sq_region(1), cq_region(1), 4, 4);
+    queues[1].enable();
+    plans = '{quick_plan(5), quick_plan(5), quick_plan(5), quick_plan(5), quick_plan(40)};
+    plans[0].path_status = STATUS_OK;
+    plans[1].path_status = STATUS_CRC_FAIL;
+    plans[2].fetch_status = STATUS_DESC_ERROR;
+    plans[3].fetch_status = STATUS_BUS_ERROR;
+    plans[4].read_error_at = 10;
+    queues[1].submit(plans);
+    queues[1].drain();
+    check_all_stats("after OK, CRC_FAIL, DESC_ERROR and BUS_ERROR entries");
+
+    // aborted jobs
+    env.hold_mask[1] = 1'b1;
+    held = '{quick_plan(40), quick_plan(40)};
+    queues[1].submit(held);
+    wait_dispatched(held);
+    queues[1].abort();
+    queues[1].wait_state(STATE_IDLE);
+    queues[1].drain();
+    env.hold_mask[1] = 1'b0;
+    check_all_stats("after ABORTED entries");
+
+    // a failed completion write and the jobs dropped behind it count nothing
+    queues[1].enable();
+    plans = '{quick_plan(5), quick_plan(200), quick_plan(200)};
+    plans[0].cqe_fail = 1'b1;
+    queues[1].submit(plans);
+    wait_dispatched(plans);
+    queues[1].wait_state(STATE_ERROR);
+    wait_quiet();
+    queues[1].pending.delete();
+    check_all_stats("after a failed completion write and two dropped jobs");
+    queues[1].stop();
+    queues[1].wait_state(STATE_IDLE);
+
+    // each queue counts only its own entries
+    foreach (queues[q]) configure_random(q, 1);
+    foreach (queues[q]) queues[q].enable();
+    fork
+      traffic(0, 40, 40, 10);
+      traffic(1, 40, 40, 10);
+      traffic(3, 40, 40, 10);
+    join
+    wait_quiet();
+    check_all_stats("after traffic on queues 0, 1 and 3");
+  endtask
+
+  // TEST: SATURATION FROM A PRESET
+  task automatic test_stats_saturate();
+    plat_plan plans[$];
+    logic [1:0] resp;
+    logic [31:0] presets[NUM_STATS];
+
+    presets = '{32'hFFFF_FFFE, 32'hFFFF_FFF0, 32'hFFFF_FFFF, 32'hFFFF_FFFE, 32'hFFFF_FF00};
+    queues[2].configure(sq_region(2), cq_region(2), 4, 4);
+    queues[2].enable();
+    foreach (presets[s]) queues[2].stat_write(s, presets[s]);
+    check_all_stats("after the presets");
+
+    plans = '{quick_plan(5), quick_plan(5), quick_plan(5)};
+    foreach (plans[i]) begin
+      plans[i].cb_count   = 8'd16;
+      plans[i].half_iters = 16'd128;
+    end
+    plans[0].path_status  = STATUS_CRC_FAIL;
+    plans[1].fetch_status = STATUS_DESC_ERROR;
+    plans[2].path_status  = STATUS_CRC_FAIL;
+    queues[2].submit(plans);
+    queues[2].drain();
+    foreach (queues[2].stats[s]) begin
+      check(queues[2].stats[s] == STAT_MAX, $sformatf("counter %0d not driven to saturation", s));
+    end
+    check_all_stats("after saturation");
+
+    plans = '{quick_plan(5), quick_plan(5)};
+    plans[0].path_status = STATUS_CRC_FAIL;
+    plans[1].fetch_status = STATUS_BUS_ERROR;
+    queues[2].submit(plans);
+    queues[2].drain();
+    check_all_stats("after more entries at saturation");
+
+    // refused writes change nothing
+    axil.write(queues[2].stat_addr(0), 32'h0, 4'h7, resp);
+    check(resp == SLVERR, "counter write with a partial strobe was not refused");
+    axil.write(queue_reg(2, STAT_CLEAR), 32'h1, 4'h1, resp);
+    check(resp == SLVERR, "clear with a partial strobe was not refused");
+    check_all_stats("after refused writes");
+
+    // a clear needs bit 0 and touches only its own queue
+    queues[0].stat_write(1, 32'h1234_5678);
+    queues[3].stat_write(4, 32'h8765_4321);
+    axil.write_ok(queue_reg(2, STAT_CLEAR), 32'hFFFF_FFFE);
+    check_all_stats("after a clear write with bit 0 low");
+    queues[2].stat_clear();
+    check_all_stats("after a clear of queue 2");
+    expect_reg(queue_reg(2, STAT_CLEAR), 32'h0);
+
+    // the counters keep counting after a clear
+    plans = '{quick_plan(5), quick_plan(5)};
+    queues[2].submit(plans);
+    queues[2].drain();
+    check_all_stats("after entries following a clear");
+  endtask
+
+  // TEST: WRITE OR CLEAR IN THE CYCLE OF AN UPDATE
+  // The write is swept against the completion, so one step of each round meets it exactly.
+  // Rounds 0 to 4 write one counter each, round 5 clears and round 6 writes a value that
+  // the update saturates.
+  localparam int unsigned COLLIDE_ROUNDS = NUM_STATS + 2;
+
+  task automatic test_stats_collide();
+    int unsigned hits[COLLIDE_ROUNDS];
+    string names[COLLIDE_ROUNDS];
+
+    foreach (names[round]) names[round] = $sformatf("write of counter %0d", round);
+    names[NUM_STATS]   = "clear";
+    names[NUM_STATS+1] = "saturating write";
+
+    queues[0].configure(sq_region(0), cq_region(0), 4, 4);
+    queues[0].enable();
+    env.done_latency_min = 0;
+    env.done_latency_max = 0;
+    env.fetch_ready_percent = 100;
+    env.req_ready_percent = 100;
+    env.beat_ready_percent = 100;
+    axil.delay_max = 0;
+    axil.ready_percent = 100;
+    for (int round = 0; round < COLLIDE_ROUNDS; round++) begin
+      for (int delay = 0; delay < 32; delay++) begin
+        plat_plan plans[$];
+        longint unsigned increment[NUM_STATS];
+        longint unsigned written_at;
+        int unsigned index;
+        logic [31:0] value;
+
+        index = (round < NUM_STATS) ? round : NUM_STATS - 1;
+        value = (round == NUM_STATS + 1) ? 32'hFFFF_FFC0 : rng.next();
+        plans = '{quick_plan(10)};
+        plans[0].fetch_latency = 0;
+        plans[0].half_iters = 16'd100;
+        queues[0].submit(plans);
+        fork
+          begin
+            cycles(delay);
+            if (round == NUM_STATS) axil.write_ok(queue_reg(0, STAT_CLEAR), 32'h1);
+            else axil.write_ok(queues[0].stat_addr(index), value);
+
+            // The edge monitor may run after this process at the response edge.
+            #1;
+            written_at = write_edge;
+          end
+          wait_written(plans);
+        join
+        queues[0].drain();
+
+        // the model counted the entry on top of the old values; redo it from the order seen
+        plat_queue::entry_increments(plans[0].expected(1'b0), increment);
+        if (round == NUM_STATS) begin
+          foreach (increment[s]) queues[0].stats[s] = (written_at > retire_edge) ? 0 : increment[s];
+        end else begin
+          queues[0].stats[index] = (written_at > retire_edge) ? value :
+              plat_queue::saturate(longint'(value) + increment[index]);
+        end
+        if (written_at == retire_edge) hits[round]++;
+        queues[0].check_stats($sformatf(
+                              "after a %s %0d cycles from the update",
+                              names[round],
+                              int'(written_at) - int'(retire_edge)
+                              ));
+      end
+    end
+    foreach (hits[round]) begin
+      check(hits[round] > 0, $sformatf("no %s met an update in one cycle", names[round]));
+    end
+    $display("steps that met an update in one cycle, by round: %p", hits);
   endtask
 
   // RUN
@@ -1429,6 +1648,9 @@ module tb_plat;
           "port_close": test_port_close();
           "reset_traffic": test_reset_traffic();
           "random_traffic": test_random_traffic();
+          "stats_status": test_stats_status();
+          "stats_saturate": test_stats_saturate();
+          "stats_collide": test_stats_collide();
           default: check(0, {"unknown test ", test_name});
         endcase
       end

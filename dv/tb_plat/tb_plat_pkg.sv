@@ -24,6 +24,17 @@ package tb_plat_pkg;
   localparam int unsigned ERR_ADDR_LO = 'h34;
   localparam int unsigned ERR_ADDR_HI = 'h38;
   localparam int unsigned ERR_INFO = 'h3C;
+  localparam int unsigned STAT_JOBS = 'h40;
+  localparam int unsigned STAT_CBS = 'h44;
+  localparam int unsigned STAT_CRC_FAIL = 'h48;
+  localparam int unsigned STAT_ERRORS = 'h4C;
+  localparam int unsigned STAT_HALF_ITERS = 'h50;
+  localparam int unsigned STAT_RESERVED_FIRST = 'h54;
+  localparam int unsigned STAT_RESERVED_LAST = 'h78;
+  localparam int unsigned STAT_CLEAR = 'h7C;
+
+  localparam int unsigned NUM_STATS = 5;
+  localparam longint unsigned STAT_MAX = 64'hFFFF_FFFF;
 
   localparam logic [31:0] ID_VALUE = 32'h4B46_4543;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
@@ -711,6 +722,7 @@ package tb_plat_pkg;
     plat_plan pending[$];
     int unsigned completed;
     int unsigned errors;
+    longint unsigned stats[NUM_STATS];  // expected counters, from the checked entries
 
     function new(int unsigned q, plat_env env, plat_axil axil);
       this.q = q;
@@ -818,6 +830,53 @@ package tb_plat_pkg;
       axil.write_ok(addr(SQ_TAIL), sq_tail);
     endtask
 
+    // STATISTICS MODEL
+    // Counters are in register order, each saturating at 2^32 - 1.
+    static function void entry_increments(kfec_cqe_t entry,
+                                          output longint unsigned increment[NUM_STATS]);
+      increment[0] = 1;
+      increment[1] = entry.cb_count;
+      increment[2] = entry.status == 8'(STATUS_CRC_FAIL);
+      increment[3] = entry.status == 8'(STATUS_DESC_ERROR) || entry.status == 8'(STATUS_BUS_ERROR);
+      increment[4] = entry.half_iters;
+    endfunction
+
+    function void count_entry(kfec_cqe_t entry);
+      longint unsigned increment[NUM_STATS];
+      entry_increments(entry, increment);
+      foreach (stats[s]) stats[s] = saturate(stats[s] + increment[s]);
+    endfunction
+
+    static function longint unsigned saturate(longint unsigned value);
+      return value > STAT_MAX ? STAT_MAX : value;
+    endfunction
+
+    function logic [AXIL_ADDR_W-1:0] stat_addr(int unsigned index);
+      return addr(STAT_JOBS + 4 * index);
+    endfunction
+
+    task stat_write(int unsigned index, logic [31:0] value);
+      axil.write_ok(stat_addr(index), value);
+      stats[index] = value;
+    endtask
+
+    task stat_clear();
+      axil.write_ok(addr(STAT_CLEAR), 32'h1);
+      foreach (stats[s]) stats[s] = 0;
+    endtask
+
+    task check_stats(string when);
+      logic [31:0] value;
+      foreach (stats[s]) begin
+        axil.read_value(stat_addr(s), value);
+        if (value !== 32'(stats[s])) begin
+          errors++;
+          $error("%0t: queue %0d counter 0x%02h is 0x%08h %s, expected 0x%08h", $time, q,
+                 STAT_JOBS + 4 * s, value, when, 32'(stats[s]));
+        end
+      end
+    endtask
+
     function void check_entry(kfec_cqe_t got);
       plat_plan  plan;
       kfec_cqe_t expected;
@@ -828,6 +887,7 @@ package tb_plat_pkg;
       end
       plan = pending.pop_front();
       expected = plan.expected(phase);
+      count_entry(expected);
       if (got !== expected) begin
         errors++;
         $error("%0t: queue %0d completion %0d of job 0x%0h\n  got      %p\n  expected %p", $time,
