@@ -207,12 +207,16 @@ module kfec_dma_rd_formal
   // whose response failed, and a client gets one last beat per request.
   always_comb begin
     if (rst_ni) begin
+`ifndef ROUTES
       a_outstanding : assert (!(outstanding_q > COUNT_W'(BURSTS_IN_FLIGHT)));
       a_in_page : assert (!(arvalid && (araddr[2:0] != '0 || arlen >= 8'(BURST_MAX)
           || 10'(araddr[11:3]) + 10'(arlen) >= 10'd512)));
+`endif
+`ifndef BURSTS
       a_error_burst : assert (!(error_valid != expect_valid_q));
       a_error_route : assert (!(error_valid && (error.client != 2'(expect_client_q)
           || error.addr != AXI_ADDR_W'(expect_addr_q))));
+`endif
       c_full : cover (outstanding_q == COUNT_W'(BURSTS_IN_FLIGHT));
       c_long_burst : cover (ar_fire && arlen == 8'(BURST_MAX - 1));
       c_error : cover (error_valid);
@@ -220,6 +224,7 @@ module kfec_dma_rd_formal
     end
   end
 
+`ifndef BURSTS
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_client
     always_comb begin
       if (rst_ni) begin
@@ -227,5 +232,6 @@ module kfec_dma_rd_formal
       end
     end
   end
+`endif
 
 endmodule

@@ -256,18 +256,23 @@ module kfec_dma_wr_formal
   // whose response failed, and each request gets one done, with its own tag.
   always_comb begin
     if (rst_ni) begin
+`ifndef ROUTES
       a_outstanding : assert (!(outstanding_q > COUNT_W'(BURSTS_IN_FLIGHT)));
       a_in_page : assert (!(awvalid && (awaddr[2:0] != '0 || awlen >= 8'(BURST_MAX)
           || 10'(awaddr[11:3]) + 10'(awlen) >= 10'd512)));
+`endif
+`ifndef BURSTS
       a_error_burst : assert (!(error_valid != expect_valid_q));
       a_error_route : assert (!(error_valid && (error.client != 2'(expect_client_q)
           || error.addr != AXI_ADDR_W'(expect_addr_q))));
+`endif
       c_full : cover (outstanding_q == COUNT_W'(BURSTS_IN_FLIGHT));
       c_error : cover (error_valid);
       c_done : cover (done_valid[3] && req_done_ptr_q[3] == 3'd1);
     end
   end
 
+`ifndef BURSTS
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_client
     always_comb begin
       if (rst_ni) begin
@@ -277,5 +282,6 @@ module kfec_dma_wr_formal
       end
     end
   end
+`endif
 
 endmodule

@@ -241,11 +241,12 @@ module kfec_queue_sched_formal
       end
       assume (!env.fetch_result_valid || (order_fetch_q != order_push_q
           && env.fetch_result.tag == order_q[order_fetch_q[ORDER_W-1:0]]));
-      assume (!env.fetch_result_valid || env.fetch_result.status inside {STATUS_OK, STATUS_DESC_ERROR,
-          STATUS_BUS_ERROR});
+      assume (!env.fetch_result_valid
+          || env.fetch_result.status inside {STATUS_OK, STATUS_DESC_ERROR, STATUS_BUS_ERROR});
       assume (!env.tx_result_valid || owes_result_q[env.tx_result.tag]);
       assume (!env.rx_result_valid || owes_result_q[env.rx_result.tag]);
-      assume (!(env.tx_result_valid && env.rx_result_valid && env.tx_result.tag == env.rx_result.tag));
+      assume (!(env.tx_result_valid && env.rx_result_valid
+          && env.tx_result.tag == env.rx_result.tag));
       assume (!env.rd_error_valid || held_q[env.rd_error.tag]);
       assume (!env.wr_error_valid || (env.wr_error.client == 2'(WR_CLIENT_CQE) ? cqe_open_q
           : held_q[env.wr_error.tag]));

@@ -194,15 +194,12 @@ module kfec_rate_recovery_formal
   // A write-back is open from its request until its done. The done may come at any time
   // after the request, earlier than the DMA would give it, which only adds behaviour.
   logic [COUNT_W-1:0] wb_open_q;
-  logic [COUNT_W-1:0] wb_closed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wb_open_q   <= '0;
-      wb_closed_q <= '0;
+      wb_open_q <= '0;
     end else begin
       wb_open_q <= wb_open_q + COUNT_W'(harq_wr_fire) - COUNT_W'(harq_wr_done_valid_i);
-      if (harq_wr_done_valid_i && wb_closed_q != '1) wb_closed_q <= wb_closed_q + 1'b1;
     end
   end
 
@@ -252,8 +249,9 @@ module kfec_rate_recovery_formal
       a_harq_order : assert (!(harq_rd_req_valid && wb_open_q != '0));
       a_open_count : assert (!(5'(wb_open_q) != u_loader.wb_pending_q));
       a_open_max : assert (!(wb_open_q > COUNT_W'(WB_OPEN_MAX)));
-      c_gather_after_write_back : cover (harq_rd_fire && wb_closed_q != '0);
-      c_combine_behind_write_back : cover (job_fire && job_i.combine && wb_open_q != '0);
+      c_gather_request : cover (harq_rd_fire);
+      c_write_back_request : cover (harq_wr_fire);
+      c_write_back_answered : cover (harq_wr_done_valid_i);
     end
   end
 

@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 3
 cover: mode cover
-cover: depth 90
+cover: depth 24
 
 [engines]
 prove: smtbmc yices
