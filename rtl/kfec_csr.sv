@@ -437,8 +437,27 @@ module kfec_csr
   assign csr_sched_ctrl_enable_o = write_enable_bit;
   assign csr_sched_ctrl_abort_o = write_abort_bit;
 
+  // BANK CLOCK GATE
+  // The bank changes only on an applied write, so its clock runs in those cycles. It also runs
+  // in reset and at the first edge after it, so that a simulation from a random initial state,
+  // in which the reset net may never fall, still resets the bank.
+  logic bank_write;
+  logic bank_clock_enable;
+  logic bank_clk;
+
+  assign bank_write = irq_enable_en || |sq_base_lo_en || |sq_base_hi_en || |cq_base_lo_en
+      || |cq_base_hi_en || |ring_size_en || |coal_count_en || |coal_timer_en;
+  assign bank_clock_enable = bank_write || !port_enable_q;
+
+  kfec_clock_gate u_bank_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (bank_clock_enable),
+      .test_en_i(1'b0),
+      .clk_o    (bank_clk)
+  );
+
   // REGISTERS
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge bank_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       irq_enable_q <= '0;
     end else if (irq_enable_en) begin
@@ -447,7 +466,7 @@ module kfec_csr
   end
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge bank_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         sq_base_lo_q[q] <= '0;
       end else if (sq_base_lo_en[q]) begin
@@ -455,7 +474,7 @@ module kfec_csr
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge bank_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         sq_base_hi_q[q] <= '0;
       end else if (sq_base_hi_en[q]) begin
@@ -463,7 +482,7 @@ module kfec_csr
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge bank_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         cq_base_lo_q[q] <= '0;
       end else if (cq_base_lo_en[q]) begin
@@ -471,7 +490,7 @@ module kfec_csr
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge bank_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         cq_base_hi_q[q] <= '0;
       end else if (cq_base_hi_en[q]) begin
@@ -479,7 +498,7 @@ module kfec_csr
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge bank_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         sq_log2_q[q] <= RING_LOG2_RESET;
         cq_log2_q[q] <= RING_LOG2_RESET;
@@ -489,7 +508,7 @@ module kfec_csr
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge bank_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         coal_count_q[q] <= '0;
       end else if (coal_count_en[q]) begin
@@ -497,7 +516,7 @@ module kfec_csr
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge bank_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         coal_timer_q[q] <= '0;
       end else if (coal_timer_en[q]) begin

@@ -32,6 +32,7 @@ module kfec_csr_checker
     input logic                   read_exec_i,
     input logic [ NUM_QUEUES-1:0] sched_commands_i,
     input logic [      IRQ_W-1:0] irq_clear_i,
+    input logic                   bank_write_i,
     input logic                   stats_write_i
 );
 
@@ -170,13 +171,14 @@ module kfec_csr_checker
   a_refused_write_no_effect :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !started_q)
     write_exec_i && write_error_i
-      |-> sched_commands_i == '0 && irq_clear_i == '0 && !stats_write_i)
-  else $error("a refused write reached the queues, the interrupt status or the statistics");
+      |-> sched_commands_i == '0 && irq_clear_i == '0 && !bank_write_i && !stats_write_i)
+  else
+    $error("a refused write reached the queues, the interrupt status, the bank or the statistics");
 
   a_command_needs_write :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !started_q)
-    !write_exec_i |-> sched_commands_i == '0 && irq_clear_i == '0 && !stats_write_i)
-  else $error("queue command, status clear or statistics write without a register write");
+    !write_exec_i |-> sched_commands_i == '0 && irq_clear_i == '0 && !bank_write_i && !stats_write_i)
+  else $error("queue command, status clear, bank or statistics write without a register write");
 
 endmodule
 
@@ -212,5 +214,6 @@ bind kfec_csr kfec_csr_checker u_csr_checker (
     .sched_commands_i(csr_sched_ring_write_o | csr_sched_sq_tail_write_o
         | csr_sched_cq_head_write_o | csr_sched_ctrl_write_o),
     .irq_clear_i(csr_irq_clear_o),
+    .bank_write_i(bank_write),
     .stats_write_i(|{csr_stats_write, csr_stats_clear})
 );

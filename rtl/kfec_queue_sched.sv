@@ -102,6 +102,8 @@ module kfec_queue_sched
     WRITER_WAIT
   } kfec_writer_state_e;
 
+  logic sched_clk;  // gated, every flop below runs on it
+
   // QUEUE REGISTERS
   kfec_queue_state_e [NUM_QUEUES-1:0] state_q;
   logic [NUM_QUEUES-1:0][SQ_INDEX_W-1:0] sq_tail_q;
@@ -192,7 +194,7 @@ module kfec_queue_sched
   assign dispatch_load = !dispatch_valid_q && !tag_used_q[alloc_tag_q] && |queue_ready;
 
   // DISPATCH REGISTER
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge sched_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       dispatch_valid_q <= 1'b0;
     end else if (dispatch_load || fetch_sched_ready_i) begin
@@ -200,7 +202,7 @@ module kfec_queue_sched
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge sched_clk) begin
     if (dispatch_load) begin
       dispatch_q.tag <= alloc_tag_q;
       dispatch_q.queue_id <= dispatch_queue;
@@ -269,7 +271,7 @@ module kfec_queue_sched
     assign retire_here = writer_retire && tag_queue_q[head_tag_q] == QUEUE_W'(q);
     assign cq_tail_next = (cq_tail_q[q] + 1'b1) & cq_mask[q];
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge sched_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         state_q[q] <= QUEUE_IDLE;
       end else begin
@@ -285,7 +287,7 @@ module kfec_queue_sched
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge sched_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         sq_tail_q[q] <= '0;
       end else if (csr_sched_ring_write_i[q]) begin
@@ -295,7 +297,7 @@ module kfec_queue_sched
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge sched_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         sq_next_q[q] <= '0;
       end else if (csr_sched_ring_write_i[q]) begin
@@ -305,7 +307,7 @@ module kfec_queue_sched
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge sched_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         sq_head_q[q] <= '0;
       end else if (csr_sched_ring_write_i[q]) begin
@@ -315,7 +317,7 @@ module kfec_queue_sched
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge sched_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         cq_head_q[q] <= '0;
       end else if (csr_sched_ring_write_i[q]) begin
@@ -325,7 +327,7 @@ module kfec_queue_sched
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge sched_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         cq_tail_q[q] <= '0;
         phase_q[q]   <= 1'b1;
@@ -338,7 +340,7 @@ module kfec_queue_sched
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge sched_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         dropped_q[q] <= '0;
       end else if (csr_sched_ring_write_i[q]) begin
@@ -350,7 +352,7 @@ module kfec_queue_sched
 
     // ERROR LOG
     // A write error wins over a read error of the same queue in the same cycle.
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge sched_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         err_addr_q[q]  <= '0;
         err_kind_q[q]  <= '0;
@@ -401,7 +403,7 @@ module kfec_queue_sched
     assign drop_here = tag_used_q[t] && writer_fail && tag_queue_q[t] == writer_queue_q
         && head_tag_q != TAG_W'(t);
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge sched_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         tag_used_q[t] <= 1'b0;
       end else if (alloc_here || free_here) begin
@@ -409,7 +411,7 @@ module kfec_queue_sched
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge sched_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         tag_queue_q[t] <= '0;
         tag_index_q[t] <= '0;
@@ -419,7 +421,7 @@ module kfec_queue_sched
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge sched_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         tag_fetched_q[t] <= 1'b0;
         tag_fetch_status_q[t] <= STATUS_OK;
@@ -433,7 +435,7 @@ module kfec_queue_sched
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge sched_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         tag_finished_q[t] <= 1'b0;
         tag_result_q[t]   <= '0;
@@ -462,7 +464,7 @@ module kfec_queue_sched
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge sched_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         tag_bus_error_q[t] <= 1'b0;
       end else if (alloc_here || error_here) begin
@@ -470,7 +472,7 @@ module kfec_queue_sched
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge sched_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         tag_aborted_q[t] <= 1'b0;
       end else if (alloc_here) begin
@@ -480,7 +482,7 @@ module kfec_queue_sched
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge sched_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         tag_dropped_q[t] <= 1'b0;
       end else if (alloc_here) begin
@@ -492,7 +494,7 @@ module kfec_queue_sched
 
     // The busy flags are also taken a cycle late, so an error record that arrives with the
     // last response is in the table before the job completes.
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge sched_clk or negedge rst_ni) begin
       if (!rst_ni) begin
         tag_busy_q[t] <= 1'b0;
       end else begin
@@ -508,7 +510,7 @@ module kfec_queue_sched
         && !(head_tag_q == TAG_W'(t) && writer_state_q != WRITER_IDLE);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge sched_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_tag_q <= '0;
     end else if (dispatch_load) begin
@@ -516,7 +518,7 @@ module kfec_queue_sched
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge sched_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       head_tag_q <= '0;
     end else if (tag_free) begin
@@ -590,7 +592,7 @@ module kfec_queue_sched
   assign req_pending_next = writer_req_pending_q && !req_accept;
   assign beat_pending_next = writer_beat_pending_q && !(beat_accept && writer_beat_second_q);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge sched_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       writer_state_q <= WRITER_IDLE;
     end else begin
@@ -603,7 +605,7 @@ module kfec_queue_sched
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge sched_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       writer_req_pending_q  <= 1'b0;
       writer_beat_pending_q <= 1'b0;
@@ -619,7 +621,7 @@ module kfec_queue_sched
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge sched_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       writer_queue_q <= '0;
       writer_index_q <= '0;
@@ -631,7 +633,7 @@ module kfec_queue_sched
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge sched_clk) begin
     if (writer_start) begin
       writer_entry_q <= head_entry;
       writer_addr_q  <= csr_sched_cq_base_i[head_queue]
@@ -652,6 +654,42 @@ module kfec_queue_sched
   assign sched_csr_retire_valid_o = writer_done && !writer_fail;
   assign sched_csr_retire_queue_o = writer_queue_q;
   assign sched_csr_retire_entry_o = writer_entry_q;
+
+  // CLOCK GATE
+  // Each term is a cycle in which some flop of the unit can change. An update that no term
+  // covers would be lost while the clock is off, so every new flop update needs its term.
+  logic [NUM_QUEUES-1:0] queue_settle;
+  logic                  reset_clock_q;
+  logic                  sched_clock_enable;
+
+  // The clock also runs in reset and at the first edge after it, so that a simulation from
+  // a random initial state, in which the reset net may never fall, still resets the unit.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_clock_q <= 1'b1;
+    end else begin
+      reset_clock_q <= 1'b0;
+    end
+  end
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_settle
+    assign queue_settle[q] = state_q[q] == QUEUE_DRAINING && in_flight[q] == '0;
+  end
+
+  assign sched_clock_enable = dispatch_load || dispatch_valid_q || head_ready
+      || writer_state_q != WRITER_IDLE || |queue_settle
+      || |{csr_sched_ring_write_i, csr_sched_sq_tail_write_i, csr_sched_cq_head_write_i,
+           csr_sched_ctrl_write_i}
+      || fetch_sched_result_valid_i || tx_sched_result_valid_i || rx_sched_result_valid_i
+      || dma_sched_rd_error_valid_i || dma_sched_wr_error_valid_i || dma_sched_wr_done_valid_i
+      || |tag_busy_q || |dma_rd_tag_busy_i || |dma_wr_tag_busy_i || reset_clock_q;
+
+  kfec_clock_gate u_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (sched_clock_enable),
+      .test_en_i(1'b0),
+      .clk_o    (sched_clk)
+  );
 
   // REGISTER VIEW
   assign sched_csr_state_o = state_q;

@@ -1414,6 +1414,15 @@ module tb_plat;
     if (vif.rst_ni && vif.done_valid && !vif.done.err) retire_edge = edge_count;
   end
 
+  // GATED CLOCK EDGES
+  int unsigned bank_edges;
+  int unsigned sched_edges;
+  int unsigned stats_edges;
+
+  always @(posedge u_csr.bank_clk) bank_edges++;
+  always @(posedge u_queue_sched.sched_clk) sched_edges++;
+  always @(posedge u_csr.u_stats.stats_clk) stats_edges++;
+
   task automatic check_all_stats(string when);
     foreach (queues[q]) queues[q].check_stats(when);
   endtask
@@ -1601,6 +1610,143 @@ module tb_plat;
     $display("steps that met an update in one cycle, by round: %p", hits);
   endtask
 
+  // TEST: REGISTER-BANK CLOCK GATE
+  task automatic write_at_release(input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] data);
+    vif.rst_ni <= 1'b0;
+    axil.idle();
+    @(posedge clk);
+    axil.lock.get(1);
+    vif.awvalid <= 1'b1;
+    vif.awaddr  <= addr;
+    vif.wvalid  <= 1'b1;
+    vif.wdata   <= data;
+    vif.wstrb   <= 4'hF;
+    vif.bready  <= 1'b1;
+    cycles(3);
+    vif.rst_ni <= 1'b1;
+    fork
+      begin
+        do @(posedge clk); while (!vif.awready);
+        vif.awvalid <= 1'b0;
+      end
+      begin
+        do @(posedge clk); while (!vif.wready);
+        vif.wvalid <= 1'b0;
+      end
+    join
+    do @(posedge clk); while (!vif.bvalid);
+    check(vif.bresp == OKAY, $sformatf("write to 0x%03h at the reset release refused", addr));
+    vif.bready <= 1'b0;
+    axil.lock.put(1);
+    new_queues();
+  endtask
+
+  task automatic test_bank_gate();
+    logic [31:0] expected[logic [AXIL_ADDR_W-1:0]];
+    logic [AXIL_ADDR_W-1:0] addr;
+    logic [1:0] resp;
+    int unsigned bank_before;
+    int unsigned sched_before;
+    int unsigned stats_before;
+    int unsigned writes;
+    int unsigned gap;
+
+    // a write presented in the first cycle after reset, to the bank and to a counter
+    write_at_release(queue_reg(2, SQ_BASE_LO), 32'hABCD_E5C0);
+    expect_reg(queue_reg(2, SQ_BASE_LO), 32'hABCD_E5C0);
+    write_at_release(queue_reg(1, STAT_CBS), 32'h0BAD_F00D);
+    expect_reg(queue_reg(1, STAT_CBS), 32'h0BAD_F00D);
+    expect_reg(queue_reg(2, SQ_BASE_LO), 32'h0);
+
+    for (int round = 0; round < 6; round++) begin
+      bit enabled;
+
+      // every bank register, back to back
+      bank_before = bank_edges;
+      writes = 0;
+      expected[REG_IRQ_ENABLE] = rng.next() & 32'hFF;
+      axil.write_ok(REG_IRQ_ENABLE, expected[REG_IRQ_ENABLE]);
+      writes++;
+      foreach (queues[q]) begin
+        int unsigned sq_log2;
+        int unsigned cq_log2;
+        logic [31:0] value;
+        if (round > 0) begin
+          queues[q].stop();
+          queues[q].wait_state(STATE_IDLE);
+        end
+        value = rng.next();
+        expected[queue_reg(q, SQ_BASE_LO)] = value & 32'hFFFF_FFC0;
+        axil.write_ok(queue_reg(q, SQ_BASE_LO), value);
+        expected[queue_reg(q, SQ_BASE_HI)] = rng.next();
+        axil.write_ok(queue_reg(q, SQ_BASE_HI), expected[queue_reg(q, SQ_BASE_HI)]);
+        value = rng.next();
+        expected[queue_reg(q, CQ_BASE_LO)] = value & 32'hFFFF_FFF0;
+        axil.write_ok(queue_reg(q, CQ_BASE_LO), value);
+        expected[queue_reg(q, CQ_BASE_HI)] = rng.next();
+        axil.write_ok(queue_reg(q, CQ_BASE_HI), expected[queue_reg(q, CQ_BASE_HI)]);
+        sq_log2 = rng.range(1, 8);
+        cq_log2 = rng.range(1, 8);
+        expected[queue_reg(q, RING_SIZE)] = (cq_log2 << 8) | sq_log2;
+        axil.write_ok(queue_reg(q, RING_SIZE), expected[queue_reg(q, RING_SIZE)]);
+        value = rng.next();
+        expected[queue_reg(q, COAL_COUNT)] = value & 32'hFF;
+        axil.write_ok(queue_reg(q, COAL_COUNT), value);
+        value = rng.next();
+        expected[queue_reg(q, COAL_TIMER)] = value & 32'hFF_FFFF;
+        axil.write_ok(queue_reg(q, COAL_TIMER), value);
+        writes += 7;
+      end
+      check(bank_edges - bank_before == writes, $sformatf(
+            "%0d bank clock edges for %0d bank writes", bank_edges - bank_before, writes));
+
+      // refused writes, doorbells, counters and reads leave the bank clock off
+      bank_before  = bank_edges;
+      stats_before = stats_edges;
+      axil.write(queue_reg(1, COAL_TIMER), 32'h0, 4'h3, resp);
+      check(resp == SLVERR, "bank write with a partial strobe was not refused");
+      axil.write_expect(queue_reg(1, RING_SIZE), 32'h0000_0009, SLVERR);
+      axil.write_ok(queue_reg(0, STAT_JOBS), round);
+      axil.write_ok(queue_reg(3, CQ_HEAD), 32'h0);
+      foreach (expected[a]) expect_reg(a, expected[a]);
+      check(bank_edges == bank_before, $sformatf(
+            "%0d bank clock edges without a bank write", bank_edges - bank_before));
+      check(stats_edges - stats_before == 1, $sformatf(
+            "%0d statistics clock edges for one counter write", stats_edges - stats_before));
+
+      // an idle gap, with some queues enabled but empty
+      enabled = round[0];
+      if (enabled) foreach (queues[q]) queues[q].enable();
+      cycles(4);
+      bank_before = bank_edges;
+      sched_before = sched_edges;
+      stats_before = stats_edges;
+      gap = rng.range(50, 600);
+      cycles(gap);
+      check(bank_edges == bank_before && sched_edges == sched_before && stats_edges == stats_before,
+            $sformatf(
+            "clock edges in an idle gap of %0d cycles: bank %0d, queues %0d, statistics %0d",
+            gap,
+            bank_edges - bank_before,
+            sched_edges - sched_before,
+            stats_edges - stats_before
+            ));
+      foreach (expected[a]) expect_reg(a, expected[a]);
+      expect_reg(queue_reg(0, STAT_JOBS), round);
+      expect_reg(queue_reg(1, STAT_CBS), round == 0 ? 32'h0BAD_F00D : 32'h0);
+      if (round == 0) axil.write_ok(queue_reg(1, STAT_CBS), 32'h0);
+    end
+
+    // a job still runs through the queues after the gaps
+    queues[0].stop();
+    queues[0].wait_state(STATE_IDLE);
+    queues[0].configure(sq_region(0), cq_region(0), 3, 3);
+    queues[0].enable();
+    sched_before = sched_edges;
+    run_jobs(0, 3);
+    check(sched_edges > sched_before, "queue clock did not run for a job");
+  endtask
+
   // RUN
   initial begin
     int unsigned watchdog;
@@ -1651,6 +1797,7 @@ module tb_plat;
           "stats_status": test_stats_status();
           "stats_saturate": test_stats_saturate();
           "stats_collide": test_stats_collide();
+          "bank_gate": test_bank_gate();
           default: check(0, {"unknown test ", test_name});
         endcase
       end
