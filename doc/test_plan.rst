@@ -62,3 +62,50 @@ Cover points
 ------------
 
 The test plan's cover points are the cases that must be seen in simulation: every K of the QPP table; rv 0 to 3; E below K, E equal to the buffer size and E above it; filler in block 0; C = 1 and C > 1 with both block sizes; every early-termination mode and a stop in each; K = 40 split across both engines; a 16-bit tail-biting block; every descriptor check failing alone; a bus error on every AXI client; an abort in every path stage; a full CQ; ring wrap on both rings; coalescing by count and by timer; a reset in mid-traffic; and a register access in the first cycle after reset.
+
+Formal properties
+-----------------
+
+``make formal`` runs the SymbiYosys proofs in ``dv/formal``, one folder per unit, ``JOBS`` tasks at a time, and prints one verdict per task. Each harness instantiates the unit at a small size and drives its inputs from free values, kept to legal handshakes by ``assume`` statements. Ghost counters and shadow registers in the harness turn "exactly once" and "in order" into one boolean expression per property, because the ``read_slang`` front end reads only immediate assertions and single-expression clocked assertions. Every property also stands as a concurrent assertion in the unit's bound checker, so the simulation suite checks it as well.
+
+A ``prove`` task is a full proof, by k-induction in smtbmc or by abc pdr. A ``bmc`` task is bounded: no counterexample exists up to its depth, and nothing is claimed beyond it. A task that fails, errors, times out or stays undecided fails the target. Each harness also has a ``cover`` task whose cover statements must all be reached, to show that the events the properties speak about happen under the assumptions.
+
+=============================================================================  ================================  ==================  =============================  ========================================
+property                                                                       unit                              engine              result                         mirrored by
+=============================================================================  ================================  ==================  =============================  ========================================
+a tag goes to a new job only after the old job's entry response or retirement  ``kfec_queue_sched``              abc bmc3            bounded, depth 40 (20 cycles)  ``a_tag_after_response``, ``a_tag_once``
+each queue dispatches its SQ entries in order                                  ``kfec_queue_sched``              abc bmc3            bounded, depth 40 (20 cycles)  ``a_dispatch_sq_order``
+a job ends (entry request or retirement) once, while it holds its tag          ``kfec_queue_sched``              abc bmc3            bounded, depth 40 (20 cycles)  ``a_end_held``
+the jobs of one queue end in SQ order                                          ``kfec_queue_sched``              abc bmc3            bounded, depth 40 (20 cycles)  ``a_end_sq_order``
+a completion entry carries its own job's SQ index                              ``kfec_queue_sched``              abc bmc3            bounded, depth 40 (20 cycles)  ``a_entry_index``
+at most eight bursts outstanding, read and write                               ``kfec_dma_rd``, ``kfec_dma_wr``  abc bmc3            bounded, depth 15              ``a_outstanding``
+no burst crosses 4 KB or exceeds 16 beats, read and write                      ``kfec_dma_rd``, ``kfec_dma_wr``  abc bmc3            bounded, depth 15              ``a_ax_aligned_in_page``, ``a_ax_shape``
+an error record names the ID and address of the burst that failed              ``kfec_dma_rd``, ``kfec_dma_wr``  abc bmc3            bounded, depth 12              ``a_error_record``, ``a_error_burst``
+a read client gets one last beat per accepted request                          ``kfec_dma_rd``                   abc bmc3            bounded, depth 12              ``a_beat_has_request``
+a write client gets one done per accepted request, with its tag                ``kfec_dma_wr``                   abc bmc3            bounded, depth 12              ``a_done_once``, ``a_done_tag``
+QPP addresses at K = 40, 48 and 64 stay below K and form a permutation         ``kfec_qpp_agen``                 smtbmc k-induction  full proof                     ``a_range``, ``a_permutation``
+pi(t + M) = pi(t) + M mod K, so the engines read opposite banks                ``kfec_qpp_agen``                 smtbmc k-induction  full proof                     ``a_bank_apart``, ``a_partner_offset``
+no HARQ gather is requested while a write-back awaits its response             ``kfec_rate_recovery``            smtbmc k-induction  full proof                     ``a_gather_behind_responses``
+QACCEPTn or QDENY answers within 8 cycles of the fall of ``qreqn_i``           ``kfec_power_ctrl``               abc pdr             full proof                     ``a_answer_bound``
+QACCEPTn is never low with a job in flight or an AXI transfer open             ``kfec_power_ctrl``               abc pdr             full proof                     ``a_accept_no_job``
+the register port stays closed while QACCEPTn is low                           ``kfec_power_ctrl``               abc pdr             full proof                     ``a_port_closed_when_stopped``
+=============================================================================  ================================  ==================  =============================  ========================================
+
+Depths are in clock cycles, except for the queue scheduler. It gates its own clock, so its harness runs with ``multiclock on``, steps the clock as a signal and counts two steps per cycle. In its 20 cycles a job is dispatched, fetched, finished and completed, and a later job is retired behind a failed completion write, as its cover task shows. A tag is not yet reused within that depth. The DMA depth of 15 cycles reaches eight bursts in flight with a cycle to spare for a ninth. The error and client rows run as a separate task at 12 cycles, by which the first error record and the first done have been seen. The QPP and loader proofs carry helper assertions (the closed form of the QPP recursion, the loader's own write-back count) that make the properties inductive, and they are checked like the others.
+
+The environment of each harness is:
+
+- queue scheduler: rings of two or four entries, ring registers written only in IDLE, fetch results in dispatch order, one path result per fetched job, DMA errors, busy flags and completion-write responses only for tags and writes in flight, and reset free at any cycle;
+- DMA engines: requests of 1 to 160 bytes below 16 KB, held until taken, and a subordinate that answers only accepted bursts, with ``rlast`` on the last read beat (IDs may interleave) and a write response after the burst's last data beat;
+- loader: turbo decode jobs with K = 40 and up to two code blocks, read data that matches each request, at most two write-back requests held by the DMA, and a write-back done at any time after its request. The LLR gather and the walk are cut out of the model and their done and ready flags left free, which only adds behaviour. The cover task alone also keeps the DMA ready and free of errors, to keep its traces short;
+- QPP generator: K, f1 and f2 from one row of the interleaver table (3GPP TS 36.212, Table 5.1.3-3), with start and advance free;
+- power controller: a requester that keeps the Q-channel protocol, a register port that drains within 3 cycles of closing, and new work only from a register transfer, taking effect at the latest in the cycle after the port is idle.
+
+We checked that each proof can fail by planting one bug in a copy of the unit:
+
+- queue scheduler: the tag freed when the entry is issued rather than at its response fails ``a_end_held``;
+- DMA read engine: a burst not cut at its 16-beat boundary fails ``a_in_page``;
+- DMA write engine: the done taking the tag of entry 0 fails ``a_done_route``;
+- QPP generator: ``pi`` not reduced by K fails ``a_range``, and ``2 f2`` replaced by ``f2`` fails ``a_permutation``;
+- loader: the HARQ unit told that no write-back is open makes the induction step of ``a_harq_order`` fail;
+- power controller: a decision that ignores the previous cycle's work fails ``a_accept_no_job``.
