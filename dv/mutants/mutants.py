@@ -103,9 +103,12 @@ def read_table():
     return [dict(zip(HEADER, line.split("\t"))) for line in lines[1:] if line.strip()]
 
 
-def unit_files(unit):
+def unit_files(source):
+    """Return the RTL files of a file list, or the one RTL file named."""
+    if not source.endswith(".f"):
+        return [source]
     files = []
-    for line in (ROOT / f"rtl/kfec_{unit}.f").read_text().splitlines():
+    for line in (ROOT / source).read_text().splitlines():
         word = line.split("#")[0].split("//")[0].strip()
         if word and not word.startswith("-"):
             files.append(word)
@@ -146,7 +149,8 @@ def shuffled(items, random_source, count):
 
 
 # For every unit of units.txt not yet in the table, shuf draws its share of
-# lines, half in control logic, with a random source derived from seed.txt.
+# lines, by default half of them (rounded up) in control logic, with a random
+# source derived from seed.txt.
 # Each line takes one applicable fault of OPERATORS, chosen by its row number.
 # Rows are only ever appended.
 def draw():
@@ -164,12 +168,14 @@ def draw():
             if not fields or fields[0] in drawn_units:
                 continue
             unit, test, share = fields[0], fields[1], int(fields[2])
+            control_share = int(fields[3]) if len(fields) > 3 else (share + 1) // 2
+            source = fields[4] if len(fields) > 4 else f"rtl/kfec_{unit}.f"
             control, other = [], []
-            for path in unit_files(unit):
+            for path in unit_files(source):
                 unit_control, unit_other = candidate_lines(path)
                 control += [(path, number, text) for number, text in unit_control]
                 other += [(path, number, text) for number, text in unit_other]
-            picked = shuffled(control, random_source.name, (share + 1) // 2)
+            picked = shuffled(control, random_source.name, min(control_share, share))
             picked += shuffled(other, random_source.name, share - len(picked))
             for index, (path, number, text) in enumerate(picked, start=1):
                 code = text.split("//")[0].rstrip()
