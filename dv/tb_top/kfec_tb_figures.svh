@@ -1,7 +1,7 @@
 // DECODING FIGURES
 // The scoreboard holds every figure block against the reference model as well, so a figure
 // cannot pass on a wrong decoder.
-class kfec_tb_figures extends kfec_tb_dec_tests;
+class kfec_tb_figures extends kfec_tb_cover_tests;
   localparam int unsigned THROUGHPUT_TARGET = 52_000;  // cycles per block
   localparam real FER_TARGET = 0.01;
   localparam real ITERATIONS_TARGET = 2.5;

@@ -57,6 +57,7 @@ package kfec_tb_pkg;
   `include "kfec_tb_env.svh"
   `include "kfec_tb_tests.svh"
   `include "kfec_tb_dec_tests.svh"
+  `include "kfec_tb_cover_tests.svh"
   `include "kfec_tb_figures.svh"
   `include "kfec_tb_power_tests.svh"
 endpackage

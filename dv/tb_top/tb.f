@@ -10,4 +10,5 @@ dv/tb_top/kfec_axil_if.sv
 dv/tb_top/kfec_axi_checker.sv
 dv/tb_top/kfec_axil_checker.sv
 dv/tb_top/kfec_qchannel_checker.sv
+dv/tb_top/kfec_tb_cover.sv
 dv/tb_top/tb_top.sv

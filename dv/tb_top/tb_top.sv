@@ -163,6 +163,8 @@ module tb_top;
       .rresp_i  (axil.rresp)
   );
 
+  kfec_tb_cover u_cover (.*);
+
   // Q-CHANNEL
   kfec_qchannel_checker u_qchannel_checker (
       .clk_i           (clk),

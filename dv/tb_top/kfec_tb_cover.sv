@@ -1,0 +1,448 @@
+module kfec_tb_cover (
+    input logic        clk,
+          kfec_sys_if  sys,
+          kfec_axi_if  axi,
+          kfec_axil_if axil
+);
+  import kfec_pkg::*;
+  import kfec_ref_pkg::*;
+
+  localparam int unsigned NUM_K = 188;  // rows of the QPP table
+  localparam int unsigned CQE_BYTES = 16;
+  localparam int unsigned DESC_BYTES = 64;
+  localparam int unsigned NUM_STATS = 5;
+  localparam bit [11:0] STAT_FIRST = 12'h040;
+  localparam bit [11:0] STAT_CLEAR = 12'h07c;
+  localparam bit [11:0] QUEUE_BASE_ADDR = 12'h100;
+
+  typedef struct {
+    bit [1:0] id;
+    longint unsigned addr;
+  } burst_t;
+
+  // COVER GROUPS
+  covergroup turbo_k with function sample(bit decode, int unsigned index);
+    encode: coverpoint index iff (!decode) {bins k[] = {[0 : NUM_K - 1]};}
+    decode: coverpoint index iff (decode) {bins k[] = {[0 : NUM_K - 1]};}
+  endgroup
+
+  covergroup redundancy_version with function sample(bit decode, int unsigned rv);
+    encode: coverpoint rv iff (!decode) {bins rv[] = {[0 : 3]};}
+    decode: coverpoint rv iff (decode) {bins rv[] = {[0 : 3]};}
+  endgroup
+
+  // 0 E below K, 1 E equal to the circular buffer, 2 E above it
+  covergroup e_size with function sample(bit decode, int unsigned relation);
+    encode: coverpoint relation iff (!decode) {
+      bins below_k = {0}; bins equal_buffer = {1}; bins above_buffer = {2};
+    }
+    decode: coverpoint relation iff (decode) {
+      bins below_k = {0}; bins equal_buffer = {1}; bins above_buffer = {2};
+    }
+  endgroup
+
+  covergroup filler_first_block with function sample(bit decode);
+    encode: coverpoint decode {bins seen = {0};}
+    decode: coverpoint decode {bins seen = {1};}
+  endgroup
+
+  // 0 one code block, 1 several of one size, 2 several of both sizes
+  covergroup segmentation with function sample(bit decode, int unsigned shape);
+    encode: coverpoint shape iff (!decode) {bins one_block = {0}; bins both_sizes = {2};}
+    decode: coverpoint shape iff (decode) {bins one_block = {0}; bins both_sizes = {2};}
+  endgroup
+
+  covergroup early_termination with function sample(int unsigned mode, bit stopped);
+    mode: coverpoint mode {bins off = {0}; bins crc = {1}; bins unchanged = {2};}
+    stop: coverpoint mode iff (stopped) {bins crc = {1}; bins unchanged = {2};}
+  endgroup
+
+  covergroup short_blocks with function sample(bit turbo_k40, bit cc_k16, bit decode);
+    turbo_k40_decode: coverpoint turbo_k40 iff (decode) {bins seen = {1};}
+    cc_k16_decode: coverpoint cc_k16 iff (decode) {bins seen = {1};}
+    cc_k16_encode: coverpoint cc_k16 iff (!decode) {bins seen = {1};}
+  endgroup
+
+  covergroup desc_check with function sample(int unsigned check);
+    failing: coverpoint check {
+      bins opcode = {CHECK_OPCODE}; bins tb_size = {CHECK_TB_SIZE};
+      bins tb_crc_len = {CHECK_TB_CRC_LEN}; bins cols = {CHECK_COLS}; bins e0 = {CHECK_E0};
+      bins e1 = {CHECK_E1}; bins c = {CHECK_C}; bins c_minus = {CHECK_C_MINUS};
+      bins filler = {CHECK_FILLER}; bins rv = {CHECK_RV}; bins k_plus = {CHECK_K_PLUS};
+      bins qpp_plus = {CHECK_QPP_PLUS}; bins k_minus = {CHECK_K_MINUS};
+      bins qpp_minus = {CHECK_QPP_MINUS}; bins sizes = {CHECK_SIZES};
+      bins multi_block = {CHECK_MULTI_BLOCK}; bins first_block = {CHECK_FIRST_BLOCK};
+      bins max_iter = {CHECK_MAX_ITER}; bins et_mode = {CHECK_ET_MODE};
+      bins et_crc = {CHECK_ET_CRC}; bins cc_c = {CHECK_CC_C}; bins cc_c_minus = {CHECK_CC_C_MINUS};
+      bins cc_filler = {CHECK_CC_FILLER}; bins cc_k = {CHECK_CC_K};
+      bins cc_k_range = {CHECK_CC_K_RANGE}; bins cc_combine = {CHECK_CC_COMBINE};
+    }
+  endgroup
+
+  covergroup bus_error with function sample(bit write, int unsigned id);
+    read_client: coverpoint id iff (!write) {
+      bins desc_fetch = {0}; bins llr_gather = {1}; bins harq_gather = {2}; bins tb_gather = {3};
+    }
+    write_client: coverpoint id iff (write) {
+      bins harq_write_back = {0}; bins hard_bits = {1}; bins coded_bits = {2};
+      bins completion = {3};
+    }
+  endgroup
+
+  covergroup abort_stage with function sample(int unsigned stage);
+    stage: coverpoint stage {
+      bins desc_fetch = {0}; bins loader = {1}; bins turbo_dec = {2}; bins viterbi = {3};
+      bins rx_output = {4}; bins tx_seg = {5}; bins turbo_enc = {6}; bins cc_enc = {7};
+      bins rate_match = {8};
+    }
+  endgroup
+
+  // 0 CQ full, 1 SQ wrap, 2 CQ wrap, 3 coalescing by count, 4 coalescing by timer
+  covergroup queue_events with function sample(int unsigned event_kind);
+    event_kind: coverpoint event_kind {
+      bins cq_full = {0}; bins sq_wrap = {1}; bins cq_wrap = {2}; bins coalesce_count = {3};
+      bins coalesce_timer = {4};
+    }
+  endgroup
+
+  covergroup reset_events with function sample(int unsigned event_kind);
+    event_kind: coverpoint event_kind {bins mid_traffic = {0}; bins first_cycle_access = {1};}
+  endgroup
+
+  // 0 accept, 1 deny with a job in flight, 2 deny with a pending descriptor,
+  // 3 deny with a coalescing timer running, 4 exit, 5 wake-up while stopped
+  covergroup qchannel with function sample(int unsigned event_kind);
+    event_kind: coverpoint event_kind {
+      bins accept = {0}; bins deny_in_flight = {1}; bins deny_pending = {2}; bins deny_timer = {3};
+      bins exit_stop = {4}; bins wake_up = {5};
+    }
+  endgroup
+
+  covergroup statistics with function sample(int unsigned event_kind);
+    event_kind: coverpoint event_kind {bins clear_in_traffic = {0}; bins saturation = {1};}
+  endgroup
+
+  turbo_k            turbo_k_cover = new;
+  redundancy_version rv_cover = new;
+  e_size             e_size_cover = new;
+  filler_first_block filler_cover = new;
+  segmentation       segmentation_cover = new;
+  early_termination  early_termination_cover = new;
+  short_blocks       short_blocks_cover = new;
+  desc_check         desc_check_cover = new;
+  bus_error          bus_error_cover = new;
+  abort_stage        abort_stage_cover = new;
+  queue_events       queue_cover = new;
+  reset_events       reset_cover = new;
+  qchannel           qchannel_cover = new;
+  statistics         statistics_cover = new;
+
+  // HELPERS
+  function automatic int unsigned k_index(int unsigned k);
+    if (k <= 512) return (k - 40) / 8;
+    if (k <= 1024) return 60 + (k - 528) / 16;
+    if (k <= 2048) return 92 + (k - 1056) / 32;
+    return 124 + (k - 2112) / 64;
+  endfunction
+
+  // Filler positions are null in d0 and d1, so they leave the circular buffer.
+  function automatic int unsigned e_relation(bit turbo, int unsigned k, int unsigned filler,
+                                             int unsigned e);
+    int unsigned buffer = turbo ? 3 * k + 12 - 2 * filler : 3 * k;
+    if (e < k) return 0;
+    if (e == buffer) return 1;
+    if (e > buffer) return 2;
+    return 3;
+  endfunction
+
+  // JOB OUTCOMES FROM DESCRIPTORS AND COMPLETION ENTRIES
+  kfec_ref_desc desc_by_tag[int unsigned];
+
+  function automatic void sample_completion(kfec_ref_bytes_t entry);
+    int unsigned sw_tag = 32'(kfec_ref_desc::field(entry, 0, 4));
+    int unsigned status = entry[6];
+    int unsigned half_iters = 32'(kfec_ref_desc::field(entry, 8, 2));
+    kfec_ref_desc desc;
+    bit decode;
+    bit turbo;
+
+    if (!desc_by_tag.exists(sw_tag)) return;
+    desc = desc_by_tag[sw_tag];
+    if (status == KFEC_REF_STATUS_DESC_ERROR) begin
+      desc_check_cover.sample(int'(desc.validate()));
+      return;
+    end
+    if (status != KFEC_REF_STATUS_OK && status != KFEC_REF_STATUS_CRC_FAIL) return;
+
+    decode = desc.opcode == KFEC_REF_OP_TURBO_DEC || desc.opcode == KFEC_REF_OP_CC_DEC;
+    turbo = desc.turbo();
+    for (int unsigned r = 0; r < desc.c; r++) begin
+      int unsigned relation = e_relation(turbo, desc.k_of(r), (r == 0) ? desc.filler : 0,
+                                         desc.e_of(r));
+      if (relation < 3) e_size_cover.sample(decode, relation);
+    end
+    short_blocks_cover.sample(turbo && desc.k_plus == 40 && desc.c == 1,
+                              !turbo && desc.k_plus == 16, decode);
+    if (!turbo) return;
+
+    if (desc.c > desc.c_minus) turbo_k_cover.sample(decode, k_index(desc.k_plus));
+    if (desc.c_minus > 0) turbo_k_cover.sample(decode, k_index(desc.k_minus));
+    rv_cover.sample(decode, desc.rv);
+    if (desc.filler > 0) filler_cover.sample(decode);
+    if (desc.c == 1) segmentation_cover.sample(decode, 0);
+    else if (desc.c_minus > 0 && desc.c_minus < desc.c) segmentation_cover.sample(decode, 2);
+    else segmentation_cover.sample(decode, 1);
+    if (decode)
+      early_termination_cover.sample(desc.et_mode(), half_iters < 2 * desc.max_iter * desc.c);
+  endfunction
+
+  // AXI4 MONITOR
+  kfec_ref_bytes_t desc_bytes;
+  burst_t          write_bursts[$];
+  kfec_ref_bytes_t write_data[$];
+  kfec_ref_bytes_t write_beats;
+  kfec_ref_bytes_t entries_waiting[$];
+  int unsigned     entry_queues[$];
+  int unsigned     reads_outstanding;
+  int unsigned     writes_outstanding;
+
+  function automatic void pair_writes();
+    while (write_bursts.size() > 0 && write_data.size() > 0) begin
+      burst_t burst = write_bursts.pop_front();
+      kfec_ref_bytes_t data = write_data.pop_front();
+      if (burst.id == 2'd3 && data.size() == CQE_BYTES) begin
+        sample_completion(data);
+        entries_waiting.push_back(data);
+        entry_queues.push_back(cq_queue(burst.addr));
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!sys.rst_ni) begin
+      desc_bytes.delete();
+      write_bursts.delete();
+      write_data.delete();
+      write_beats.delete();
+      entries_waiting.delete();
+      entry_queues.delete();
+      reads_outstanding = 0;
+      writes_outstanding = 0;
+    end else begin
+      if (axi.arvalid && axi.arready) reads_outstanding++;
+      if (axi.awvalid && axi.awready) begin
+        writes_outstanding++;
+        write_bursts.push_back('{id: axi.awid, addr: axi.awaddr});
+      end
+
+      if (axi.rvalid && axi.rready) begin
+        if (axi.rlast) reads_outstanding--;
+        if (axi.rresp[1]) bus_error_cover.sample(1'b0, axi.rid);
+        if (axi.rid == 2'd0) begin
+          for (int i = 0; i < 8; i++) desc_bytes.push_back(axi.rdata[8*i+:8]);
+          if (axi.rlast) begin
+            if (desc_bytes.size() == DESC_BYTES) begin
+              kfec_ref_desc desc;
+              desc = new();
+              desc.from_bytes(desc_bytes);
+              desc_by_tag[desc.sw_tag] = desc;
+            end
+            desc_bytes.delete();
+          end
+        end
+      end
+
+      if (axi.wvalid && axi.wready) begin
+        for (int i = 0; i < 8; i++) if (axi.wstrb[i]) write_beats.push_back(axi.wdata[8*i+:8]);
+        if (axi.wlast) begin
+          write_data.push_back(write_beats);
+          write_beats.delete();
+        end
+      end
+      pair_writes();
+
+      if (axi.bvalid && axi.bready) begin
+        writes_outstanding--;
+        if (axi.bresp[1]) bus_error_cover.sample(1'b1, axi.bid);
+        if (axi.bid == 2'd3 && entries_waiting.size() > 0) begin
+          kfec_ref_bytes_t entry;
+          int unsigned queue;
+          entry = entries_waiting.pop_front();
+          queue = entry_queues.pop_front();
+          if (!axi.bresp[1] && queue < NUM_QUEUES) count_stats(queue, entry);
+        end
+      end
+    end
+  end
+
+  // RESET
+  always @(negedge sys.rst_ni) begin
+    if (reads_outstanding != 0 || writes_outstanding != 0) reset_cover.sample(0);
+  end
+
+  logic rst_seen_q;
+
+  always @(posedge clk) begin
+    if (!rst_seen_q && sys.rst_ni && (axil.awvalid || axil.arvalid)) reset_cover.sample(1);
+    rst_seen_q <= sys.rst_ni;
+  end
+
+  // AXI4-LITE MONITOR
+  bit [11:0] lite_addrs[$];
+  bit [31:0] lite_data[$];
+  longint unsigned cq_base[NUM_QUEUES];
+  int unsigned cq_log2[NUM_QUEUES];
+  longint unsigned stat_value[NUM_QUEUES][NUM_STATS];
+
+  function automatic int unsigned cq_queue(longint unsigned addr);
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      if (addr >= cq_base[q] && addr < cq_base[q] + (CQE_BYTES << cq_log2[q])) return q;
+    end
+    return NUM_QUEUES;
+  endfunction
+
+  function automatic void count_stats(int unsigned queue, kfec_ref_bytes_t entry);
+    longint unsigned update[NUM_STATS];
+    int unsigned status = entry[6];
+    update[0] = 1;
+    update[1] = entry[11];
+    update[2] = status == KFEC_REF_STATUS_CRC_FAIL;
+    update[3] = status == KFEC_REF_STATUS_DESC_ERROR || status == KFEC_REF_STATUS_BUS_ERROR;
+    update[4] = kfec_ref_desc::field(entry, 8, 2);
+    for (int i = 0; i < NUM_STATS; i++) begin
+      stat_value[queue][i] += update[i];
+      if (stat_value[queue][i] > 64'hffff_ffff) begin
+        statistics_cover.sample(1);
+        stat_value[queue][i] = 64'hffff_ffff;
+      end
+    end
+  endfunction
+
+  // The stage is read inside the design, because no port shows where a job is.
+  function automatic void sample_abort_stage();
+    if (tb_top.dut.fetch_busy) abort_stage_cover.sample(0);
+    if (tb_top.dut.u_rx_path.ldr_busy) abort_stage_cover.sample(1);
+    if (tb_top.dut.u_rx_path.dec_busy) abort_stage_cover.sample(2);
+    if (tb_top.dut.u_rx_path.vit_busy) abort_stage_cover.sample(3);
+    if (tb_top.dut.u_rx_path.out_busy) abort_stage_cover.sample(4);
+    if (tb_top.dut.u_tx_path.tx_busy_o && !tb_top.dut.u_tx_path.seg_done)
+      abort_stage_cover.sample(5);
+    if (tb_top.dut.u_tx_path.turbo_busy) abort_stage_cover.sample(6);
+    if (tb_top.dut.u_tx_path.cc_busy) abort_stage_cover.sample(7);
+    if (tb_top.dut.u_tx_path.rm_busy) abort_stage_cover.sample(8);
+  endfunction
+
+  function automatic void register_write(bit [11:0] addr, bit [31:0] data);
+    int unsigned queue;
+    bit [11:0] offset;
+    if (addr < QUEUE_BASE_ADDR) return;
+    queue = (addr - QUEUE_BASE_ADDR) / 12'h080;
+    offset = (addr - QUEUE_BASE_ADDR) % 12'h080;
+    if (queue >= NUM_QUEUES) return;
+    case (offset)
+      12'h008: cq_base[queue][31:0] = {data[31:4], 4'b0};
+      12'h00c: cq_base[queue][63:32] = data;
+      12'h010: cq_log2[queue] = data[11:8];
+      12'h024: if (data[1]) sample_abort_stage();
+      STAT_CLEAR: begin
+        if (data[0]) begin
+          foreach (stat_value[queue][i]) stat_value[queue][i] = 0;
+          if (tb_top.dut.sched_jobs_in_flight) statistics_cover.sample(0);
+        end
+      end
+      default: begin
+        if (offset >= STAT_FIRST && offset < STAT_FIRST + 4 * NUM_STATS)
+          stat_value[queue][(offset-STAT_FIRST)/4] = data;
+      end
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    if (!sys.rst_ni) begin
+      lite_addrs.delete();
+      lite_data.delete();
+      foreach (stat_value[q, i]) stat_value[q][i] = 0;
+      foreach (cq_base[q]) begin
+        cq_base[q] = 0;
+        cq_log2[q] = 1;
+      end
+    end else begin
+      if (axil.awvalid && axil.awready) lite_addrs.push_back(axil.awaddr);
+      if (axil.wvalid && axil.wready) lite_data.push_back(axil.wdata);
+      if (axil.bvalid && axil.bready && lite_addrs.size() > 0 && lite_data.size() > 0) begin
+        bit [11:0] addr;
+        bit [31:0] data;
+        addr = lite_addrs.pop_front();
+        data = lite_data.pop_front();
+        if (axil.bresp == 2'b00) register_write(addr, data);
+      end
+    end
+  end
+
+  // RINGS AND COALESCING
+  logic [NUM_QUEUES-1:0][SQ_INDEX_W-1:0] sq_head_q;
+  logic [NUM_QUEUES-1:0][SQ_INDEX_W-1:0] cq_tail_q;
+
+  always @(posedge clk) begin
+    if (sys.rst_ni) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        automatic int unsigned sq_mask = (1 << tb_top.dut.u_queue_sched.csr_sched_sq_log2_i[q]) - 1;
+        automatic int unsigned cq_mask = (1 << tb_top.dut.u_queue_sched.csr_sched_cq_log2_i[q]) - 1;
+        automatic int unsigned sq_head = tb_top.dut.u_queue_sched.sched_csr_sq_head_o[q];
+        automatic int unsigned cq_head = tb_top.dut.u_queue_sched.sched_csr_cq_head_o[q];
+        automatic int unsigned cq_tail = tb_top.dut.u_queue_sched.sched_csr_cq_tail_o[q];
+        if (((cq_tail + 1) & cq_mask) == (cq_head & cq_mask)) queue_cover.sample(0);
+        if (!tb_top.dut.u_queue_sched.csr_sched_ring_write_i[q]) begin
+          if (sq_head == 0 && sq_head_q[q] == sq_mask) queue_cover.sample(1);
+          if (cq_tail == 0 && cq_tail_q[q] == cq_mask) queue_cover.sample(2);
+        end
+      end
+    end
+    sq_head_q <= tb_top.dut.u_queue_sched.sched_csr_sq_head_o;
+    cq_tail_q <= tb_top.dut.u_queue_sched.sched_csr_cq_tail_o;
+  end
+
+  always @(posedge clk) begin
+    if (sys.rst_ni) begin
+      if (tb_top.dut.u_irq.g_queue[0].count_fire || tb_top.dut.u_irq.g_queue[1].count_fire
+          || tb_top.dut.u_irq.g_queue[2].count_fire || tb_top.dut.u_irq.g_queue[3].count_fire)
+        queue_cover.sample(3);
+      if (tb_top.dut.u_irq.g_queue[0].timer_fire || tb_top.dut.u_irq.g_queue[1].timer_fire
+          || tb_top.dut.u_irq.g_queue[2].timer_fire || tb_top.dut.u_irq.g_queue[3].timer_fire)
+        queue_cover.sample(4);
+    end
+  end
+
+  // Q-CHANNEL
+  // The deny reasons are the busy flags that the controller reads, taken one
+  // cycle before QDENY rises because the decision is registered.
+  logic qacceptn_q;
+  logic qdeny_q;
+  logic in_flight_q;
+  logic pending_q;
+  logic timer_q;
+
+  always @(posedge clk) begin
+    if (sys.rst_ni && qacceptn_q !== 1'bx) begin
+      if (qacceptn_q && !sys.qacceptn) qchannel_cover.sample(0);
+      if (!qacceptn_q && sys.qacceptn) qchannel_cover.sample(4);
+      if (!qdeny_q && sys.qdeny) begin
+        if (in_flight_q || tb_top.dut.sched_jobs_in_flight) qchannel_cover.sample(1);
+        if (pending_q || tb_top.dut.sched_work_pending) qchannel_cover.sample(2);
+        if (timer_q || tb_top.dut.irq_timer_running) qchannel_cover.sample(3);
+      end
+    end
+    qacceptn_q <= sys.rst_ni ? sys.qacceptn : 1'b1;
+    qdeny_q <= sys.rst_ni ? sys.qdeny : 1'b0;
+    in_flight_q <= tb_top.dut.sched_jobs_in_flight;
+    pending_q <= tb_top.dut.sched_work_pending;
+    timer_q <= tb_top.dut.irq_timer_running;
+  end
+
+  // QACTIVE is sampled on its own edges, because the clock is stopped while it matters.
+  always @(sys.qactive or axil.awvalid or axil.wvalid or axil.arvalid) begin
+    if (sys.rst_ni && !sys.qreqn && !sys.qacceptn && sys.qactive
+        && (axil.awvalid || axil.wvalid || axil.arvalid))
+      qchannel_cover.sample(5);
+  end
+endmodule

@@ -1,0 +1,86 @@
+// COVERAGE TESTS
+class kfec_tb_cover_tests extends kfec_tb_dec_tests;
+
+  function new(kfec_tb_env env, longint unsigned seed);
+    super.new(env, seed);
+  endfunction
+
+  // E EXACTLY THE CIRCULAR BUFFER
+  // Every bit of the buffer is sent once, with no filler, for encode and decode of both codes.
+  task automatic test_cover_e_buffer();
+    int unsigned ks[$] = '{40, 56, 64, 512, 1056};
+    env.setup(2, 3, 3);
+    stress();
+    env.start_service();
+    foreach (ks[i]) begin
+      int unsigned k = ks[i];
+      kfec_ref_desc d = turbo_desc(k - 24, 24, KFEC_REF_CRC24A, 0, 3 * k + 12, 0, rng.range(0, 3),
+                                   rng.range(1, 32), et_flags(ET_CRC), 4);
+      env.submit(rng.range(0, 1), env.make_encode(1, k - 24, 24, KFEC_REF_CRC24A, 0, 3 * k + 12,
+                                                  0, rng.range(0, 3), rng.range(1, 32)));
+      env.submit(rng.range(0, 1), clean_job(d, clean_source()));
+    end
+    foreach (ks[i]) begin
+      int unsigned k = ks[i] / 4 + 16;
+      env.submit(rng.range(0, 1), cc_block(k, 3 * k));
+      env.submit(rng.range(0, 1), clean_job(cc_desc(k, 16, KFEC_REF_CRC16, 3 * k, rng.range(1, 32)),
+                                            clean_source()));
+    end
+    env.wait_done();
+    env.stop_service();
+    env.check_quiet();
+  endtask
+
+  // Q-CHANNEL REQUEST WHILE A COALESCING TIMER RUNS
+  // The register port is idle, so the answer must come within 8 cycles.
+  task automatic deny_request(int unsigned hold);
+    int unsigned edges = 0;
+    @(negedge env.vsys.clk_i);
+    kfec_tb_log::check(env.vsys.qactive, "qactive_o low while a coalescing timer runs");
+    env.vsys.qreqn = 1'b0;
+    while (!env.vsys.qdeny && edges < 8) begin
+      @(negedge env.vsys.clk_i);
+      edges++;
+      kfec_tb_log::check(env.vsys.qacceptn, "qacceptn_o falls while a coalescing timer runs");
+    end
+    kfec_tb_log::check(env.vsys.qdeny, "no deny within 8 cycles of QREQn falling");
+    repeat (hold) @(negedge env.vsys.clk_i);
+    env.vsys.qreqn = 1'b1;
+    edges = 0;
+    while (env.vsys.qdeny && edges < 8) begin
+      @(negedge env.vsys.clk_i);
+      edges++;
+    end
+    kfec_tb_log::check(!env.vsys.qdeny && env.vsys.qacceptn, "qdeny_o still high after QREQn rose");
+    kfec_tb_log::info($sformatf("request denied and released after %0d edges", edges));
+  endtask
+
+  // The queue is idle and empty, so the running timer is the only reason to deny.
+  task automatic test_cover_qchannel_timer();
+    localparam int unsigned TIMER = 3000;
+    env.setup(1, 3, 3);
+    env.reg_write(queue_reg(0, Q_COAL_COUNT), 32'd200);
+    env.reg_write(queue_reg(0, Q_COAL_TIMER), TIMER);
+    env.reg_write(REG_IRQ_ENABLE, 32'h0);
+    env.start_service();
+    env.submit(0, env.random_encode(1, 512));
+    env.wait_done();
+    env.stop_service();
+    env.reg_expect(REG_IRQ_STATUS, 32'h0, 32'h1, "CQ_DONE before the coalescing timer fires");
+    deny_request(rng.range(20, 200));
+    env.cycles(TIMER);
+    env.reg_expect(REG_IRQ_STATUS, 32'h1, 32'h1, "CQ_DONE after the coalescing timer");
+    env.reg_write(REG_IRQ_STATUS, 32'h1);
+    env.reg_expect(REG_IRQ_STATUS, 32'h0, 32'h1, "CQ_DONE after its clear");
+    env.check_quiet();
+  endtask
+
+  // DISPATCH
+  task automatic run(string name);
+    case (name)
+      "cover_e_buffer": test_cover_e_buffer();
+      "cover_qchannel_timer": test_cover_qchannel_timer();
+      default: super.run(name);
+    endcase
+  endtask
+endclass
