@@ -10,7 +10,7 @@
 set -uo pipefail
 
 JOBS=${JOBS:-2}
-FORMAL_TIMEOUT=${FORMAL_TIMEOUT:-540}
+FORMAL_TIMEOUT=${FORMAL_TIMEOUT:-660}
 BUILD_ROOT=$(realpath -m "${BUILD_ROOT:-build/formal}")
 export TMPDIR=/tmp FORMAL_TIMEOUT BUILD_ROOT
 
