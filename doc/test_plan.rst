@@ -16,7 +16,7 @@ Testbenches
 ==================  ===================================================================================
 testbench           what it checks
 ==================  ===================================================================================
-``tb_top``          the whole block at its ports: AXI4 memory model with random latency, backpressure, reordering between IDs and error injection; register driver; software ring manager; scoreboard of completion entries, output bytes and untouched guard bytes; protocol checkers on both ports
+``tb_top``          the whole block at its ports: AXI4 memory model with random latency, backpressure, reordering between IDs and error injection; register driver; software ring manager; scoreboard of completion entries, output bytes and untouched guard bytes; per-queue statistics predicted from the model's completion entries; protocol checkers on both ports and on the Q-channel; a hook that stops the clock
 ``tb_turbo_dec``    the turbo decoder core against the model, decision by decision and half-iteration count
 ``tb_viterbi``      the Viterbi decoder against the model, bit by bit
 ``tb_dma``          gather and scatter at any byte address and length, bus errors, kill, descriptor fetch and validation
@@ -62,6 +62,10 @@ Cover points
 ------------
 
 The test plan's cover points are the cases that must be seen in simulation: every K of the QPP table; rv 0 to 3; E below K, E equal to the buffer size and E above it; filler in block 0; C = 1 and C > 1 with both block sizes; every early-termination mode and a stop in each; K = 40 split across both engines; a 16-bit tail-biting block; every descriptor check failing alone; a bus error on every AXI client; an abort in every path stage; a full CQ; ring wrap on both rings; coalescing by count and by timer; a reset in mid-traffic; and a register access in the first cycle after reset.
+
+The Q-channel and statistics tests (``q_*`` and ``stats_*`` in ``dv/tb_top/tests.txt``) add these cover points: a request accepted with no queue enabled and with enabled empty queues; a request denied for a job in flight, for a descriptor waiting for a CQ slot, for a running coalescing timer and for a HARQ write-back burst whose response is held back; a doorbell whose handshake is swept over the cycles around the one in which the synchronized request is seen, at both phases of ``qreqn_i``, giving both a deny and a refusal until the exit; the answer measured against its 8-cycle bound; a register access in the first cycle after an exit; a register write, a read and a doorbell presented with the clock stopped, raising ``qactive_o``; a reset in each of STOPPED, DENIED and REQUEST; every completion status counted on all four queues, with turbo decodes of several code blocks; a counter stepped past ``0xFFFFFFFF``; a statistics write and clear during traffic, both with an exact and with an ambiguous order against a completion; a failed completion write, whose entry and dropped jobs are not counted; the reserved statistics offsets; and a statistics access in the first cycle after reset.
+
+The statistics are checked exactly where the interface specification fixes every field of the entries counted. It leaves ``cb_count`` and ``half_iters`` open for an ABORTED entry and for a BUS_ERROR entry after the descriptor was read, so ``STAT_CBS`` and ``STAT_HALF_ITERS`` are then checked between the least and the most such entries can add.
 
 Formal properties
 -----------------

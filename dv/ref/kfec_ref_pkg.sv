@@ -12,5 +12,6 @@ package kfec_ref_pkg;
   `include "kfec_ref_viterbi.svh"
   `include "kfec_ref_channel.svh"
   `include "kfec_ref_job.svh"
+  `include "kfec_ref_stats.svh"
 
 endpackage

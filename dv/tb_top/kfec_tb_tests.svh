@@ -194,9 +194,17 @@ class kfec_tb_tests;
       kfec_tb_log::check(value[3:0] >= 1 && value[3:0] <= 8 && value[11:8] >= 1 && value[11:8] <= 8,
                          $sformatf("queue %0d RING_SIZE %08h after reset is out of range", q, value));
       for (bit [11:0] offset = 12'h40; offset < 12'h80; offset += 4)
-        env.reg_expect(queue_reg(q, offset), 0, '1,
-                       $sformatf("queue %0d statistics offset %02h after reset", q, offset));
+        check_stats_word(q, offset, "after reset");
     end
+  endtask
+
+  // A statistics word reads zero, with SLVERR at the reserved offsets 0x54 to 0x78.
+  task automatic check_stats_word(int unsigned q, bit [11:0] offset, string what);
+    bit [31:0] value;
+    bit reserved = offset >= 12'h54 && offset <= 12'h78;
+    env.reg_read(queue_reg(q, offset), value, reserved ? AXI_RESP_SLVERR : AXI_RESP_OKAY);
+    kfec_tb_log::check(value == 0, $sformatf("queue %0d statistics offset %02h %s reads %08h", q,
+                                             offset, what, value));
   endtask
 
   task automatic test_reg_map();
@@ -316,7 +324,7 @@ class kfec_tb_tests;
     // STATISTICS RANGE READS ZERO
     for (int unsigned q = 0; q < NUM_QUEUES; q++)
       for (bit [11:0] offset = 12'h40; offset < 12'h80; offset += 4)
-        env.reg_expect(queue_reg(q, offset), 0, '1, "reserved statistics word");
+        check_stats_word(q, offset, "before any job");
 
     // UNMAPPED ADDRESSES
     unmapped = '{12'h008, 12'h00c, 12'h018, 12'h01c, 12'h020, 12'h0fc, 12'h300, 12'h304, 12'h7fc,
