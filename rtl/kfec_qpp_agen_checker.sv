@@ -76,9 +76,10 @@ module kfec_qpp_agen_checker
   assign partner = second_half ? first_q[step_q-int'(half_k)] : '0;
   assign partner_moved = (partner >= half_k) ? partner - half_k : partner + half_k;
 
+  // A reset also moves to a fresh block number, so that no stamp from before it matches.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      block_q <= 1;
+      block_q <= block_q + 1;
       step_q  <= 0;
     end else if (start_i) begin
       block_q <= block_q + 1;
