@@ -75,11 +75,87 @@ class kfec_tb_cover_tests extends kfec_tb_dec_tests;
     env.check_quiet();
   endtask
 
+  // ABORT IN EVERY RECEIVE AND TRANSMIT STAGE
+  // The abort lands either at a point of a sweep over the length of an unaborted run of
+  // the same job, or on the first write burst of a client that only one stage drives.
+  function kfec_tb_job abort_job(int unsigned kind);
+    int unsigned k = rng.range(200, 512);
+    case (kind)
+      0: return env.make_decode(1, 1000, 24, KFEC_REF_CRC24A, 0, 3 * 1024 + 12, 0, 0,
+                                rng.range(1, 32), et_flags(ET_OFF), 8);
+      1: return env.decode_job(cc_desc(k, 16, KFEC_REF_CRC16, 3 * k, rng.range(1, 32)));
+      2: return env.make_decode(1, 2024, 24, KFEC_REF_CRC24A, 0, 3 * 2048 + 12, 0, 0,
+                                rng.range(1, 32), et_flags(ET_OFF), 1);
+      default: return env.make_encode(1, 9000, 24, KFEC_REF_CRC24A, 0, rng.range(2000, 9000), 0,
+                                      rng.range(0, 3), rng.range(1, 32));
+    endcase
+  endfunction
+
+  task automatic abort_now(kfec_tb_queue sq);
+    int group = env.abort_groups++;
+    foreach (sq.pending[i]) begin
+      sq.pending[i].may_abort = 1;
+      sq.pending[i].abort_group = group;
+    end
+    env.reg_write(queue_reg(1, Q_CTRL), 32'h2);
+    env.wait_state(1, QUEUE_IDLE);
+    env.refresh_sq_head(1);
+    env.drain(1);
+    foreach (sq.pending[i]) sq.pending[i].may_abort = 0;
+    env.enable_queue(1);
+  endtask
+
+  task automatic test_cover_abort_stages();
+    localparam int unsigned TURBO_POINTS = 5;
+    localparam int unsigned CC_POINTS = 10;
+    kfec_tb_queue sq;
+    int unsigned aborted;
+    env.setup(2, 4, 4);
+    sq = env.queues[1];
+    stress(1, 0);
+    env.start_service();
+
+    for (int unsigned kind = 0; kind < 2; kind++) begin
+      kfec_tb_job job = abort_job(kind);
+      longint unsigned start = env.now();
+      longint unsigned length;
+      int unsigned points = (kind == 0) ? TURBO_POINTS : CC_POINTS;
+      env.submit(1, job);
+      while (!job.done) env.cycles(16);
+      length = env.now() - start;
+      for (int unsigned point = 1; point <= points; point++) begin
+        job = abort_job(kind);
+        start = env.now();
+        env.submit(1, job);
+        while (!job.done && env.now() - start < length * point / (points + 1)) env.cycles(1);
+        abort_now(sq);
+      end
+    end
+
+    for (int unsigned kind = 2; kind < 4; kind++) begin
+      kfec_tb_job job = abort_job(kind);
+      int unsigned client = (kind == 2) ? WR_CLIENT_HARD : WR_CLIENT_CODED;
+      env.submit(1, job);
+      while (!job.done && !env.axi.write_open(2'(client))) env.cycles(1);
+      if (kind == 3) env.cycles(rng.range(50, 300));
+      abort_now(sq);
+    end
+
+    env.submit(0, abort_job(0));
+    env.submit(1, abort_job(3));
+    finish();
+    aborted = sq.statuses[KFEC_REF_STATUS_ABORTED];
+    kfec_tb_log::info($sformatf("abort sweep: %0d ABORTED, %0d OK", aborted,
+                                sq.statuses[KFEC_REF_STATUS_OK]));
+    kfec_tb_log::check(aborted >= TURBO_POINTS, $sformatf("only %0d jobs completed ABORTED", aborted));
+  endtask
+
   // DISPATCH
   task automatic run(string name);
     case (name)
       "cover_e_buffer": test_cover_e_buffer();
       "cover_qchannel_timer": test_cover_qchannel_timer();
+      "cover_abort_stages": test_cover_abort_stages();
       default: super.run(name);
     endcase
   endtask
