@@ -67,6 +67,84 @@ The Q-channel and statistics tests (``q_*`` and ``stats_*`` in ``dv/tb_top/tests
 
 The statistics are checked exactly where the interface specification fixes every field of the entries counted. It leaves ``cb_count`` and ``half_iters`` open for an ABORTED entry and for a BUS_ERROR entry after the descriptor was read, so ``STAT_CBS`` and ``STAT_HALF_ITERS`` are then checked between the least and the most such entries can add.
 
+Coverage
+--------
+
+``make coverage`` builds every testbench with Verilator line and user coverage (``COVERAGE=1`` in ``dv/run_tests.sh``) and runs every line of every ``tests.txt``, each test writing its own data file. ``dv/coverage/report.py`` merges the files with ``verilator_coverage --write`` and takes the figures from the merged data. Only the RTL is counted, which is every file under ``rtl/`` except the bound ``*_checker.sv`` modules. Testbenches, SRAM models and the reference model are left out. Counts are summed over every instance and parameter set of a module, so each figure belongs to a source location.
+
+* A line is a source line that Verilator attaches to a coverage point. It is covered when every point that lists it was hit at least once.
+* A branch is one arm of a decision as Verilator instruments it: the then arm and the else arm of every ``if``, an implied else included, every item of a ``case`` including ``default``, and both arms of every ``?:``. Verilator gives a ``case`` without ``default`` no point for the values that no item names, so those values are not counted.
+
+The target is 90 % of the lines and 90 % of the branches of the whole RTL. The run fails when either figure is below its target, when a test fails or writes no data, when a line of the data cannot be parsed, or when a cover point is not hit. The report prints both figures, the figures of every RTL file, and the count of every cover point, and lists the unhit points in ``uncovered.txt`` beside the data. Instrumented simulation is slower, so the target allows each test 3,600 s instead of the usual 600 s.
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one range of lines per entry with the text of its first line and the reason. An entry whose first line no longer reads as quoted, or that matches no point, fails the run. We exclude only code that cannot run in simulation: the constant functions of the RAM wrappers that choose a macro shape (they run at elaboration), and the ``default`` arms of state ``case`` statements whose items name every value of the state enumeration.
+
+Verilator places the counter of an ``if`` arm that ends in ``return`` after the return, so such an arm never counts. The one arm of this kind in the RTL, in ``reduce_once`` of ``kfec_qpp_agen`` (taken for every K whose ``2 f2`` is below K), stays in the figures as unhit.
+
+The cover points of the previous section are covergroups in ``dv/tb_top/kfec_tb_cover.sv``, instantiated in ``tb_top``. They observe the ports: descriptors on read ID 0, completion entries on write ID 3, error responses on every ID, the register port and the Q-channel. Where no port shows the case, they read the design by hierarchical reference: the busy flags of each path stage at an abort, the ring indices, the coalescing fires, and the busy flags behind a Q-channel deny. A job's cases are sampled when its completion entry is written, and the circular buffer of ``e_size`` holds 3K + 12 - 2F bits for a turbo block (F counts in block 0 only) and 3K bits for a convolutional one. The table names each point as the report prints it, with the tests that hit it.
+
+================================================  ======================================================  ==========================================
+cover point                                       case                                                    tests that hit it
+================================================  ======================================================  ==========================================
+``turbo_k.encode.k[0]`` to ``k[187]``             every K of the QPP table in table order, turbo encode   ``turbo_k_sweep``
+``turbo_k.decode.k[0]`` to ``k[187]``             every K of the QPP table in table order, turbo decode   ``dec_k_sweep_even``, ``dec_k_sweep_odd``
+``redundancy_version.encode.rv[0]`` to ``rv[3]``  rv 0 to 3, turbo encode                                 ``turbo_random_*``, ``cover_e_buffer``
+``redundancy_version.decode.rv[0]`` to ``rv[3]``  rv 0 to 3, turbo decode                                 ``dec_random_*``, ``cover_e_buffer``
+``e_size.encode.below_k``                         E below K, encode                                       ``turbo_rv3_short``, ``abort_*``
+``e_size.decode.below_k``                         E below K, decode                                       ``dec_rv3_short``, ``cc_dec_sweep``
+``e_size.encode.equal_buffer``                    E equal to the circular buffer, encode                  ``cover_e_buffer``, ``cc_random_1``
+``e_size.decode.equal_buffer``                    E equal to the circular buffer, decode                  ``cover_e_buffer``, ``cc_dec_sweep``
+``e_size.encode.above_buffer``                    E above the circular buffer, encode                     ``turbo_e_large``, ``abort_*``
+``e_size.decode.above_buffer``                    E above the circular buffer, decode                     ``dec_e_large``, ``cc_dec``
+``filler_first_block.encode.seen``                filler in block 0, encode                               ``turbo_filler``, ``abort_*``
+``filler_first_block.decode.seen``                filler in block 0, decode                               ``dec_filler``
+``segmentation.encode.one_block``                 C = 1, encode                                           ``smoke``, ``turbo_k_sweep``
+``segmentation.decode.one_block``                 C = 1, decode                                           ``turbo_dec``, ``dec_k_sweep_*``
+``segmentation.encode.both_sizes``                C > 1 with blocks of K+ and of K-, encode               ``turbo_random_1``, ``turbo_filler``
+``segmentation.decode.both_sizes``                C > 1 with blocks of K+ and of K-, decode               ``dec_multi_block``, ``dec_et_modes``
+``early_termination.mode.off``                    early termination off                                   ``dec_et_modes``
+``early_termination.mode.crc``                    early termination by CRC                                ``dec_et_modes``
+``early_termination.mode.unchanged``              early termination by unchanged decisions                ``dec_et_modes``
+``early_termination.stop.crc``                    a CRC stop before 2 max_iter C half-iterations          ``dec_et_modes``, ``cover_e_buffer``
+``early_termination.stop.unchanged``              a stop on unchanged decisions before that               ``dec_et_modes``, ``turbo_dec``
+``short_blocks.turbo_k40_decode.seen``            K = 40 turbo decode, split across both engines          ``dec_k40_1``, ``dec_k40_2``
+``short_blocks.cc_k16_decode.seen``               a 16-bit tail-biting block, decode                      ``cc_dec_sweep``, ``cc_dec``
+``short_blocks.cc_k16_encode.seen``               a 16-bit tail-biting block, encode                      ``cc_sweep``, ``cc_random_1``
+``desc_check.failing.*``, 26 bins                 each descriptor check as the first one that fails       ``desc_errors_1``, ``desc_errors_2``
+``bus_error.read_client.desc_fetch``              error response on read ID 0                             ``bus_err_fetch_1``, ``bus_err_fetch_2``
+``bus_error.read_client.llr_gather``              error response on read ID 1                             ``dec_bus_err_llr``, ``cc_dec_bus_err_2``
+``bus_error.read_client.harq_gather``             error response on read ID 2                             ``dec_bus_err_harq_read``
+``bus_error.read_client.tb_gather``               error response on read ID 3                             ``bus_err_read_1``, ``bus_err_read_2``
+``bus_error.write_client.harq_write_back``        error response on write ID 0                            ``dec_bus_err_harq_write``
+``bus_error.write_client.hard_bits``              error response on write ID 1                            ``dec_bus_err_hard``, ``cc_dec_bus_err_1``
+``bus_error.write_client.coded_bits``             error response on write ID 2                            ``bus_err_write_1``, ``bus_err_write_2``
+``bus_error.write_client.completion``             error response on write ID 3                            ``bus_err_cqe``
+``abort_stage.stage.desc_fetch``                  abort with the descriptor fetch busy                    ``abort_1``, ``abort_2``
+``abort_stage.stage.loader``                      abort with the loader busy                              ``abort_harq``, ``cc_dec_abort``
+``abort_stage.stage.turbo_dec``                   abort with the turbo decoder busy                       ``cover_abort_stages``
+``abort_stage.stage.viterbi``                     abort with the Viterbi decoder busy                     ``cover_abort_stages``
+``abort_stage.stage.rx_output``                   abort with the decode output busy                       ``cover_abort_stages``
+``abort_stage.stage.tx_seg``                      abort during segmentation                               ``tx_abort_cc``, ``tx_abort_cc_2``
+``abort_stage.stage.turbo_enc``                   abort with the turbo encoder busy                       ``cover_abort_stages``
+``abort_stage.stage.cc_enc``                      abort with the convolutional encoder busy               ``tx_abort_cc``, ``tx_abort_cc_2``
+``abort_stage.stage.rate_match``                  abort with the rate matcher busy                        ``abort_1``, ``abort_2``
+``queue_events.event_kind.cq_full``               a CQ with no free slot                                  ``cq_full``
+``queue_events.event_kind.sq_wrap``               SQ_HEAD wraps to zero                                   ``ring_wrap_1``, ``ring_wrap_2``
+``queue_events.event_kind.cq_wrap``               CQ_TAIL wraps to zero                                   ``ring_wrap_1``, ``ring_wrap_2``
+``queue_events.event_kind.coalesce_count``        CQ_DONE set by the completion count                     ``coalesce_1``, ``coalesce_2``
+``queue_events.event_kind.coalesce_timer``        CQ_DONE set by the timer                                ``coalesce_1``, ``coalesce_2``
+``reset_events.event_kind.mid_traffic``           reset with AXI4 bursts outstanding                      ``reset_traffic_1``, ``dec_reset``
+``reset_events.event_kind.first_cycle_access``    register access in the first cycle after reset          ``reset_traffic_1``, ``dec_reset``
+``qchannel.event_kind.accept``                    QACCEPTn falls                                          ``q_accept_idle``
+``qchannel.event_kind.deny_in_flight``            deny with a job in flight                               ``q_deny_1``, ``q_answer_bound``
+``qchannel.event_kind.deny_pending``              deny with an undispatched descriptor                    ``q_deny_1``, ``q_deny_2``
+``qchannel.event_kind.deny_timer``                deny with a coalescing timer running                    ``q_deny_1``, ``cover_qchannel_timer``
+``qchannel.event_kind.exit_stop``                 QACCEPTn rises again after STOPPED                      ``q_accept_idle``
+``qchannel.event_kind.wake_up``                   QACTIVE high with a register access waiting in STOPPED  ``q_wakeup``, ``q_doorbell_sweep``
+``statistics.event_kind.clear_in_traffic``        STAT_CLEAR accepted with a job in flight                ``stats_clear_traffic_1``
+``statistics.event_kind.saturation``              a counter update past 0xFFFFFFFF                        ``stats_saturate``
+================================================  ======================================================  ==========================================
+
 Formal properties
 -----------------
 
