@@ -58,7 +58,7 @@ FLOW_ENV = KFEC_ROOT=$(CURDIR) KFEC_TOP=$(TOP) KFEC_TOP_PARAMS="$(subst =, ,$(su
 	KFEC_INCLUDE_DIRS="$$(sed -n 's/^+incdir+//p' $(SYNTH_WORK)/elab/files.f | tr '\n' ' ')" \
 	KFEC_MACROS="$$(tr '\n' ' ' < $(SYNTH_WORK)/elab/macros.txt)"
 
-.PHONY: all lint test elab formal synth sta-report pnr layout coverage mutants mutants-equivalence clean
+.PHONY: all lint test elab formal synth sta-report pnr layout gate gate-build power coverage mutants mutants-equivalence clean
 
 all: lint test elab
 
@@ -177,6 +177,83 @@ layout:
 	TMPDIR=/tmp $(FLOW_ENV) $(FLOW_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl \
 	  RUN_LOG_NAME_STEM=kfec_pnr_sta | grep -v '^\[INFO'
 	python3 syn/pnr_report.py $(SYNTH_WORK) $(TOP)
+
+# GATE-LEVEL CHECK
+# The netlist that make synth left in SYNTH_WORK runs GATE_TESTS of dv/tb_top in
+# Verilator, and tb_gate from unknown flops in Icarus.
+GATE_NETLIST ?= $(SYNTH_WORK)/results/ihp-sg13g2/$(TOP)/base/1_2_yosys.v
+GATE_TESTS ?= smoke turbo_dec
+GATE_WORK = $(BUILD_DIR)/gate
+CELL_MODELS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+GATE_SOURCES = rtl/kfec_pkg.sv $(GATE_NETLIST) $(CELL_MODELS)/sg13g2_udp.v $(CELL_MODELS)/sg13g2_stdcell.v
+IVERILOG ?= iverilog
+
+gate: gate-build
+	@failed=0; \
+	for test in $(GATE_TESTS); do \
+	  read -r _ args < <(awk -v test=$$test '$$1 == test' dv/tb_top/tests.txt); \
+	  seed=$$(sed -n 's/.*+seed=\([0-9]*\).*/\1/p' <<< "$$args"); \
+	  $(GATE_WORK)/tb_top/sim $$args +verilator+rand+reset+2 +verilator+seed+$${seed:-1} \
+	    > $(GATE_WORK)/$$test.log 2>&1; \
+	  if [[ -n $$args ]] && grep -q '^TEST PASSED' $(GATE_WORK)/$$test.log \
+	     && ! grep -qE '^(TEST FAILED|%Error)' $(GATE_WORK)/$$test.log; then \
+	    echo "gate tb_top/$$test: passed"; \
+	  else \
+	    echo "gate tb_top/$$test: FAILED, see $(GATE_WORK)/$$test.log"; \
+	    failed=1; \
+	  fi; \
+	done; \
+	if $(IVERILOG) -g2012 -gno-specify -s tb_gate -o $(GATE_WORK)/tb_gate.vvp $(GATE_SOURCES) \
+	     -f dv/models/models.f dv/tb_gate/tb_gate.sv > $(GATE_WORK)/tb_gate_build.log 2>&1 \
+	   && vvp -n $(GATE_WORK)/tb_gate.vvp > $(GATE_WORK)/tb_gate.log 2>&1 \
+	   && grep -q '^TEST PASSED' $(GATE_WORK)/tb_gate.log; then \
+	  echo "gate tb_gate from X: passed"; \
+	else \
+	  echo "gate tb_gate from X: FAILED, see $(GATE_WORK)/tb_gate.log"; \
+	  failed=1; \
+	fi; \
+	exit $$failed
+
+# The cell models' UDPs run in Verilator, with binds for the nets it leaves undriven.
+gate-build:
+	@test -f $(GATE_NETLIST) || { echo "no netlist at $(GATE_NETLIST), run make synth first"; exit 1; }
+	mkdir -p $(GATE_WORK)
+	{ printf '%s\n' $(GATE_SOURCES) dv/tb_gate/kfec_gate_cells.sv dv/tb_gate/kfec_gate_dump.sv; \
+	  grep -v '^-f rtl/' dv/tb_top/tb.f; } > $(GATE_WORK)/tb_top.f
+	syn/filelist.sh $(GATE_WORK)/tb_top.f > $(GATE_WORK)/files.f
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
+	  --x-assign unique --x-initial unique --trace-saif --trace-underscore -j $(JOBS) \
+	  --top-module tb_top -f $(GATE_WORK)/files.f --Mdir $(GATE_WORK)/tb_top -o sim \
+	  > $(GATE_WORK)/build.log 2>&1 || { echo "gate build FAILED, see $(GATE_WORK)/build.log"; exit 1; }
+
+# IDLE POWER
+# OpenSTA's power report at the typical corner on the same netlist. The busy
+# activity is that of tb_top running back-to-back K = 6144 turbo decodes, from
+# reset to POWER_BUSY_CYCLES, because the SAIF that Verilator writes always
+# starts at time zero. The idle activity is that of tb_gate, POWER_IDLE_CYCLES
+# after reset with no job queued, in Icarus.
+POWER_BUSY_CYCLES ?= 200000
+POWER_IDLE_CYCLES ?= 2000
+POWER_ENV = KFEC_ROOT=$(CURDIR) KFEC_TOP=$(TOP) KFEC_NETLIST=$(GATE_NETLIST)
+
+power: gate-build
+	rm -f $(GATE_WORK)/busy.saif $(GATE_WORK)/idle.vcd $(GATE_WORK)/power_*.rpt
+	$(GATE_WORK)/tb_top/sim +test=fig_throughput +blocks=8 +seed=301 +dump=$(GATE_WORK)/busy.saif \
+	  +dump_start=0 +dump_cycles=$(POWER_BUSY_CYCLES) +verilator+rand+reset+2 +verilator+seed+301 \
+	  > $(GATE_WORK)/power_busy_sim.log 2>&1
+	$(IVERILOG) -g2012 -gno-specify -s tb_gate -o $(GATE_WORK)/tb_gate.vvp $(GATE_SOURCES) \
+	  -f dv/models/models.f dv/tb_gate/tb_gate.sv > $(GATE_WORK)/tb_gate_build.log 2>&1
+	vvp -n $(GATE_WORK)/tb_gate.vvp +dump=$(GATE_WORK)/idle.vcd +idle_cycles=$(POWER_IDLE_CYCLES) \
+	  > $(GATE_WORK)/power_idle_sim.log 2>&1
+	libs="$$(for macro in $$(cat $(SYNTH_WORK)/elab/macros.txt); do \
+	  echo $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/$${macro}_typ_1p20V_25C.lib; done)"; \
+	$(POWER_ENV) KFEC_POWER_LIBS="$(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_typ_1p20V_25C.lib $$libs" \
+	  KFEC_ACTIVITY=$(GATE_WORK)/busy.saif KFEC_SCOPE=tb_top/dut sta -no_init -exit syn/power.tcl \
+	  > $(GATE_WORK)/power_busy.rpt 2>&1; \
+	$(POWER_ENV) KFEC_POWER_LIBS="$(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_typ_1p20V_25C.lib $$libs" \
+	  KFEC_ACTIVITY=$(GATE_WORK)/idle.vcd KFEC_SCOPE=tb_gate/dut sta -no_init -exit syn/power.tcl \
+	  > $(GATE_WORK)/power_idle.rpt 2>&1
+	python3 syn/power_report.py $(GATE_WORK)/power_busy.rpt $(GATE_WORK)/power_idle.rpt
 
 # Line and branch coverage of the RTL over every test, with the test plan's cover points
 coverage:
