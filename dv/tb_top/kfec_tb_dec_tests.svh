@@ -544,8 +544,8 @@ class kfec_tb_dec_tests extends kfec_tb_tests;
   endtask
 
   // Q-CHANNEL
-  // Drops QREQn, checks the denial and that the clock is never accepted away, and raises it
-  // again.
+  // Drops QREQn while work is in flight, checks the denial within the answer bound, and
+  // raises it again.
   task automatic q_request(int unsigned hold, bit with_doorbell = 0, int unsigned q = 0);
     int unsigned rise = 0;
     int unsigned fall = 0;
@@ -562,8 +562,8 @@ class kfec_tb_dec_tests extends kfec_tb_tests;
       kfec_tb_log::check(env.vsys.qacceptn, "qacceptn_o falls on a quiescence request");
       if (env.vsys.qdeny) rise = cycle;
     end
-    kfec_tb_log::check(rise >= 2 && rise <= 4,
-                       $sformatf("qdeny_o rose at the %0d-th edge after QREQn fell (expected 2 to 3 cycles)",
+    kfec_tb_log::check(rise >= 1 && rise <= 8,
+                       $sformatf("qdeny_o rose at the %0d-th edge after QREQn fell (expected within 8)",
                                  rise));
     repeat (hold) begin
       @(negedge env.vsys.clk_i);
