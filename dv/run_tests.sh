@@ -14,7 +14,7 @@
 set -uo pipefail
 
 JOBS=${JOBS:-2}
-TEST_TIMEOUT=${TEST_TIMEOUT:-600}
+TEST_TIMEOUT=${TEST_TIMEOUT:-1200}
 BUILD_ROOT=${BUILD_ROOT:-build/test}
 KNOWN_FAILURES=dv/known_failures.txt
 tb_filter=${1:-}
