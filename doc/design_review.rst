@@ -28,8 +28,8 @@ First review
      - ``tb_top/harq_chain``, ``tb_top/harq_triple``, assertion in ``kfec_rate_recovery_checker``
    * - The Q-channel accept races a register write: a doorbell in the cycle the request is seen makes work pending after the accept
      - medium
-     - the register port closes first and accepted transfers finish before the decision; until the power controller is built every request is denied, so the race cannot occur
-     - ``tb_top/qchannel_harq`` checks the denial; the accept path is listed in the known issues
+     - the register port closes first and accepted transfers finish before the decision, and work seen in either of the two cycles before the decision denies the request
+     - ``tb_top/q_doorbell_sweep`` (the doorbell swept over the cycles around the one in which the request is seen), ``tb_top/q_answer_bound``, ``tb_power/*``, the ``power_ctrl`` proof of ``make formal``
    * - CRC early termination with a zero-length or short CRC passes wrong blocks (1.2 % false passes with an 8-bit CRC)
      - high
      - CRC early termination only with a 24-bit CRC, otherwise DESC_ERROR
@@ -76,5 +76,5 @@ Second review
      - ``tb_plat/ring_rewrite``, ``tb_plat/abort``, ``tb_top/dr2``
    * - QACTIVE cannot wake the block once the system has stopped its clock
      - medium
-     - ``qactive_o`` takes the register port's valids with no clock in between; today no request is accepted, so the clock is never stopped
-     - listed in the known issues until the power controller is built
+     - ``qactive_o`` takes the register port's valids with no clock in between, and the access completes once the clock runs again and the channel has left STOPPED
+     - ``tb_top/q_wakeup`` stops ``clk_i`` after an accept, presents a write, a read and a doorbell, and checks ``qactive_o`` and the completed accesses after the restart
