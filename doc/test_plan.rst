@@ -88,7 +88,7 @@ cover point                                       case                          
 ================================================  ======================================================  ==========================================
 ``turbo_k.encode.k[0]`` to ``k[187]``             every K of the QPP table in table order, turbo encode   ``turbo_k_sweep``
 ``turbo_k.decode.k[0]`` to ``k[187]``             every K of the QPP table in table order, turbo decode   ``dec_k_sweep_even``, ``dec_k_sweep_odd``
-``redundancy_version.encode.rv[0]`` to ``rv[3]``  rv 0 to 3, turbo encode                                 ``turbo_random_*``, ``cover_e_buffer``
+``redundancy_version.encode.rv[0]`` to ``rv[3]``  rv 0 to 3, turbo encode                                 ``turbo_random_*``, ``turbo_k_sweep``
 ``redundancy_version.decode.rv[0]`` to ``rv[3]``  rv 0 to 3, turbo decode                                 ``dec_random_*``, ``cover_e_buffer``
 ``e_size.encode.below_k``                         E below K, encode                                       ``turbo_rv3_short``, ``abort_*``
 ``e_size.decode.below_k``                         E below K, decode                                       ``dec_rv3_short``, ``cc_dec_sweep``
