@@ -1,6 +1,6 @@
 # Kupang-FEC
 
-Kupang-FEC is a forward-error-correction subsystem for the baseband of a battery-powered narrowband satellite terminal, written in SystemVerilog for IHP SG13G2 at 64 MHz. It takes a whole transport block per descriptor from one of four submission rings, runs it through turbo or tail-biting convolutional encoding or decoding with LTE-style rate matching and HARQ soft combining, moves all data itself over an AXI4 manager, and posts a completion entry. The turbo decoder stops iterating as soon as the block checks.
+Kupang-FEC is a forward-error-correction subsystem for the baseband of a battery-powered narrowband satellite terminal, written in SystemVerilog for IHP SG13G2 at 64 MHz. It takes a whole transport block per descriptor from one of four submission rings, runs it through turbo or tail-biting convolutional encoding or decoding with LTE-style rate matching and HARQ soft combining, moves all data itself over an AXI4 manager, and posts a completion entry. The turbo decoder stops iterating as soon as the block checks, and every unit runs on its own gated clock only while it has work.
 
 ```
  AXI4-Lite ──► kfec_csr ◄──► kfec_queue_sched ──► kfec_irq ──► irq_o
@@ -16,11 +16,14 @@ Kupang-FEC is a forward-error-correction subsystem for the baseband of a battery
         kfec_rx_output (CRC checks, packing)               kfec_rate_match
                  ▼                                              ▼
               kfec_dma_rd / kfec_dma_wr ◄──── AXI4 64-bit manager ────►
+
+ Q-channel ──► kfec_power_ctrl (accept or deny, register-port close, QACTIVE); kfec_stats in kfec_csr
 ```
 
 ## Features
 
 - Four descriptor queues with submission and completion rings in system memory, strict priority, in-order completion per queue, abort, bus-error handling and interrupt coalescing by count and timer.
+- Per-queue statistics of jobs, code blocks, CRC failures, errors and half-iterations, 32 bits each, saturating, writable and clearable during traffic.
 - Descriptor validation of every segmentation and rate-matching field before any data moves.
 - Turbo encoding for K from 40 to 6,144 with the QPP interleaver and twelve tail bits, and tail-biting convolutional encoding (constraint length 7, rate 1/3) for K from 16 to 512.
 - TB CRC with a run-time polynomial of up to 24 bits, code-block segmentation with filler and CRC24B.
@@ -28,17 +31,18 @@ Kupang-FEC is a forward-error-correction subsystem for the baseband of a battery
 - Two lock-step radix-2 max-log-MAP engines with windows of 32, next-iteration initialization, 10-bit modulo state metrics and 8-bit extrinsics scaled by 0.75; contention-free QPP banking; early termination by CRC or by unchanged decisions.
 - A 64-ACS tail-biting Viterbi decoder with three passes and a traceback depth of 42.
 - AXI4 manager with eight bursts in flight each way and byte realignment.
+- AMBA Q-channel with accept and deny, a register port that closes and drains before the decision, and QACTIVE taken from the port with no clock in between. Twelve clock gates (register bank, scheduler, statistics, descriptor fetch, both DMA engines, loader, turbo decoder, Viterbi decoder, decode output, transmit path, LLR buffer), and SRAM macros with their memory enable low in every cycle without an access.
 
-The power controller, the per-unit clock gates and the per-queue statistics are not built yet. See the known issues.
+The design is feature-complete, and its VERSION register reads 1.0. It is not released yet, because the layout, the gate-level decode test and the busy-power figure are still open. See `doc/known_issues.rst`.
 
 ## Layout
 
 | folder | contents |
 |---|---|
 | `rtl/` | the design, one module per file, with `.f` file lists (`kfec_top.f`, and `kfec_top_sva.f` for the bound checkers) |
-| `dv/` | testbenches (`tb_*`), the reference model (`ref`), SRAM macro models (`models`), mutants, and the floating-point model (`perf`) |
+| `dv/` | testbenches (`tb_*`), the reference model (`ref`), SRAM macro models (`models`), formal harnesses (`formal`), the coverage report (`coverage`), mutants, the floating-point model (`perf`), and the QPP table taken from the specification (`tests/fixtures`) |
 | `doc/` | specification, interface, architecture, design review, test plan, known issues |
-| `syn/` | synthesis configuration and constraints for the OpenROAD flow, lint waivers, elaboration script |
+| `syn/` | flow configuration, constraints, power grid and report scripts for the OpenROAD flow, lint waivers, elaboration script |
 | `sw/` | C register header `kfec_regs.h` |
 
 ## Use
@@ -50,10 +54,15 @@ The test command is `make test`. The other targets are:
 | `make lint` | Verilator `-Wall` and slang on every shipped build, waivers in `syn/lint_waivers.vlt` |
 | `make test` | every testbench in `dv/tb_*`; `TB=<name>` and `TEST=<test>` narrow it |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
+| `make coverage` | the whole suite with Verilator line coverage and the cover points, merged, against 90 % of lines and branches |
+| `make formal` | the SymbiYosys proofs of `dv/formal`, one verdict per task |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the tree and runs its tests |
 | `make synth TOP=<module> LISTS=<list>` | OpenROAD flow synthesis and timing at the slow and fast corners, in `/tmp` |
+| `make pnr` | layout of each unit in `PNR_UNITS` from the same configuration and constraints, then the routed figures |
+| `make gate` | the synthesized netlist from unknown state in Icarus, and top-level tests on the netlist in Verilator |
+| `make power` | OpenSTA power at the typical corner with activity from simulation, busy and idle |
 
-`.ci/run` installs what it needs and runs lint, test, elab and the mutants. The tools are Verilator 5.052, slang, Yosys 0.69 with `read_slang`, and the OpenROAD flow with the IHP SG13G2 kit.
+`.ci/run` installs what it needs and runs lint, elab, test, coverage, formal and the mutants, and prints each target's verdict. The tools are Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, eqy, Icarus Verilog 13, and the OpenROAD flow with the IHP SG13G2 kit.
 
 ## Measured results
 
@@ -66,6 +75,9 @@ Each figure below was measured by the make target beside it, on the design as co
 | mean full iterations with CRC early termination, 2,000 blocks at 2.00 dB | 2.5 | 1.816, no block passing its CRC with wrong data | `make test TB=top TEST=fig_et` |
 | floating-point max-log-MAP 1 % frame error point, K = 512, R = 1/3, eight iterations | reference | 0.998 dB (95 % interval 0.988 to 1.008 dB) | `python3 dv/perf/float_turbo.py --seed 2024 threshold` |
 | turbo half-iteration at K = 6,144, drain included | 3,180 cycles | 3,118 cycles | `make test TB=turbo_dec TEST=throughput` |
-| `kfec_turbo_dec` setup slack at the slow corner (1.08 V, 125 C) after synthesis, 15.6 ns clock | 0 ns or more | +5.66 ns, 33,467 cells | `make synth TOP=kfec_turbo_dec LISTS=kfec_turbo_dec` |
-
-The idle-power figure is not measured, and the whole top has not been synthesized or laid out. See `doc/known_issues.rst`.
+| line and branch coverage of the RTL, whole suite | 90 % each, every cover point hit | 99.9 % of lines (3,995 of 3,998), 99.7 % of branches (2,049 of 2,055), every cover point hit | `make coverage` |
+| mutants | 30 rows, each killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent with eqy, 1 waived | `make mutants` |
+| formal | every task proved or bounded at its stated depth | 5 full proofs, 5 bounded tasks (depths 12 to 40), 6 cover tasks reached | `make formal` |
+| whole top after synthesis, 15.6 ns clock | no negative slack at either corner | 264,716 cells with 70 SRAM macros, 11.13 mm²; setup -10.33 ns slow, +4.62 ns fast; hold -0.70 ns slow, -0.25 ns fast, before placement | `make synth TOP=kfec_top LISTS=kfec_top` |
+| idle power, no job queued, typical corner | under 5 % of busy | idle 0.995 mW; busy not measured | `make power` |
+Lint, elab, the six CI targets and the figures above were run on the committed design. The layout of the whole block is not complete, and the pre-placement slack of the whole top is a miss, see `doc/known_issues.rst`. The decoding figures are also checked bit for bit against the reference model in every block.
