@@ -227,33 +227,53 @@ gate-build:
 	  > $(GATE_WORK)/build.log 2>&1 || { echo "gate build FAILED, see $(GATE_WORK)/build.log"; exit 1; }
 
 # IDLE POWER
-# OpenSTA's power report at the typical corner on the same netlist. The busy
-# activity is that of tb_top running back-to-back K = 6144 turbo decodes, from
-# reset to POWER_BUSY_CYCLES, because the SAIF that Verilator writes always
-# starts at time zero. The idle activity is that of tb_gate, POWER_IDLE_CYCLES
-# after reset with no job queued, in Icarus.
-POWER_BUSY_CYCLES ?= 200000
-POWER_IDLE_CYCLES ?= 2000
+# OpenSTA's power report at the typical corner on the netlist of make synth. Both
+# figures take their activity from the RTL of tb_top under Verilator, over windows
+# of POWER_CYCLES cycles: busy in the steady state of fig_throughput, idle in
+# power_idle with one queue enabled and empty. The copy of tb_top.sv runs the test
+# class of dv/power, which adds power_idle.
+POWER_WORK ?= $(BUILD_DIR)/power
+POWER_CYCLES ?= 100000
+POWER_BUSY_START ?= 150000
+POWER_IDLE_START ?= 150000
 POWER_ENV = KFEC_ROOT=$(CURDIR) KFEC_TOP=$(TOP) KFEC_NETLIST=$(GATE_NETLIST)
+POWER_LIBS = $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_typ_1p20V_25C.lib \
+	$(foreach macro,$(shell cat $(SYNTH_WORK)/elab/macros.txt 2>/dev/null),\
+	$(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/$(macro)_typ_1p20V_25C.lib)
 
-power: gate-build
-	rm -f $(GATE_WORK)/busy.saif $(GATE_WORK)/idle.vcd $(GATE_WORK)/power_*.rpt
-	$(GATE_WORK)/tb_top/sim +test=fig_throughput +blocks=8 +seed=301 +dump=$(GATE_WORK)/busy.saif \
-	  +dump_start=0 +dump_cycles=$(POWER_BUSY_CYCLES) +verilator+rand+reset+2 +verilator+seed+301 \
-	  > $(GATE_WORK)/power_busy_sim.log 2>&1
-	$(IVERILOG) -g2012 -gno-specify -s tb_gate -o $(GATE_WORK)/tb_gate.vvp $(GATE_SOURCES) \
-	  -f dv/models/models.f dv/tb_gate/tb_gate.sv > $(GATE_WORK)/tb_gate_build.log 2>&1
-	vvp -n $(GATE_WORK)/tb_gate.vvp +dump=$(GATE_WORK)/idle.vcd +idle_cycles=$(POWER_IDLE_CYCLES) \
-	  > $(GATE_WORK)/power_idle_sim.log 2>&1
-	libs="$$(for macro in $$(cat $(SYNTH_WORK)/elab/macros.txt); do \
-	  echo $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/$${macro}_typ_1p20V_25C.lib; done)"; \
-	$(POWER_ENV) KFEC_POWER_LIBS="$(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_typ_1p20V_25C.lib $$libs" \
-	  KFEC_ACTIVITY=$(GATE_WORK)/busy.saif KFEC_SCOPE=tb_top/dut sta -no_init -exit syn/power.tcl \
-	  > $(GATE_WORK)/power_busy.rpt 2>&1; \
-	$(POWER_ENV) KFEC_POWER_LIBS="$(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_typ_1p20V_25C.lib $$libs" \
-	  KFEC_ACTIVITY=$(GATE_WORK)/idle.vcd KFEC_SCOPE=tb_gate/dut sta -no_init -exit syn/power.tcl \
-	  > $(GATE_WORK)/power_idle.rpt 2>&1
-	python3 syn/power_report.py $(GATE_WORK)/power_busy.rpt $(GATE_WORK)/power_idle.rpt
+power:
+	@test -f $(GATE_NETLIST) || { echo "no netlist at $(GATE_NETLIST), run make synth first"; exit 1; }
+	@test -f $(SYNTH_WORK)/elab/macros.txt || { echo "no macro list in $(SYNTH_WORK)/elab"; exit 1; }
+	mkdir -p $(POWER_WORK)
+	rm -f $(POWER_WORK)/*.saif $(POWER_WORK)/power_*
+	sed 's/kfec_tb_stats_tests tests;/kfec_power_pkg::kfec_power_tests tests;/' dv/tb_top/tb_top.sv \
+	  > $(POWER_WORK)/tb_top.sv
+	grep -q kfec_power_tests $(POWER_WORK)/tb_top.sv
+	{ grep -v 'tb_top.sv$$' dv/tb_top/tb.f; echo dv/power/kfec_power_tests.sv; \
+	  echo dv/power/kfec_power_dump.sv; echo $(POWER_WORK)/tb_top.sv; } > $(POWER_WORK)/tb.f
+	syn/filelist.sh $(POWER_WORK)/tb.f > $(POWER_WORK)/files.f
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
+	  --x-assign unique --x-initial unique --trace-saif --trace-underscore -j $(JOBS) \
+	  --top-module tb_top -f $(POWER_WORK)/files.f --Mdir $(POWER_WORK)/sim -o sim \
+	  > $(POWER_WORK)/build.log 2>&1 || { echo "power build FAILED, see $(POWER_WORK)/build.log"; exit 1; }
+	$(POWER_WORK)/sim/sim +test=fig_throughput +seed=301 +dump=$(POWER_WORK)/busy.saif \
+	  +dump_start=$(POWER_BUSY_START) +dump_cycles=$(POWER_CYCLES) +verilator+rand+reset+2 \
+	  +verilator+seed+301 > $(POWER_WORK)/power_busy_sim.log 2>&1
+	$(POWER_WORK)/sim/sim +test=power_idle +seed=301 +dump=$(POWER_WORK)/idle.saif \
+	  +dump_start=$(POWER_IDLE_START) +dump_cycles=$(POWER_CYCLES) +verilator+rand+reset+2 \
+	  +verilator+seed+301 > $(POWER_WORK)/power_idle_sim.log 2>&1
+	for run in busy idle; do \
+	  grep -q '^activity of $(POWER_CYCLES) cycles' $(POWER_WORK)/power_$${run}_sim.log \
+	    || { echo "no $$run activity window, see $(POWER_WORK)/power_$${run}_sim.log"; exit 1; }; \
+	  grep '^window' $(POWER_WORK)/power_$${run}_sim.log; \
+	  python3 dv/power/saif_flatten.py $(POWER_WORK)/$$run.saif tb_top/dut $(GATE_NETLIST) \
+	    $(POWER_WORK)/$${run}_pins.saif $(POWER_LIBS) || exit 1; \
+	  $(POWER_ENV) KFEC_POWER_LIBS="$(POWER_LIBS)" KFEC_ACTIVITY=$(POWER_WORK)/$${run}_pins.saif \
+	    KFEC_SCOPE=tb_top/dut sta -no_init -exit syn/power.tcl > $(POWER_WORK)/power_$$run.rpt 2>&1 \
+	    || { echo "OpenSTA FAILED, see $(POWER_WORK)/power_$$run.rpt"; exit 1; }; \
+	done
+	@echo "make power on RTL commit $$(git rev-parse --short HEAD), netlist $(GATE_NETLIST)"
+	python3 syn/power_report.py $(POWER_WORK)/power_busy.rpt $(POWER_WORK)/power_idle.rpt
 
 # Line and branch coverage of the RTL over every test, with the test plan's cover points
 coverage:

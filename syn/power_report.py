@@ -23,6 +23,15 @@ def total_power(path):
         fail(f"{path} has no count of unannotated pins")
     print(f"{path.name}: {annotated.group(1)} pins annotated from simulation, "
           f"{unannotated.group(1)} not")
+    # The gated clocks decide the idle figure, so each must carry simulated activity.
+    clocks = re.findall(r"^gated clock (\S+) net (\S+) activity (\S+) (\S+) (\S+)$", text, re.MULTILINE)
+    if not clocks:
+        fail(f"{path} lists no gated clock")
+    for cell, net, density, duty, origin in clocks:
+        if origin != "saif":
+            fail(f"{path}: gated clock {net} has {origin} activity, not simulated")
+    toggling = sum(float(density) > 0 for _, _, density, _, _ in clocks)
+    print(f"{path.name}: {len(clocks)} gated clocks annotated, {toggling} toggling")
     match = re.search(r"^Total\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)", text, re.MULTILINE)
     if match is None:
         fail(f"{path} has no Total line")
