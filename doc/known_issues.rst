@@ -9,7 +9,7 @@ Targets not met or not measured
 * The whole top misses its clock before placement. ``make synth TOP=kfec_top LISTS=kfec_top`` gives 264,716 cells with 70 SRAM macros and 11.13 mm², with setup slack -10.33 ns at the slow corner (796 endpoints) and hold slack -0.70 ns slow and -0.25 ns fast, mostly on SRAM macro inputs. Every failing setup path runs through a net that is not buffered before placement. Three of them also carry real logic depth and are the first candidates for a register stage: the kill vector from the queue scheduler (about 300 loads) into the transmit path's job start and its 8-bit TB CRC update, the register port's read address (439 loads) into the read-data mux, and the Viterbi step enable (948 loads) into the ACS metrics. No placement of the whole top was run, so the slack after buffering is not known, and no RTL change was made for these paths.
 * ``make pnr`` lays the block out unit by unit, because the top has about 265,000 cells and no size parameter would bring it under 40,000 (``kfec_turbo_dec`` alone has 33,500 cells at full size, mostly logic that does not shrink with K). Only ``kfec_irq`` has been routed: 1,922 nets, no router DRC violation, setup +7.35 ns slow and +9.55 ns fast, hold +0.46 ns slow and +0.19 ns fast. ``kfec_turbo_dec`` reached +4.23 ns setup and +0.20 ns hold after clock-tree synthesis, which closes the -0.25 ns synthesis hold on the SRAM inputs, but its first layout failed in global routing with the overflow stuck near 37,000, nearly all of it inside SRAM macro footprints that show no horizontal routing capacity. ``kfec_dma_wr`` reached +2.66 ns setup and +0.20 ns hold after clock-tree synthesis, and its detailed routing had not converged when we stopped. The other ten units have not been laid out, and KLayout DRC and LVS were not run.
 * The synthesized netlist leaves reset from unknown state with every control output known (``make gate``, Icarus), but the end-to-end turbo decode and encode test on the netlist has not run, because Verilator did not finish building the 265,000-cell netlist with the top-level testbench.
-* The idle-power target is not measured. Idle is 0.995 mW at the typical corner (``make power``, activity from an Icarus simulation of the synthesized netlist, 2,000 idle cycles after reset), against 73.7 mW for the same design before the clock gates were added. The busy figure is missing, so the ratio is too, because busy activity needs the gate-level Verilator build above. Both figures lack the clock tree, which only layout adds.
+* The idle-power figure (``make power``, 1.92 %, under the 5 % target) is taken on the synthesized netlist before layout, so it has no clock tree and no wire load. Its activity comes from RTL simulation, which names 20,903 of the 21,072 flop outputs, every port, every gated clock and the SRAM outputs. OpenSTA propagates the activity of the remaining nets, about 150,000 combinational outputs among them.
 * CI takes about 56 minutes on eight cores (``make test`` 18 minutes, ``make coverage`` 18, ``make mutants`` 17, ``make formal`` 3), above the half-hour aim, because ``make test`` and ``make coverage`` each run the whole suite and the two channel figures take several minutes each.
 
 Weaknesses

@@ -33,7 +33,7 @@ Kupang-FEC is a forward-error-correction subsystem for the baseband of a battery
 - AXI4 manager with eight bursts in flight each way and byte realignment.
 - AMBA Q-channel with accept and deny, a register port that closes and drains before the decision, and QACTIVE taken from the port with no clock in between. Twelve clock gates (register bank, scheduler, statistics, descriptor fetch, both DMA engines, loader, turbo decoder, Viterbi decoder, decode output, transmit path, LLR buffer), and SRAM macros with their memory enable low in every cycle without an access.
 
-The design is feature-complete, and its VERSION register reads 1.0. It is not released yet, because the layout, the gate-level decode test and the busy-power figure are still open. See `doc/known_issues.rst`.
+The design is feature-complete, and its VERSION register reads 1.0. It is not released yet, because the layout and the gate-level decode test are still open. See `doc/known_issues.rst`.
 
 ## Layout
 
@@ -79,5 +79,5 @@ Each figure below was measured by the make target beside it, on the design as co
 | mutants | 30 rows, each killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent with eqy, 1 waived | `make mutants` |
 | formal | every task proved or bounded at its stated depth | 5 full proofs, 5 bounded tasks (depths 12 to 40), 6 cover tasks reached | `make formal` |
 | whole top after synthesis, 15.6 ns clock | no negative slack at either corner | 264,716 cells with 70 SRAM macros, 11.13 mm²; setup -10.33 ns slow, +4.62 ns fast; hold -0.70 ns slow, -0.25 ns fast, before placement | `make synth TOP=kfec_top LISTS=kfec_top` |
-| idle power, no job queued, typical corner | under 5 % of busy | idle 0.995 mW; busy not measured | `make power` |
+| idle power, one queue enabled and empty, typical corner, synthesized netlist | under 5 % of busy | idle 1.006 mW, busy 52.38 mW on back-to-back K = 6,144 decodes: 1.92 %, before layout (no clock tree or wire load) | `make power` |
 Lint, elab, the six CI targets and the figures above were run on the committed design. The layout of the whole block is not complete, and the pre-placement slack of the whole top is a miss, see `doc/known_issues.rst`. The decoding figures are also checked bit for bit against the reference model in every block.
