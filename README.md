@@ -80,4 +80,5 @@ Each figure below was measured by the make target beside it, on the design as co
 | formal | every task proved or bounded at its stated depth | 5 full proofs, 5 bounded tasks (depths 12 to 40), 6 cover tasks reached | `make formal` |
 | whole top after synthesis, 15.6 ns clock | no negative slack at either corner | 264,716 cells with 70 SRAM macros, 11.13 mm²; setup -10.33 ns slow, +4.62 ns fast; hold -0.70 ns slow, -0.25 ns fast, before placement | `make synth TOP=kfec_top LISTS=kfec_top` |
 | idle power, one queue enabled and empty, typical corner, synthesized netlist | under 5 % of busy | idle 1.006 mW, busy 52.38 mW on back-to-back K = 6,144 decodes: 1.92 %, before layout (no clock tree or wire load) | `make power` |
+
 Lint, elab, the six CI targets and the figures above were run on the committed design. The layout of the whole block is not complete, and the pre-placement slack of the whole top is a miss, see `doc/known_issues.rst`. The decoding figures are also checked bit for bit against the reference model in every block.
