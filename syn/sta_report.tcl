@@ -12,7 +12,19 @@ foreach scene {slow fast} {
   report_checks -path_delay min -scenes $scene -format slack_only -digits 3
 }
 
-puts "Worst setup path at the slow corner:"
-report_checks -path_delay max -scenes slow -digits 3
-puts "Worst hold path at the fast corner:"
+# BUFFERED ESTIMATE
+# Synthesis leaves high-fanout nets unbuffered, which swamps the paths with real
+# logic depth. The resizer buffers them here, with no placement and no wire load,
+# so the figure below shows logic depth only and is no substitute for layout.
+source $::env(PLATFORM_DIR)/setRC.tcl
+set_max_fanout 16 [current_design]
+repair_design
+foreach scene {slow fast} {
+  puts "Setup at the $scene corner, after fanout buffering:"
+  report_checks -path_delay max -scenes $scene -format slack_only -digits 3
+}
+
+puts "Worst setup path at the slow corner, after fanout buffering:"
+report_checks -path_delay max -scenes slow -digits 3 -fields {fanout}
+puts "Worst hold path at the fast corner, after fanout buffering:"
 report_checks -path_delay min -scenes fast -digits 3
