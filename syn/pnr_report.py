@@ -6,6 +6,8 @@ from pathlib import Path
 
 CORNERS = ("slow", "fast")
 CHECKS = ("setup", "hold", "recovery", "removal")
+FIGURES = ("nets routed", "nets unrouted", "cells", "cell_area", "macros", "macro_area", "die_area",
+           "async_pins")
 
 
 def fail(message):
@@ -17,6 +19,13 @@ def read(path):
     if not path.is_file():
         fail(f"{path} is missing")
     return path.read_text()
+
+
+def number(text, line):
+    try:
+        return float(text)
+    except ValueError:
+        fail(f"unparsed number in kfec_pnr.rpt: {line}")
 
 
 def main():
@@ -31,19 +40,18 @@ def main():
     slacks = {}
     for line in read(reports / "kfec_pnr.rpt").splitlines():
         words = line.split()
-        if len(words) == 3 and words[0] == "nets":
-            figures["nets " + words[1]] = int(words[2])
-        elif len(words) == 2:
-            figures[words[0]] = float(words[1])
-        elif len(words) >= 3 and words[0] in CHECKS and words[1] in CORNERS:
-            if words[2] == "none":
+        key = " ".join(words[:-1])
+        if key in FIGURES and key not in figures:
+            figures[key] = number(words[-1], line)
+        elif (len(words) >= 3 and words[0] in CHECKS and words[1] in CORNERS
+              and (words[0], words[1]) not in slacks):
+            if words[2] == "none" and len(words) == 3:
                 slacks[words[0], words[1]] = None
             else:
-                slacks[words[0], words[1]] = (float(words[2]), " ".join(words[3:]))
+                slacks[words[0], words[1]] = (number(words[2], line), " ".join(words[3:]))
         else:
-            fail(f"unparsed line in kfec_pnr.rpt: {line}")
-    for key in ("nets routed", "nets unrouted", "cells", "cell_area", "macros", "macro_area",
-                "die_area", "async_pins"):
+            fail(f"unparsed or repeated line in kfec_pnr.rpt: {line}")
+    for key in FIGURES:
         if key not in figures:
             fail(f"kfec_pnr.rpt has no {key} line")
     for corner in CORNERS:
