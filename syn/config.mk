@@ -25,8 +25,13 @@ export ADDITIONAL_FAST_LIBS = $(foreach macro,$(KFEC_MACROS),$(SRAM_DIR)/lib/$(m
 export CORE_UTILIZATION ?= 40
 export CORE_MARGIN = 20
 export PLACE_DENSITY ?= 0.60
-export MACRO_PLACE_HALO = 20 20
+# Wide channels along the long macro edges, where all of a macro's signal pins leave
+export MACRO_PLACE_HALO = 40 60
 export PDN_TCL = $(KFEC_ROOT)/syn/pdn.tcl
+
+# ROUTING LAYERS
+# The global router closes its top layer over macros obstructing the one below (Metal4)
+export MAX_ROUTING_LAYER = $(if $(strip $(KFEC_MACROS)),TopMetal1,Metal5)
 
 # LAYOUT
 # Decap cells break rule M1.b of the KLayout deck, so only fill cells are used.

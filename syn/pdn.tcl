@@ -43,7 +43,8 @@ add_pdn_connect -grid {grid} -layers {TopMetal1 TopMetal2}
 # The macros bring VDD!, VDDARRAY! and VSS! out as Metal4 stripes. Metal5 stripes
 # across each macro join them to the TopMetal1 stripes of the core grid.
 define_pdn_grid -name {sram} -voltage_domains {CORE} -macro -default -halo {2.0}
-add_pdn_stripe -grid {sram} -layer {Metal5} -width {2.2} -pitch {20.0} -offset {5.0}
+# Sparse, because Metal5 is the only open horizontal routing layer over a macro
+add_pdn_stripe -grid {sram} -layer {Metal5} -width {2.2} -pitch {40.0} -offset {5.0}
 add_pdn_connect -grid {sram} -layers {Metal4 Metal5}
 add_pdn_connect -grid {sram} -layers {Metal5 TopMetal1}
 
