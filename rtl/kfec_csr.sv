@@ -438,22 +438,23 @@ module kfec_csr
   assign csr_sched_ctrl_abort_o = write_abort_bit;
 
   // BANK CLOCK GATE
-  // The bank changes only on an applied write, so its clock runs in those cycles. It also runs
-  // in reset and at the first edge after it, so that a simulation from a random initial state,
-  // in which the reset net may never fall, still resets the bank.
+  // The bank changes only on an applied write, so its clock runs in those cycles and has no
+  // hangover.
   logic bank_write;
-  logic bank_clock_enable;
+  logic unused_bank_clock_enable;
   logic bank_clk;
 
   assign bank_write = irq_enable_en || |sq_base_lo_en || |sq_base_hi_en || |cq_base_lo_en
       || |cq_base_hi_en || |ring_size_en || |coal_count_en || |coal_timer_en;
-  assign bank_clock_enable = bank_write || !port_enable_q;
 
-  kfec_clock_gate u_bank_clock_gate (
-      .clk_i    (clk_i),
-      .en_i     (bank_clock_enable),
-      .test_en_i(1'b0),
-      .clk_o    (bank_clk)
+  kfec_unit_clock #(
+      .HOLD(0)
+  ) u_bank_clock (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .wake_i  (bank_write),
+      .clk_o   (bank_clk),
+      .clk_en_o(unused_bank_clock_enable)
   );
 
   // REGISTERS

@@ -658,37 +658,31 @@ module kfec_queue_sched
   // CLOCK GATE
   // Each term is a cycle in which some flop of the unit can change. An update that no term
   // covers would be lost while the clock is off, so every new flop update needs its term.
+  // Because the terms name the cycle itself, the clock has no hangover.
   logic [NUM_QUEUES-1:0] queue_settle;
-  logic                  reset_clock_q;
-  logic                  sched_clock_enable;
-
-  // The clock also runs in reset and at the first edge after it, so that a simulation from
-  // a random initial state, in which the reset net may never fall, still resets the unit.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reset_clock_q <= 1'b1;
-    end else begin
-      reset_clock_q <= 1'b0;
-    end
-  end
+  logic                  sched_wake;
+  logic                  unused_clock_enable;
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_settle
     assign queue_settle[q] = state_q[q] == QUEUE_DRAINING && in_flight[q] == '0;
   end
 
-  assign sched_clock_enable = dispatch_load || dispatch_valid_q || head_ready
+  assign sched_wake = dispatch_load || dispatch_valid_q || head_ready
       || writer_state_q != WRITER_IDLE || |queue_settle
       || |{csr_sched_ring_write_i, csr_sched_sq_tail_write_i, csr_sched_cq_head_write_i,
            csr_sched_ctrl_write_i}
       || fetch_sched_result_valid_i || tx_sched_result_valid_i || rx_sched_result_valid_i
       || dma_sched_rd_error_valid_i || dma_sched_wr_error_valid_i || dma_sched_wr_done_valid_i
-      || |tag_busy_q || |dma_rd_tag_busy_i || |dma_wr_tag_busy_i || reset_clock_q;
+      || |tag_busy_q || |dma_rd_tag_busy_i || |dma_wr_tag_busy_i;
 
-  kfec_clock_gate u_clock_gate (
-      .clk_i    (clk_i),
-      .en_i     (sched_clock_enable),
-      .test_en_i(1'b0),
-      .clk_o    (sched_clk)
+  kfec_unit_clock #(
+      .HOLD(0)
+  ) u_clock (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .wake_i  (sched_wake),
+      .clk_o   (sched_clk),
+      .clk_en_o(unused_clock_enable)
   );
 
   // REGISTER VIEW

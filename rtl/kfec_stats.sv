@@ -48,28 +48,22 @@ module kfec_stats
   assign increment[STAT_HALF_ITERS] = sched_stats_retire_entry_i.half_iters;
 
   // CLOCK GATE
-  // The clock also runs in reset and at the first edge after it, so that a simulation from
-  // a random initial state, in which the reset net may never fall, still resets the counters.
-  logic reset_clock_q;
-  logic stats_clock_enable;
+  // A counter changes only in the cycle of its update, write or clear, so the clock has no
+  // hangover.
+  logic stats_wake;
+  logic unused_clock_enable;
   logic stats_clk;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reset_clock_q <= 1'b1;
-    end else begin
-      reset_clock_q <= 1'b0;
-    end
-  end
+  assign stats_wake = sched_stats_retire_valid_i || |csr_stats_write_i || |csr_stats_clear_i;
 
-  assign stats_clock_enable = sched_stats_retire_valid_i || |csr_stats_write_i
-      || |csr_stats_clear_i || reset_clock_q;
-
-  kfec_clock_gate u_clock_gate (
-      .clk_i    (clk_i),
-      .en_i     (stats_clock_enable),
-      .test_en_i(1'b0),
-      .clk_o    (stats_clk)
+  kfec_unit_clock #(
+      .HOLD(0)
+  ) u_clock (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .wake_i  (stats_wake),
+      .clk_o   (stats_clk),
+      .clk_en_o(unused_clock_enable)
   );
 
   // COUNTERS

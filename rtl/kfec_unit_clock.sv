@@ -1,5 +1,7 @@
 // Gated clock of one unit, woken by its requests and busy flag.
-module kfec_unit_clock (
+module kfec_unit_clock #(
+    parameter int unsigned HOLD = 2  // cycles the clock runs on after the last wake
+) (
     input  logic clk_i,
     input  logic rst_ni,
     input  logic wake_i,   // a request at the unit's inputs, or the unit's busy flag
@@ -7,19 +9,24 @@ module kfec_unit_clock (
     output logic clk_en_o
 );
 
-  localparam int unsigned HOLD = 2;  // cycles the clock runs on after the last wake
-
   // HANGOVER
-  // The hangover covers flags that fall a cycle after busy (done and error pulses).
-  // Its reset value runs the clock for the first two cycles after reset, when the
-  // units' reset-release flops rise.
-  logic [HOLD-1:0] hold_q;
+  // The hangover covers flags that fall a cycle after busy (done and error pulses). Its
+  // reset value runs the clock in reset and at the first HOLD edges after it, when the units'
+  // reset-release flops rise. With no hangover the clock still runs in reset and at the first
+  // edge after it, so that a simulation from a random initial state, in which the reset net
+  // may never fall, still resets the unit.
+  localparam int unsigned RUN = HOLD > 0 ? HOLD : 1;  // edges after reset with the clock on
+
+  logic [RUN-1:0] hold_q;
+  logic           hold_wake;
+
+  assign hold_wake = HOLD > 0 ? wake_i : 1'b0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q <= '1;
     end else begin
-      hold_q <= {hold_q[HOLD-2:0], wake_i};
+      hold_q <= RUN'({hold_q, hold_wake});
     end
   end
 
