@@ -61,4 +61,5 @@ package kfec_tb_pkg;
   `include "kfec_tb_figures.svh"
   `include "kfec_tb_power_tests.svh"
   `include "kfec_tb_stats_tests.svh"
+  `include "kfec_tb_audit_tests.svh"
 endpackage

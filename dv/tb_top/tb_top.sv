@@ -217,7 +217,7 @@ module tb_top;
 
   initial begin
     kfec_tb_env env;
-    kfec_tb_stats_tests tests;
+    kfec_tb_audit_tests tests;
     static string name = "smoke";
     static longint unsigned seed = 1;
     void'($value$plusargs("test=%s", name));
