@@ -8,9 +8,10 @@
 #   "TEST PASSED" and no line starting with "TEST FAILED" or "%Error".
 #   dv/known_failures.txt holds "tb_<name>/<test> <reason>" lines: those tests
 #   run and are reported, but do not fail the run.
-# Usage: dv/run_tests.sh [<name> [<test>]], with JOBS parallel builds and tests
-# and TEST_TIMEOUT seconds of wall clock per test. COVERAGE=1 builds with line,
-# branch and user coverage and has each test write <test>.dat beside its log.
+# Usage: dv/run_tests.sh [<name> [<test>]], with JOBS parallel tests, JOBS compile
+# jobs for the testbench being built, and TEST_TIMEOUT seconds of wall clock per
+# test. COVERAGE=1 builds with line, branch and user coverage and has each test
+# write <test>.dat beside its log.
 set -uo pipefail
 
 JOBS=${JOBS:-2}
@@ -21,17 +22,29 @@ tb_filter=${1:-}
 test_filter=${2:-}
 [[ -n $tb_filter && $tb_filter != tb_* ]] && tb_filter=tb_$tb_filter
 
+# The longest tests start first, and their testbenches build first, so that they
+# do not set the wall time by starting last. The order has no other effect.
+long_tests=(tb_top/fig_fer tb_top/fig_et tb_ref/ref_channel_fer tb_top/dec_k_sweep_odd
+  tb_top/dec_k_sweep_even tb_top/stats_counts_1 tb_ref/ref_decode_turbo tb_ref/ref_rate_match
+  tb_top/turbo_k_sweep tb_top/cc_dec_sweep_all tb_top/stats_counts_2 tb_top/tx_abort_cc_2
+  tb_top/tx_abort_cc tb_turbo_dec/noiseless_all_k_one_at_a_time tb_turbo_dec/noiseless_all_k)
+
+# Sources are named relative to the repository root, and the C++ files go into a
+# fixed number of compile units whatever -j is, so that a mutant's copy of the tree
+# generates the same C++ as the tree and ccache can reuse the objects it leaves alone.
 verilator_flags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
-  --timescale 1ns/1ps --x-assign unique --x-initial unique -j "$JOBS")
+  --timescale 1ns/1ps --x-assign unique --x-initial unique -j "$JOBS" --output-groups 8)
 if command -v ccache > /dev/null; then
   verilator_flags+=(-MAKEFLAGS OBJCACHE=ccache)
+  CCACHE_DIR=${CCACHE_DIR:-$(realpath -m "$BUILD_ROOT/../ccache")}
+  export CCACHE_DIR
 fi
 coverage=${COVERAGE:-0}
 if [[ $coverage -eq 1 ]]; then
   verilator_flags+=(--coverage-line --coverage-user)
 fi
 
-# BUILD
+# TESTBENCHES
 testbenches=()
 for dir in dv/tb_*/; do
   tb=$(basename "$dir")
@@ -44,23 +57,61 @@ if [[ ${#testbenches[@]} -eq 0 ]]; then
   exit 1
 fi
 
-declare -A build_ok
 setup_failures=()
+tests=()
+declare -A test_args
 for tb in "${testbenches[@]}"; do
-  mkdir -p "$BUILD_ROOT/$tb"
-  # Nested lists reach some checker files more than once, and a bind must be read once.
-  if syn/filelist.sh "dv/$tb/tb.f" > "$BUILD_ROOT/$tb/files.f" 2> "$BUILD_ROOT/$tb/build.log" \
-    && verilator "${verilator_flags[@]}" --top-module "$tb" -f "$BUILD_ROOT/$tb/files.f" \
-      --Mdir "$BUILD_ROOT/$tb" -o sim >> "$BUILD_ROOT/$tb/build.log" 2>&1; then
-    build_ok[$tb]=1
-  else
-    build_ok[$tb]=0
-    setup_failures+=("$tb/build, see $BUILD_ROOT/$tb/build.log")
-  fi
+  rm -f "$BUILD_ROOT/$tb/build.status"
   if [[ ! -f dv/$tb/tests.txt ]]; then
     setup_failures+=("$tb/tests.txt is missing")
+    continue
   fi
+  while read -r test args; do
+    [[ -n $test_filter && $test != "$test_filter" ]] && continue
+    tests+=("$tb/$test")
+    test_args[$tb/$test]=$args
+    rm -f "$BUILD_ROOT/$tb/$test.result"
+  done < <(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' "dv/$tb/tests.txt")
 done
+
+queue=()
+for name in "${long_tests[@]}"; do
+  [[ -v test_args[$name] ]] && queue+=("$name")
+done
+for name in "${tests[@]}"; do
+  [[ " ${long_tests[*]} " == *" $name "* ]] || queue+=("$name")
+done
+build_order=()
+for name in "${queue[@]}" "${testbenches[@]/%//}"; do
+  tb=${name%%/*}
+  [[ " ${build_order[*]} " == *" $tb "* ]] || build_order+=("$tb")
+done
+
+# BUILD
+# Testbenches build one at a time in the background, and each one's tests start
+# as soon as it is built.
+root=$(pwd -P)/
+build_testbench() {
+  local tb=$1
+  mkdir -p "$BUILD_ROOT/$tb"
+  # Nested lists reach some checker files more than once, and a bind must be read once.
+  if syn/filelist.sh "dv/$tb/tb.f" 2> "$BUILD_ROOT/$tb/build.log" \
+      | awk -v root="$root" '{ at = index($0, root); if (at) $0 = substr($0, 1, at - 1) substr($0, at + length(root)); print }' \
+      > "$BUILD_ROOT/$tb/files.f" \
+    && verilator "${verilator_flags[@]}" --top-module "$tb" -f "$BUILD_ROOT/$tb/files.f" \
+      --Mdir "$BUILD_ROOT/$tb" -o sim >> "$BUILD_ROOT/$tb/build.log" 2>&1; then
+    echo ok > "$BUILD_ROOT/$tb/build.status"
+  else
+    echo failed > "$BUILD_ROOT/$tb/build.status"
+  fi
+}
+
+(
+  for tb in "${build_order[@]}"; do
+    build_testbench "$tb"
+  done
+) &
+builder=$!
 
 # RUN
 run_test() {
@@ -75,7 +126,7 @@ run_test() {
   for arg in "$@"; do
     [[ $arg == +seed=* ]] && seed=${arg#+seed=}
   done
-  if [[ ${build_ok[$tb]} -ne 1 ]]; then
+  if [[ $(< "$BUILD_ROOT/$tb/build.status") != ok ]]; then
     echo "FAIL not run, the build failed" > "$BUILD_ROOT/$tb/$test.result"
     return
   fi
@@ -94,28 +145,41 @@ run_test() {
   echo "$verdict ($((SECONDS - start)) s)" > "$BUILD_ROOT/$tb/$test.result"
 }
 
-tests=()
-running=0
-for tb in "${testbenches[@]}"; do
-  while read -r test args; do
-    [[ -n $test_filter && $test != "$test_filter" ]] && continue
-    tests+=("$tb/$test")
-    rm -f "$BUILD_ROOT/$tb/$test.result"
-    # shellcheck disable=SC2086
-    run_test "$tb" "$test" $args &
-    running=$((running + 1))
-    if [[ $running -ge $JOBS ]]; then
-      wait -n
-      running=$((running - 1))
+# The first queued test whose testbench is built starts whenever fewer than JOBS run.
+while [[ ${#queue[@]} -gt 0 ]]; do
+  running=$(jobs -rp | grep -cvx "$builder")
+  if [[ $running -ge $JOBS ]]; then
+    wait -n
+    continue
+  fi
+  next=-1
+  for index in "${!queue[@]}"; do
+    if [[ -f $BUILD_ROOT/${queue[index]%%/*}/build.status ]]; then
+      next=$index
+      break
     fi
-  done < <(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' "dv/$tb/tests.txt" 2> /dev/null)
+  done
+  if [[ $next -lt 0 ]]; then
+    sleep 1
+    continue
+  fi
+  name=${queue[next]}
+  unset 'queue[next]'
+  queue=("${queue[@]}")
+  # shellcheck disable=SC2086
+  run_test "${name%%/*}" "${name#*/}" ${test_args[$name]} &
 done
 wait
 
 # REPORT
 passed=0
-failed=${#setup_failures[@]}
 known=0
+for tb in "${testbenches[@]}"; do
+  if [[ -f dv/$tb/tests.txt && $(cat "$BUILD_ROOT/$tb/build.status" 2> /dev/null) != ok ]]; then
+    setup_failures+=("$tb/build, see $BUILD_ROOT/$tb/build.log")
+  fi
+done
+failed=${#setup_failures[@]}
 for failure in "${setup_failures[@]}"; do
   echo "FAIL  $failure"
 done

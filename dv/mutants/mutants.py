@@ -19,6 +19,8 @@ EQUIVALENT = HERE / "equivalent.txt"
 HEADER = ["id", "file", "line", "old", "new", "test"]
 COPIED = ["Makefile", "rtl", "dv", "syn"]
 TEST_TIMEOUT = 900
+# Every copy shares one compiler cache, so a row recompiles only what its change touches.
+CCACHE_DIR = os.environ.get("CCACHE_DIR", str(ROOT / "build" / "ccache"))
 
 CONTROL_WORDS = {"state", "en", "enable", "valid", "ready", "count", "counter", "cnt"}
 DECLARATION = re.compile(
@@ -224,7 +226,7 @@ def run_row(row):
     for test in tests.split("+"):
         result = subprocess.run(["dv/run_tests.sh", testbench, test], cwd=copy,
                                 capture_output=True, text=True,
-                                env={**os.environ, "JOBS": "1",
+                                env={**os.environ, "JOBS": "1", "CCACHE_DIR": CCACHE_DIR,
                                      "TEST_TIMEOUT": str(TEST_TIMEOUT)})
         report += result.stdout
         returncode = result.returncode
@@ -252,8 +254,18 @@ def run(selected):
         print("no mutants listed")
         return 1
     workers = max(1, int(os.environ.get("JOBS", "1")))
+    # Rows on the largest testbenches start first, because their builds take longest.
+    sources = {}
+    for row in rows:
+        testbench = row["test"].split("/")[0]
+        if testbench not in sources:
+            listing = subprocess.run(["syn/filelist.sh", f"dv/tb_{testbench}/tb.f"], cwd=ROOT,
+                                     capture_output=True, text=True)
+            sources[testbench] = len(listing.stdout.splitlines())
+    order = sorted(rows, key=lambda row: -sources[row["test"].split("/")[0]])
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        outcomes = list(pool.map(run_row, rows))
+        verdicts = dict(zip((row["id"] for row in order), pool.map(run_row, order)))
+    outcomes = [verdicts[row["id"]] for row in rows]
     counts = {"KILLED": 0, "EQUIVALENT": 0, "SURVIVED": 0, "NOT RUN": 0, "STALE": 0}
     unwaived = 0
     for row, (verdict, detail) in zip(rows, outcomes):
