@@ -179,30 +179,37 @@ layout:
 	python3 syn/pnr_report.py $(SYNTH_WORK) $(TOP)
 
 # GATE-LEVEL CHECK
-# The netlist that make synth left in SYNTH_WORK runs GATE_TESTS of dv/tb_top in
-# Verilator, and tb_gate from unknown flops in Icarus.
+# Three checks on the netlist that make synth left in SYNTH_WORK, each with one
+# verdict line: tb_cells holds the flop, latch and clock-gate models of the Verilator
+# build against the library's cells in Icarus, tb_gate starts the netlist from
+# unknown flops in Icarus with the library's models, and GATE_TESTS of dv/tb_top run
+# on it in Verilator. A check that cannot run fails.
 GATE_NETLIST ?= $(SYNTH_WORK)/results/ihp-sg13g2/$(TOP)/base/1_2_yosys.v
-GATE_TESTS ?= smoke turbo_dec
+GATE_TESTS ?= gate_jobs
+GATE_TIMEOUT ?= 3600
+GATE_BUILD_TIMEOUT ?= 5400
 GATE_WORK = $(BUILD_DIR)/gate
 CELL_MODELS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 GATE_SOURCES = rtl/kfec_pkg.sv $(GATE_NETLIST) $(CELL_MODELS)/sg13g2_udp.v $(CELL_MODELS)/sg13g2_stdcell.v
+GATE_OPT = OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 IVERILOG ?= iverilog
 
-gate: gate-build
+gate:
+	@test -f $(GATE_NETLIST) || { echo "gate: FAILED, no netlist at $(GATE_NETLIST), run make synth first"; exit 1; }
+	@mkdir -p $(GATE_WORK)
 	@failed=0; \
-	for test in $(GATE_TESTS); do \
-	  read -r _ args < <(awk -v test=$$test '$$1 == test' dv/tb_top/tests.txt); \
-	  seed=$$(sed -n 's/.*+seed=\([0-9]*\).*/\1/p' <<< "$$args"); \
-	  $(GATE_WORK)/tb_top/sim $$args +verilator+rand+reset+2 +verilator+seed+$${seed:-1} \
-	    > $(GATE_WORK)/$$test.log 2>&1; \
-	  if [[ -n $$args ]] && grep -q '^TEST PASSED' $(GATE_WORK)/$$test.log \
-	     && ! grep -qE '^(TEST FAILED|%Error)' $(GATE_WORK)/$$test.log; then \
-	    echo "gate tb_top/$$test: passed"; \
-	  else \
-	    echo "gate tb_top/$$test: FAILED, see $(GATE_WORK)/$$test.log"; \
-	    failed=1; \
-	  fi; \
-	done; \
+	sed 's/\bsg13g2_/kfec_model_sg13g2_/g; s/\bkfec_cell_set\b/kfec_model_cell_set/' \
+	  dv/tb_gate/kfec_gate_cells.sv dv/tb_gate/kfec_cell_set.sv > $(GATE_WORK)/kfec_model_cells.sv; \
+	if $(IVERILOG) -g2012 -gno-specify -s tb_cells -o $(GATE_WORK)/tb_cells.vvp \
+	     $(CELL_MODELS)/sg13g2_udp.v $(CELL_MODELS)/sg13g2_stdcell.v dv/tb_gate/kfec_cell_set.sv \
+	     $(GATE_WORK)/kfec_model_cells.sv dv/tb_gate/tb_cells.sv > $(GATE_WORK)/tb_cells_build.log 2>&1 \
+	   && vvp -n $(GATE_WORK)/tb_cells.vvp > $(GATE_WORK)/tb_cells.log 2>&1 \
+	   && grep -q '^TEST PASSED' $(GATE_WORK)/tb_cells.log; then \
+	  echo "gate tb_cells, cell models against the library: passed"; \
+	else \
+	  echo "gate tb_cells, cell models against the library: FAILED, see $(GATE_WORK)/tb_cells.log"; \
+	  failed=1; \
+	fi; \
 	if $(IVERILOG) -g2012 -gno-specify -s tb_gate -o $(GATE_WORK)/tb_gate.vvp $(GATE_SOURCES) \
 	     -f dv/models/models.f dv/tb_gate/tb_gate.sv > $(GATE_WORK)/tb_gate_build.log 2>&1 \
 	   && vvp -n $(GATE_WORK)/tb_gate.vvp > $(GATE_WORK)/tb_gate.log 2>&1 \
@@ -212,26 +219,55 @@ gate: gate-build
 	  echo "gate tb_gate from X: FAILED, see $(GATE_WORK)/tb_gate.log"; \
 	  failed=1; \
 	fi; \
+	if $(MAKE) --no-print-directory gate-build; then \
+	  for test in $(GATE_TESTS); do \
+	    read -r _ args < <(awk -v test=$$test '$$1 == test' dv/tb_top/tests.txt); \
+	    seed=$$(sed -n 's/.*+seed=\([0-9]*\).*/\1/p' <<< "$$args"); \
+	    start=$$SECONDS; \
+	    timeout --kill-after=10 $(GATE_TIMEOUT) $(GATE_WORK)/tb_top/sim $$args +verilator+rand+reset+2 \
+	      +verilator+seed+$${seed:-1} > $(GATE_WORK)/$$test.log 2>&1; \
+	    status=$$?; \
+	    if [[ -n $$args && $$status -eq 0 ]] && grep -q '^TEST PASSED' $(GATE_WORK)/$$test.log \
+	       && ! grep -qE '^(TEST FAILED|%Error)' $(GATE_WORK)/$$test.log; then \
+	      echo "gate tb_top/$$test: passed in $$((SECONDS - start)) s"; \
+	    else \
+	      echo "gate tb_top/$$test: FAILED with status $$status, see $(GATE_WORK)/$$test.log"; \
+	      failed=1; \
+	    fi; \
+	  done; \
+	else \
+	  for test in $(GATE_TESTS); do echo "gate tb_top/$$test: FAILED, not run, the build failed"; done; \
+	  failed=1; \
+	fi; \
 	exit $$failed
 
-# The cell models' UDPs run in Verilator, with binds for the nets it leaves undriven.
+# Verilator takes hours over a flat netlist in which one cell module has many
+# instances, and over the library's sequential UDPs. gate_netlist.py gives each group
+# of instances its own copy of its cell module, and takes the flops, latches and clock
+# gates from kfec_gate_cells.sv. No trace is built, and the C++ is compiled at GATE_OPT.
 gate-build:
-	@test -f $(GATE_NETLIST) || { echo "no netlist at $(GATE_NETLIST), run make synth first"; exit 1; }
-	mkdir -p $(GATE_WORK)
-	{ printf '%s\n' $(GATE_SOURCES) dv/tb_gate/kfec_gate_cells.sv dv/tb_gate/kfec_gate_dump.sv; \
-	  grep -v '^-f rtl/' dv/tb_top/tb.f; } > $(GATE_WORK)/tb_top.f
-	syn/filelist.sh $(GATE_WORK)/tb_top.f > $(GATE_WORK)/files.f
-	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
-	  --x-assign unique --x-initial unique --trace-saif --trace-underscore -j $(JOBS) \
-	  --top-module tb_top -f $(GATE_WORK)/files.f --Mdir $(GATE_WORK)/tb_top -o sim \
-	  > $(GATE_WORK)/build.log 2>&1 || { echo "gate build FAILED, see $(GATE_WORK)/build.log"; exit 1; }
+	@test -f $(GATE_NETLIST) || { echo "gate build: FAILED, no netlist at $(GATE_NETLIST)"; exit 1; }
+	@mkdir -p $(GATE_WORK)
+	@start=$$SECONDS; \
+	python3 dv/tb_gate/gate_netlist.py $(GATE_NETLIST) $(CELL_MODELS)/sg13g2_stdcell.v \
+	  dv/tb_gate/kfec_gate_cells.sv $(GATE_WORK)/netlist.v $(GATE_WORK)/cells.v > $(GATE_WORK)/build.log 2>&1 \
+	&& { printf '%s\n' rtl/kfec_pkg.sv $(GATE_WORK)/netlist.v $(CELL_MODELS)/sg13g2_udp.v $(GATE_WORK)/cells.v \
+	       dv/tb_gate/kfec_tb_cover.sv; \
+	     grep -v -e '^-f rtl/' -e 'kfec_tb_cover.sv$$' dv/tb_top/tb.f; } > $(GATE_WORK)/tb_top.f \
+	&& syn/filelist.sh $(GATE_WORK)/tb_top.f > $(GATE_WORK)/files.f \
+	&& timeout --kill-after=10 $(GATE_BUILD_TIMEOUT) $(VERILATOR) --binary --timing --assert -Wno-fatal \
+	  -Wno-lint -Wno-style --timescale 1ns/1ps --x-assign unique --x-initial unique -j $(JOBS) \
+	  -MAKEFLAGS "$(GATE_OPT)" --top-module tb_top -f $(GATE_WORK)/files.f --Mdir $(GATE_WORK)/tb_top \
+	  -o sim >> $(GATE_WORK)/build.log 2>&1 \
+	&& echo "gate build: done in $$((SECONDS - start)) s" \
+	|| { echo "gate build: FAILED, see $(GATE_WORK)/build.log"; exit 1; }
 
 # IDLE POWER
 # OpenSTA's power report at the typical corner on the netlist of make synth. Both
 # figures take their activity from the RTL of tb_top under Verilator, over windows
 # of POWER_CYCLES cycles: busy in the steady state of fig_throughput, idle in
-# power_idle with one queue enabled and empty. The copy of tb_top.sv runs the test
-# class of dv/power, which adds power_idle.
+# power_idle with one queue enabled and empty. KFEC_POWER_TESTS has tb_top run the
+# test class of dv/power, which adds power_idle.
 POWER_WORK ?= $(BUILD_DIR)/power
 POWER_CYCLES ?= 100000
 POWER_BUSY_START ?= 150000
@@ -246,14 +282,9 @@ power:
 	@test -f $(SYNTH_WORK)/elab/macros.txt || { echo "no macro list in $(SYNTH_WORK)/elab"; exit 1; }
 	mkdir -p $(POWER_WORK)
 	rm -f $(POWER_WORK)/*.saif $(POWER_WORK)/power_*
-	sed 's/kfec_tb_stats_tests tests;/kfec_power_pkg::kfec_power_tests tests;/' dv/tb_top/tb_top.sv \
-	  > $(POWER_WORK)/tb_top.sv
-	grep -q kfec_power_tests $(POWER_WORK)/tb_top.sv
-	{ grep -v 'tb_top.sv$$' dv/tb_top/tb.f; echo dv/power/kfec_power_tests.sv; \
-	  echo dv/power/kfec_power_dump.sv; echo $(POWER_WORK)/tb_top.sv; } > $(POWER_WORK)/tb.f
-	syn/filelist.sh $(POWER_WORK)/tb.f > $(POWER_WORK)/files.f
+	syn/filelist.sh dv/power/tb.f > $(POWER_WORK)/files.f
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
-	  --x-assign unique --x-initial unique --trace-saif --trace-underscore -j $(JOBS) \
+	  --x-assign unique --x-initial unique --trace-saif --trace-underscore -j $(JOBS) +define+KFEC_POWER_TESTS \
 	  --top-module tb_top -f $(POWER_WORK)/files.f --Mdir $(POWER_WORK)/sim -o sim \
 	  > $(POWER_WORK)/build.log 2>&1 || { echo "power build FAILED, see $(POWER_WORK)/build.log"; exit 1; }
 	$(POWER_WORK)/sim/sim +test=fig_throughput +seed=301 +dump=$(POWER_WORK)/busy.saif \

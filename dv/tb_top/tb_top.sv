@@ -217,7 +217,11 @@ module tb_top;
 
   initial begin
     kfec_tb_env env;
+`ifdef KFEC_POWER_TESTS
+    kfec_power_pkg::kfec_power_tests tests;
+`else
     kfec_tb_audit_tests tests;
+`endif
     static string name = "smoke";
     static longint unsigned seed = 1;
     void'($value$plusargs("test=%s", name));
