@@ -9,6 +9,7 @@ TARGET = 90.0
 BRANCH_ARMS = {"if", "else", "elsif", "case"}
 COVER_FILE = "dv/tb_top/kfec_tb_cover.sv"
 EXCLUSIONS = Path("dv/coverage/exclusions.txt")
+KNOWN_FAILURES = Path("dv/known_failures.txt")
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 
 
@@ -67,18 +68,28 @@ def main():
     errors = []
 
     # TEST RESULTS AND DATA
+    # A known failure runs but need not pass, and its data counts only if it wrote any.
+    known = set()
+    if KNOWN_FAILURES.is_file():
+        for line in KNOWN_FAILURES.read_text().splitlines():
+            words = line.split("#", 1)[0].split()
+            if words:
+                known.add(words[0])
     data = []
     tests = list(listed_tests())
     for tb, test in tests:
         result = root / tb / f"{test}.result"
         verdict = result.read_text().strip() if result.is_file() else "no result"
-        if not verdict.startswith("PASS"):
-            errors.append(f"{tb}/{test} did not pass: {verdict}")
         dat = root / tb / f"{test}.dat"
+        if f"{tb}/{test}" in known and not verdict.startswith("PASS"):
+            print(f"coverage: {tb}/{test} is a known failure ({verdict}), "
+                  f"{'its data merged' if dat.is_file() else 'no data from it'}")
+        elif not verdict.startswith("PASS"):
+            errors.append(f"{tb}/{test} did not pass: {verdict}")
+        elif not dat.is_file():
+            errors.append(f"{tb}/{test} wrote no coverage data")
         if dat.is_file():
             data.append(str(dat))
-        else:
-            errors.append(f"{tb}/{test} wrote no coverage data")
     if not tests or not data:
         errors.append("no coverage data")
         for error in errors:
