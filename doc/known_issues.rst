@@ -1,7 +1,12 @@
 Known issues
 ============
 
-Each line is a target not met or not measured, or a weakness we found. Every feature of the requirements is built. No test fails at present. A failing test would stay in its ``tests.txt`` and be listed in ``dv/known_failures.txt`` as well, so that it runs and reports without failing CI.
+Each line is a target not met or not measured, or a weakness we found. Every feature of the requirements is built. A failing test stays in its ``tests.txt`` and is listed in ``dv/known_failures.txt`` as well, so that it runs and reports without failing CI. One test fails at present.
+
+Failing tests
+-------------
+
+* ``tb_top/audit_bad_qpp`` runs turbo jobs whose ``f1`` and ``f2`` pass the descriptor check without giving a permutation. The specification accepts such a pair with undefined output, and the job must still complete. The turbo decoder then reads and writes one address of its memory in one cycle, which the bound RAM checker treats as an error and stops the simulation. The QPP checker already holds its permutation and bank checks only for a pair that permutes, but the RAM checker has no such condition, and Verilator switches assertions off only as a whole, not per instance. With every assertion off (``tb_top/audit_bad_qpp_ports``) the same jobs complete with a proper entry, nothing outside their buffers is written, and the jobs after them are bit-exact, so we take the design to be right and the checker to be too strict for this case.
 
 Targets not met or not measured
 -------------------------------

@@ -57,19 +57,46 @@ module kfec_qpp_agen_checker
       && (agen_step_low_q == (K_W + 2)'(agen_step_q) - (K_W + 2)'(agen_k_q)))
   else $error("QPP g - K or 2 f2 - K out of step");
 
+  // PAIR CHECK
+  // Software owns the choice of f1 and f2, and a pair that gives no permutation must
+  // still run to completion, so the permutation and bank checks below hold only for a
+  // pair that this brute-force walk finds to be one.
+  function automatic bit qpp_pair_permutes(int unsigned k, int unsigned f1, int unsigned f2);
+    bit          seen     [K_MAX];
+    int unsigned position;
+    int unsigned gap;
+    position = 0;
+    gap      = (f1 + f2) % k;
+    for (int unsigned x = 0; x < k; x++) begin
+      if (seen[position]) return 1'b0;
+      seen[position] = 1'b1;
+      position       = (position + gap) % k;
+      gap            = (gap + 2 * f2) % k;
+    end
+    return 1'b1;
+  endfunction
+
+  bit pair_permutes_q;
+
+  always_ff @(posedge clk_i) begin
+    if (start_i && (k_i != '0) && (int'(k_i) <= K_MAX)) begin
+      pair_permutes_q <= qpp_pair_permutes(int'(k_i), int'(f1_i), int'(f2_i));
+    end
+  end
+
   // BLOCK SHADOW
   // Step t counts the advances since the generator became valid. A position is marked
   // seen with the number of its block, so nothing has to be cleared at a start.
   localparam int unsigned HALF_MAX = K_MAX / 2;
 
-  int unsigned    block_q;
-  int unsigned    step_q;
-  int unsigned    seen_block_q     [K_MAX];
-  logic [K_W-1:0] first_q          [HALF_MAX];
-  logic [K_W-1:0] half_k;
-  logic           second_half;
-  logic [K_W-1:0] partner;
-  logic [K_W-1:0] partner_moved;
+  int unsigned           block_q;
+  int unsigned           step_q;
+  int unsigned           seen_block_q  [   K_MAX];
+  logic        [K_W-1:0] first_q       [HALF_MAX];
+  logic        [K_W-1:0] half_k;
+  logic                  second_half;
+  logic        [K_W-1:0] partner;
+  logic        [K_W-1:0] partner_moved;
 
   assign half_k = agen_k_q >> 1;
   assign second_half = valid_o && step_q >= int'(half_k) && step_q < int'(agen_k_q);
@@ -96,18 +123,18 @@ module kfec_qpp_agen_checker
   // is right only if the generator's own pi(t + M) is that position.
   a_permutation :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    !(valid_o && step_q < int'(agen_k_q) && int'(index_o) < K_MAX
+    !(pair_permutes_q && valid_o && step_q < int'(agen_k_q) && int'(index_o) < K_MAX
       && seen_block_q[index_o] == block_q))
   else $error("QPP position %0d addressed twice in one block", index_o);
 
   a_bank_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    !(second_half && (index_o >= half_k) == (partner >= half_k)))
+    !(pair_permutes_q && second_half && (index_o >= half_k) == (partner >= half_k)))
   else $error("QPP steps %0d and %0d hit one bank", step_q - int'(half_k), step_q);
 
   a_partner_offset :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    !(second_half && index_o != partner_moved))
+    !(pair_permutes_q && second_half && index_o != partner_moved))
   else $error("QPP pi(t + M) = %0d is not pi(t) + M mod K = %0d", index_o, partner_moved);
 
 endmodule
