@@ -60,6 +60,7 @@ package kfec_tb_pkg;
   `include "kfec_tb_cover_tests.svh"
   `include "kfec_tb_figures.svh"
   `include "kfec_tb_power_tests.svh"
+  `include "kfec_tb_gate_tests.svh"
   `include "kfec_tb_stats_tests.svh"
   `include "kfec_tb_audit_tests.svh"
 endpackage

@@ -1,5 +1,5 @@
 // STATISTICS TESTS
-class kfec_tb_stats_tests extends kfec_tb_power_tests;
+class kfec_tb_stats_tests extends kfec_tb_gate_tests;
   localparam bit [11:0] Q_STAT_FIRST = 12'h40;
   localparam bit [11:0] Q_STAT_CLEAR = 12'h7c;
   localparam bit [11:0] Q_RESERVED_FIRST = 12'h54;
