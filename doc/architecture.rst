@@ -71,6 +71,8 @@ Transmit path
 
 The transmit path gathers the TB, attaches the TB CRC, inserts filler at the start of block 0, attaches CRC24B per block when there are several, encodes one bit per cycle per stream, and rate matches each block into an output bit buffer in channel-interleaved order. It packs the coded bits of all blocks into one byte stream.
 
+The path decides a job's start in its launch cycle, where the kill of the job's tag is taken live, and the stages see the start a cycle later from a register. A job killed by then never loads the stages and gives its result at once. A later kill is dropped by each stage at its next step.
+
 Power
 -----
 

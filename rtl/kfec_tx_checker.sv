@@ -298,10 +298,22 @@ module kfec_tx_checker
     end
   end
 
+  // The start is decided a cycle before the stages see it, so the kill is
+  // checked in that cycle. A kill in the start cycle itself is a drop.
+  logic launch_killed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      launch_killed_q <= 1'b0;
+    end else begin
+      launch_killed_q <= job_kill_i[job_q.tag];
+    end
+  end
+
   a_start_not_killed :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    job_start |-> !job_kill_i[job_q.tag])
-  else $error("job started while its kill is raised");
+    job_start |-> !launch_killed_q)
+  else $error("job started after its kill was raised");
 
   a_work_in_started_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)

@@ -41,6 +41,7 @@ module kfec_tx_path
     JOB_IDLE,
     JOB_SETUP,
     JOB_LAUNCH,
+    JOB_START,
     JOB_RUN,
     JOB_WAIT_DONE,
     JOB_RESULT
@@ -78,9 +79,12 @@ module kfec_tx_path
   assign job_kill_now = job_killed_q || job_kill_i[job_q.tag];
   assign job_drop = job_killed_q || seg_rd_error;
   assign setup_last = (job_state_q == JOB_SETUP) && (setup_index_q == job_q.c - C_W'(1));
-  // The kill is also taken live here, because a job started in the cycle its
-  // kill rises would load the stages and give its result without their work.
-  assign job_start = (job_state_q == JOB_LAUNCH) && !job_kill_now;
+  // The start is decided in the launch cycle with the kill taken live, because a
+  // job started in the cycle its kill rises would load the stages and give its
+  // result without their work. The stages see it a cycle later from the state
+  // register, so the kill decode stays off their paths, and a kill that rises in
+  // the start cycle is an ordinary drop.
+  assign job_start = (job_state_q == JOB_START);
   assign wr_req_accept = wr_req_valid_q && dma_tx_wr_req_ready_i;
   assign path_idle = seg_done && !turbo_busy && !cc_busy && !rm_busy && rm_done && !wr_req_valid_q;
 
@@ -93,7 +97,8 @@ module kfec_tx_path
       JOB_SETUP: begin
         if (setup_last) job_state_d = JOB_LAUNCH;
       end
-      JOB_LAUNCH: job_state_d = job_kill_now ? JOB_RESULT : JOB_RUN;
+      JOB_LAUNCH: job_state_d = job_kill_now ? JOB_RESULT : JOB_START;
+      JOB_START: job_state_d = JOB_RUN;
       JOB_RUN: begin
         if (path_idle) job_state_d = wr_done_seen_q ? JOB_RESULT : JOB_WAIT_DONE;
       end
