@@ -94,7 +94,7 @@ We reach the answer at the seventh clock edge after the first edge that samples 
 Unit clocks
 ~~~~~~~~~~~
 
-Each unit sits behind ``kfec_unit_clock``, which holds a ``kfec_clock_gate`` and a two-cycle hangover. The hangover covers flags that fall a cycle after busy, such as the write engine's done pulses and the fetch result. Its reset value runs every unit clock for the first two cycles after reset, when the units' reset-release flops rise (the DMA engines' two-stage ``live_q``). The scan-test enable is tied low, because the block has no scan port yet.
+Each unit sits behind ``kfec_unit_clock``, which holds a ``kfec_clock_gate`` and a hangover of ``HOLD`` cycles, two by default. The hangover covers flags that fall a cycle after busy, such as the write engine's done pulses and the fetch result. Its reset value runs the unit clock for the first two cycles after reset, when the units' reset-release flops rise (the DMA engines' two-stage ``live_q``). The register bank, the scheduler and the statistics use ``HOLD = 0``: their enables already cover every cycle in which they work, and their clocks run in reset and for exactly one edge after it. The scan-test enable is tied low, because the block has no scan port yet.
 
 ===================  ============================================================================
 unit clock           wakes on
@@ -110,7 +110,7 @@ decode output        its busy flag, a decoded block from either decoder, a hard-
 LLR buffer           the loader's, the turbo decoder's or the Viterbi decoder's clock enable
 ===================  ============================================================================
 
-The decoder select of the receive path sits on the LLR buffer's clock. The register bank and the completion writer have gates of their own inside ``kfec_csr`` and ``kfec_queue_sched``. A kill lasts until the job's completion entry is issued, so waking every unit on any kill costs a few hundred cycles per abort and saves a per-tag match in each unit.
+The decoder select of the receive path sits on the LLR buffer's clock. The register bank, the scheduler with its completion writer, and the statistics wake on their own accesses and work, inside ``kfec_csr`` and ``kfec_queue_sched``. A kill lasts until the job's completion entry is issued, so waking every unit on any kill costs a few hundred cycles per abort and saves a per-tag match in each unit.
 
 Every SRAM macro sits on its unit's gated clock. The macros have no retention pin, so their low-power state is memory enable low with the clock stopped. The RAM wrappers hold the enable low in every cycle without an access, and the gate stops the clock when the unit has no work.
 
