@@ -6,6 +6,7 @@ module kfec_tb_cover (
 );
   import kfec_pkg::*;
   import kfec_ref_pkg::*;
+  import kfec_tb_pkg::kfec_tb_tx_probe;
 
   localparam int unsigned NUM_K = 188;  // rows of the QPP table
   localparam int unsigned CQE_BYTES = 16;
@@ -122,6 +123,11 @@ module kfec_tb_cover (
     event_kind: coverpoint event_kind {bins clear_in_traffic = {0}; bins saturation = {1};}
   endgroup
 
+  // 0 kill rises in the transmit launch cycle, 1 in the transmit start cycle
+  covergroup tx_kill with function sample(int unsigned kill_cycle);
+    rises_in: coverpoint kill_cycle {bins launch_cycle = {0}; bins start_cycle = {1};}
+  endgroup
+
   turbo_k            turbo_k_cover = new;
   redundancy_version rv_cover = new;
   e_size             e_size_cover = new;
@@ -136,6 +142,7 @@ module kfec_tb_cover (
   reset_events       reset_cover = new;
   qchannel           qchannel_cover = new;
   statistics         statistics_cover = new;
+  tx_kill            tx_kill_cover = new;
 
   // HELPERS
   function automatic int unsigned k_index(int unsigned k);
@@ -444,5 +451,56 @@ module kfec_tb_cover (
     if (sys.rst_ni && !sys.qreqn && !sys.qacceptn && sys.qactive
         && (axil.awvalid || axil.wvalid || axil.arvalid))
       qchannel_cover.sample(5);
+  end
+
+  // TRANSMIT JOB START
+  // The job state and the kill input are read at the falling edge, where they hold the
+  // values of the cycle. The job's tag is taken at its hand-over to the transmit path.
+  logic [NUM_TAGS-1:0] tx_kill_q;
+  logic [TAG_W-1:0] tx_tag_q;
+  string tx_state_q;
+
+  always @(negedge clk) begin
+    logic [NUM_TAGS-1:0] kill;
+    string state;
+    if (!sys.rst_ni) begin
+      tx_kill_q = '0;
+      tx_tag_q = '0;
+      tx_state_q = "";
+    end else begin
+      kill = tb_top.dut.u_tx_path.job_kill_i;
+      state = tb_top.dut.u_tx_path.job_state_q.name();
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (kill[t] && !tx_kill_q[t] && !kfec_tb_tx_probe::kill_seen[t]) begin
+          kfec_tb_tx_probe::kill_seen[t] = 1;
+          kfec_tb_tx_probe::kill_cycle[t] = sys.cycle;
+        end
+      end
+      if (tb_top.dut.u_tx_path.fetch_tx_job_valid_i && tb_top.dut.u_tx_path.tx_fetch_job_ready_o)
+        tx_tag_q = tb_top.dut.u_tx_path.fetch_tx_job_i.tag;
+
+      if (state != tx_state_q && state == "JOB_LAUNCH") begin
+        kfec_tb_tx_probe::launch_seen = 1;
+        kfec_tb_tx_probe::launch_cycle = sys.cycle;
+        kfec_tb_tx_probe::tag = tx_tag_q;
+      end
+      if (state != tx_state_q && state == "JOB_START") begin
+        kfec_tb_tx_probe::start_seen = 1;
+        kfec_tb_tx_probe::start_cycle = sys.cycle;
+      end
+
+      if (kill[tx_tag_q] && !tx_kill_q[tx_tag_q]) begin
+        if (state == "JOB_LAUNCH") begin
+          tx_kill_cover.sample(0);
+          kfec_tb_tx_probe::kills_at_launch++;
+        end
+        if (state == "JOB_START") begin
+          tx_kill_cover.sample(1);
+          kfec_tb_tx_probe::kills_at_start++;
+        end
+      end
+      tx_kill_q = kill;
+      tx_state_q = state;
+    end
   end
 endmodule
