@@ -128,6 +128,8 @@ cover point                                       case                          
 ``abort_stage.stage.turbo_enc``                   abort with the turbo encoder busy                       ``cover_abort_stages``
 ``abort_stage.stage.cc_enc``                      abort with the convolutional encoder busy               ``tx_abort_cc``, ``tx_abort_cc_2``
 ``abort_stage.stage.rate_match``                  abort with the rate matcher busy                        ``abort_1``, ``abort_2``
+``tx_kill.rises_in.launch_cycle``                 a kill rising in the transmit path's launch cycle       ``tx_kill_sweep``
+``tx_kill.rises_in.start_cycle``                  a kill rising in the transmit path's start cycle        ``tx_kill_sweep``
 ``queue_events.event_kind.cq_full``               a CQ with no free slot                                  ``cq_full``
 ``queue_events.event_kind.sq_wrap``               SQ_HEAD wraps to zero                                   ``ring_wrap_1``, ``ring_wrap_2``
 ``queue_events.event_kind.cq_wrap``               CQ_TAIL wraps to zero                                   ``ring_wrap_1``, ``ring_wrap_2``
