@@ -15,7 +15,7 @@ Targets not met or not measured
 * ``make pnr`` lays the block out unit by unit, because the top has about 265,000 cells and no size parameter would bring it under 40,000 (``kfec_turbo_dec`` alone has 33,500 cells at full size, mostly logic that does not shrink with K). Only ``kfec_irq`` has been routed: 1,922 nets, no router DRC violation, setup +7.35 ns slow and +9.55 ns fast, hold +0.46 ns slow and +0.19 ns fast. ``kfec_turbo_dec`` reached +4.23 ns setup and +0.20 ns hold after clock-tree synthesis, which closes the -0.25 ns synthesis hold on the SRAM inputs, but its first layout failed in global routing with the overflow stuck near 37,000, nearly all of it inside SRAM macro footprints that show no horizontal routing capacity. ``kfec_dma_wr`` reached +2.66 ns setup and +0.20 ns hold after clock-tree synthesis, and its detailed routing had not converged when we stopped. The other ten units have not been laid out, and KLayout DRC and LVS were not run.
 * The synthesized netlist leaves reset from unknown state with every control output known (``make gate``, Icarus), but the end-to-end turbo decode and encode test on the netlist has not run, because Verilator did not finish building the 265,000-cell netlist with the top-level testbench.
 * The idle-power figure (``make power``, 1.92 %, under the 5 % target) is taken on the synthesized netlist before layout, so it has no clock tree and no wire load. Its activity comes from RTL simulation, which names 20,903 of the 21,072 flop outputs, every port, every gated clock and the SRAM outputs. OpenSTA propagates the activity of the remaining nets, about 150,000 combinational outputs among them.
-* CI takes about 56 minutes on eight cores (``make test`` 18 minutes, ``make coverage`` 18, ``make mutants`` 17, ``make formal`` 3), above the half-hour aim, because ``make test`` and ``make coverage`` each run the whole suite and the two channel figures take several minutes each.
+* CI took 54 minutes on eight cores in its last run (``make test`` 22 minutes, ``make coverage`` 21, ``make mutants`` 7, ``make formal`` 4), above the half-hour aim. The machine was shared, with a load average near 20, and the tests that both runs share took 2.2 times as long in total as in the run before. ``make test`` and ``make coverage`` each end with ``fig_fer``, which starts as soon as ``tb_top`` is built, so their wall time is that test's. In ``make test`` it took 1,150 s of its 1,200 s limit, so a busier machine can fail it by time-out.
 
 Weaknesses
 ----------

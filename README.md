@@ -62,7 +62,7 @@ The test command is `make test`. The other targets are:
 | `make gate` | the synthesized netlist from unknown state in Icarus, and top-level tests on the netlist in Verilator |
 | `make power` | OpenSTA power at the typical corner with activity from simulation, busy and idle |
 
-`.ci/run` installs what it needs and runs lint, elab, test, coverage, formal and the mutants, and prints each target's verdict. The tools are Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, eqy, Icarus Verilog 13, and the OpenROAD flow with the IHP SG13G2 kit.
+`.ci/run` installs what it needs and runs lint, elab, test, coverage, formal and the mutants, and prints each target's verdict. `make test` and `make coverage` start each testbench's tests as soon as it is built, longest first, and the mutant builds reuse the objects of `make test` through ccache, which keeps its cache in the build folder. The tools are Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, eqy, Icarus Verilog 13, and the OpenROAD flow with the IHP SG13G2 kit.
 
 ## Measured results
 
