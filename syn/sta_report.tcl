@@ -13,12 +13,14 @@ foreach scene {slow fast} {
 }
 
 # BUFFERED ESTIMATE
-# Synthesis leaves high-fanout nets unbuffered, which swamps the paths with real
-# logic depth. The resizer buffers them here, with no placement and no wire load,
-# so the figure below shows logic depth only and is no substitute for layout.
+# Synthesis leaves high-fanout nets unbuffered and chains of single buffers from
+# the mapper, which swamp the paths with real logic depth. As the floorplan step
+# does, the mapper's buffers are removed, and the resizer's gain-based buffering
+# for unplaced designs then drives every fanout. There is no placement and no wire
+# load, so the figure below shows logic depth only and is no substitute for layout.
 source $::env(PLATFORM_DIR)/setRC.tcl
-set_max_fanout 16 [current_design]
-repair_design
+remove_buffers
+repair_design -pre_placement -buffer_gain 4.0
 foreach scene {slow fast} {
   puts "Setup at the $scene corner, after fanout buffering:"
   report_checks -path_delay max -scenes $scene -format slack_only -digits 3
