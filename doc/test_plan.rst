@@ -75,7 +75,7 @@ Coverage
 * A line is a source line that Verilator attaches to a coverage point. It is covered when every point that lists it was hit at least once.
 * A branch is one arm of a decision as Verilator instruments it: the then arm and the else arm of every ``if``, an implied else included, every item of a ``case`` including ``default``, and both arms of every ``?:``. Verilator gives a ``case`` without ``default`` no point for the values that no item names, so those values are not counted.
 
-The target is 90 % of the lines and 90 % of the branches of the whole RTL. The run fails when either figure is below its target, when a test fails or writes no data, when a line of the data cannot be parsed, or when a cover point is not hit. The report prints both figures, the figures of every RTL file, and the count of every cover point, and lists the unhit points in ``uncovered.txt`` beside the data. Instrumented simulation is slower, so the target gives each test 3,600 s of wall clock.
+The target is 90 % of the lines and 90 % of the branches of the whole RTL. The run fails when either figure is below its target, when a test fails or writes no data, when a line of the data cannot be parsed, or when a cover point is not hit. A test listed in ``dv/known_failures.txt`` may fail without failing the run, as in ``make test``, and its data is merged only if it wrote some. The report prints both figures, the figures of every RTL file, and the count of every cover point, and lists the unhit points in ``uncovered.txt`` beside the data. Instrumented simulation is slower, so the target gives each test 3,600 s of wall clock.
 
 Exclusions are listed in ``dv/coverage/exclusions.txt``, one range of lines per entry with the text of its first line and the reason. An entry whose first line no longer reads as quoted, or that matches no point, fails the run. We exclude only code that cannot run in simulation: the constant functions of the RAM wrappers that choose a macro shape (they run at elaboration), and the ``default`` arms of state ``case`` statements whose items name every value of the state enumeration.
 
