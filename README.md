@@ -57,9 +57,9 @@ The test command is `make test`. The other targets are:
 | `make coverage` | the whole suite with Verilator line coverage and the cover points, merged, against 90 % of lines and branches |
 | `make formal` | the SymbiYosys proofs of `dv/formal`, one verdict per task |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the tree and runs its tests |
-| `make synth TOP=<module> LISTS=<list>` | OpenROAD flow synthesis and timing at the slow and fast corners, in `/tmp` |
+| `make synth TOP=<module> LISTS=<list>` | OpenROAD flow synthesis and timing at the slow and fast corners, as synthesized and with every fanout buffered, in `/tmp` |
 | `make pnr` | layout of each unit in `PNR_UNITS` from the same configuration and constraints, then the routed figures |
-| `make gate` | the synthesized netlist from unknown state in Icarus, and top-level tests on the netlist in Verilator |
+| `make gate` | the flop, latch and clock-gate models of the netlist build against the library cells in Icarus, the synthesized netlist from unknown state in Icarus, and top-level tests on the netlist in Verilator |
 | `make power` | OpenSTA power at the typical corner with activity from simulation, busy and idle |
 
 `.ci/run` installs what it needs and runs lint, elab, test, coverage, formal and the mutants, and prints each target's verdict. `make test` and `make coverage` start each testbench's tests as soon as it is built, longest first, and the mutant builds reuse the objects of `make test` through ccache, which keeps its cache in the build folder. The tools are Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, eqy, Icarus Verilog 13, and the OpenROAD flow with the IHP SG13G2 kit.
@@ -75,10 +75,11 @@ Each figure below was measured by the make target beside it, on the design as co
 | mean full iterations with CRC early termination, 2,000 blocks at 2.00 dB | 2.5 | 1.816, no block passing its CRC with wrong data | `make test TB=top TEST=fig_et` |
 | floating-point max-log-MAP 1 % frame error point, K = 512, R = 1/3, eight iterations | reference | 0.998 dB (95 % interval 0.988 to 1.008 dB) | `python3 dv/perf/float_turbo.py --seed 2024 threshold` |
 | turbo half-iteration at K = 6,144, drain included | 3,180 cycles | 3,118 cycles | `make test TB=turbo_dec TEST=throughput` |
-| line and branch coverage of the RTL, whole suite | 90 % each, every cover point hit | 99.9 % of lines (3,995 of 3,998), 99.7 % of branches (2,049 of 2,055), every cover point hit | `make coverage` |
+| line and branch coverage of the RTL, whole suite | 90 % each, every cover point hit | 99.9 % of lines (3,987 of 3,990), 99.8 % of branches (2,049 of 2,054), every cover point hit | `make coverage` |
 | mutants | 30 rows, each killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent with eqy, 1 waived | `make mutants` |
 | formal | every task proved or bounded at its stated depth | 5 full proofs, 5 bounded tasks (depths 12 to 40), 6 cover tasks reached | `make formal` |
-| whole top after synthesis, 15.6 ns clock | no negative slack at either corner | 264,716 cells with 70 SRAM macros, 11.13 mm²; setup -10.33 ns slow, +4.62 ns fast; hold -0.70 ns slow, -0.25 ns fast, before placement | `make synth TOP=kfec_top LISTS=kfec_top` |
-| idle power, one queue enabled and empty, typical corner, synthesized netlist | under 5 % of busy | idle 1.006 mW, busy 52.38 mW on back-to-back K = 6,144 decodes: 1.92 %, before layout (no clock tree or wire load) | `make power` |
+| whole top after synthesis, 15.6 ns clock | no negative slack at either corner | 266,867 cells with 70 SRAM macros, 11.14 mm². Setup +5.97 ns slow and +6.13 ns fast with every fanout buffered, before placement (-9.13 ns slow and +5.39 ns fast unbuffered). Hold -0.70 ns slow and -0.25 ns fast before clock-tree synthesis, on SRAM macro inputs | `make synth TOP=kfec_top LISTS=kfec_top` |
+| gate-level check of the synthesized top | decode and encode end to end, control outputs known after reset from X | `gate_jobs` (turbo and convolutional encode and decode at K = 40), `smoke`, `turbo_dec` and `cc_dec` pass on the netlist against the reference model; every control output known after reset from X | `make gate` |
+| idle power, one queue enabled and empty, typical corner, synthesized netlist | under 5 % of busy | idle 1.006 mW, busy 52.29 mW on back-to-back K = 6,144 decodes: 1.92 %, before layout (no clock tree or wire load) | `make power` |
 
 Lint, elab, the six CI targets and the figures above were run on the committed design. The layout of the whole block is not complete, and the pre-placement slack of the whole top is a miss, see `doc/known_issues.rst`. The decoding figures are also checked bit for bit against the reference model in every block.
