@@ -33,7 +33,7 @@ Kupang-FEC is a forward-error-correction subsystem for the baseband of a battery
 - AXI4 manager with eight bursts in flight each way and byte realignment.
 - AMBA Q-channel with accept and deny, a register port that closes and drains before the decision, and QACTIVE taken from the port with no clock in between. Twelve clock gates (register bank, scheduler, statistics, descriptor fetch, both DMA engines, loader, turbo decoder, Viterbi decoder, decode output, transmit path, LLR buffer), and SRAM macros with their memory enable low in every cycle without an access.
 
-The design is feature-complete, and its VERSION register reads 1.0. It is not released yet, because the layout and the gate-level decode test are still open. See `doc/known_issues.rst`.
+This is release 1.0, and the VERSION register reads 1.0. It contains every feature listed above in RTL, with its testbenches, reference model, formal proofs and mutant table, and the scripts that take it through synthesis, unit layout, the gate-level check and the power estimate. The release does not meet every implementation target: the layout of several units is not closed, and the whole top has not been placed. Those misses, one failing checker test and every weakness we know of are listed in `doc/known_issues.rst`, which holds no data corruption and no hang.
 
 ## Layout
 
@@ -58,7 +58,7 @@ The test command is `make test`. The other targets are:
 | `make formal` | the SymbiYosys proofs of `dv/formal`, one verdict per task |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the tree and runs its tests |
 | `make synth TOP=<module> LISTS=<list>` | OpenROAD flow synthesis and timing at the slow and fast corners, as synthesized and with every fanout buffered, in `/tmp` |
-| `make pnr` | layout of each unit in `PNR_UNITS` from the same configuration and constraints, then the routed figures |
+| `make pnr` | layout of each unit in `PNR_UNITS` from the same configuration and constraints, then the routed figures. The top is laid out unit by unit because it has about 267,000 cells, far past the 40,000 up to which a whole layout is asked for, and most of its logic does not shrink with smaller K or E |
 | `make gate` | the flop, latch and clock-gate models of the netlist build against the library cells in Icarus, the synthesized netlist from unknown state in Icarus, and top-level tests on the netlist in Verilator |
 | `make power` | OpenSTA power at the typical corner with activity from simulation, busy and idle |
 
@@ -80,6 +80,7 @@ Each figure below was measured by the make target beside it, on the design as co
 | formal | every task proved or bounded at its stated depth | 5 full proofs, 5 bounded tasks (depths 12 to 40), 6 cover tasks reached | `make formal` |
 | whole top after synthesis, 15.6 ns clock | no negative slack at either corner | 266,867 cells with 70 SRAM macros, 11.14 mm². Setup +5.97 ns slow and +6.13 ns fast with every fanout buffered, before placement (-9.13 ns slow and +5.39 ns fast unbuffered). Hold -0.70 ns slow and -0.25 ns fast before clock-tree synthesis, on SRAM macro inputs | `make synth TOP=kfec_top LISTS=kfec_top` |
 | gate-level check of the synthesized top | decode and encode end to end, control outputs known after reset from X | `gate_jobs` (turbo and convolutional encode and decode at K = 40), `smoke`, `turbo_dec` and `cc_dec` pass on the netlist against the reference model; every control output known after reset from X | `make gate` |
+| layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | `kfec_irq`, `kfec_desc_fetch` and `kfec_power_ctrl` pass. `kfec_llr_buf` routes clean but misses setup at the slow corner by 0.070 ns. `kfec_turbo_dec` routes globally with no overflow, but its detailed routing did not finish. Eight units are not done (see `doc/known_issues.rst`) | `make pnr` |
 | idle power, one queue enabled and empty, typical corner, synthesized netlist | under 5 % of busy | idle 1.006 mW, busy 52.29 mW on back-to-back K = 6,144 decodes: 1.92 %, before layout (no clock tree or wire load) | `make power` |
 
-Lint, elab, the six CI targets and the figures above were run on the committed design. The layout of the whole block is not complete, and the pre-placement slack of the whole top is a miss, see `doc/known_issues.rst`. The decoding figures are also checked bit for bit against the reference model in every block.
+Lint, elab, the six CI targets and the figures above were run on the committed design; the layout figures come from commits whose RTL for those units is the same. The layout is a miss, see `doc/known_issues.rst`. The decoding figures are also checked bit for bit against the reference model in every block.
