@@ -14,10 +14,10 @@ Targets not met or not measured
 * The whole top has not been placed, so its timing after layout is not known. After synthesis (``make synth TOP=kfec_top LISTS=kfec_top``) it has 266,867 cells with 70 SRAM macros and 11.14 mm². With every fanout buffered and no wires, setup slack is +5.97 ns at the slow corner and +6.13 ns at the fast one. Unbuffered, as synthesis leaves it, the slow corner shows -9.13 ns, all of it on nets with hundreds of loads. Hold slack is -0.70 ns slow and -0.25 ns fast before clock-tree synthesis, on SRAM macro inputs, which the flow's hold repair closes in the unit layouts. The one path with real depth, from the queue scheduler's kill vector through the transmit path's job start into its TB CRC (-6.75 ns after buffering), was cut by starting a transmit job from its state register a cycle after the launch decision.
 * The layout is a miss after two attempts. ``make pnr`` lays the block out unit by unit, because the top has about 267,000 cells and no size parameter would bring it under 40,000 (``kfec_turbo_dec`` alone has 33,500 cells at full size, mostly logic that does not shrink with K). Every figure below comes from ``syn/config.mk`` and ``syn/constraint.sdc`` as committed, and the RTL of every unit below is unchanged at the current commit. KLayout DRC and LVS were not run.
 
-  - Routed with no router DRC violation and no negative slack at either corner: ``kfec_irq`` (1,920 nets, setup +8.27 ns slow and +9.90 ns fast, hold +0.44 ns and +0.19 ns), ``kfec_desc_fetch`` (6,132 nets, setup +7.45 and +9.58 ns, hold +0.47 and +0.17 ns) and ``kfec_power_ctrl`` (75 nets, setup +5.93 and +6.11 ns, hold +0.49 and +0.20 ns).
+  - Routed with no router DRC violation and no negative slack at either corner: ``kfec_irq`` (1,920 nets, setup +8.27 ns slow and +9.90 ns fast, hold +0.44 ns and +0.19 ns), ``kfec_desc_fetch`` (6,132 nets, setup +7.45 and +9.58 ns, hold +0.47 and +0.17 ns) ``kfec_power_ctrl`` (75 nets, setup +5.93 and +6.11 ns, hold +0.49 and +0.20 ns) and ``kfec_queue_sched`` (10,745 nets, setup +2.64 and +5.07 ns, hold +0.30 and +0.19 ns).
   - ``kfec_llr_buf`` (36 SRAM macros, 8,296 cells) routes all 8,418 nets with no router DRC violation and closes hold (+0.48 ns slow, +0.20 ns fast), but misses setup at the slow corner by 0.070 ns (+4.54 ns fast). The failing path runs from a macro's read data through the bank and half select straight to the output port, against an output delay of 30 % of the clock. A register on the read data would close it and add a cycle to the loader's read.
   - ``kfec_turbo_dec`` (20 SRAM macros) failed global routing in the first attempt. The global router closes its top layer over any macro that blocks the layer below it, so with Metal5 as the top layer nothing could cross a macro. Routing up to TopMetal1 over units with macros, a 40 by 60 um macro halo and a 40 um pitch for the Metal5 stripes over the macros brought the overflow to zero. Clock-tree synthesis left +3.77 ns of setup slack and inserted 768 hold buffers on the SRAM inputs. Detailed routing did not finish in this attempt: after more than an hour it still had 19,876 violations in its second pass.
-  - ``kfec_queue_sched``, ``kfec_viterbi``, ``kfec_dma_rd``, ``kfec_rate_recovery`` and ``kfec_dma_wr`` were in detailed routing or earlier when we stopped. ``kfec_csr``, ``kfec_tx_path`` and ``kfec_rx_output`` have not been laid out.
+  - ``kfec_viterbi``, ``kfec_dma_rd``, ``kfec_rate_recovery`` and ``kfec_dma_wr`` were in detailed routing or earlier when we stopped. ``kfec_csr``, ``kfec_tx_path`` and ``kfec_rx_output`` have not been laid out.
 * The idle-power figure (``make power``, 1.92 %, under the 5 % target) is taken on the synthesized netlist before layout, so it has no clock tree and no wire load. Its activity comes from RTL simulation of the same commit, matched by name to 22,882 of the 268,029 named nets of the netlist, and OpenSTA propagates the activity of the others.
 * CI took 39 minutes on eight cores in its last full run of ``.ci/run`` on a clean clone (``make lint`` 34 s, ``make elab`` 8 s, ``make test`` 715 s, ``make coverage`` 990 s, ``make formal`` 263 s, ``make mutants`` 355 s), above the half-hour aim and above the ten-minute aim for lint, test and elab. The machine was shared, with a load average between 6 and 16. ``make test`` and ``make coverage`` each end with ``fig_fer``, the 2,000-block frame-error-rate figure, which alone runs for several minutes and starts as soon as the top-level testbench is built.
 

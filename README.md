@@ -80,7 +80,7 @@ Each figure below was measured by the make target beside it, on the design as co
 | formal | every task proved or bounded at its stated depth | 5 full proofs, 5 bounded tasks (depths 12 to 40), 6 cover tasks reached | `make formal` |
 | whole top after synthesis, 15.6 ns clock | no negative slack at either corner | 266,867 cells with 70 SRAM macros, 11.14 mm². Setup +5.97 ns slow and +6.13 ns fast with every fanout buffered, before placement (-9.13 ns slow and +5.39 ns fast unbuffered). Hold -0.70 ns slow and -0.25 ns fast before clock-tree synthesis, on SRAM macro inputs | `make synth TOP=kfec_top LISTS=kfec_top` |
 | gate-level check of the synthesized top | decode and encode end to end, control outputs known after reset from X | `gate_jobs` (turbo and convolutional encode and decode at K = 40), `smoke`, `turbo_dec` and `cc_dec` pass on the netlist against the reference model; every control output known after reset from X | `make gate` |
-| layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | `kfec_irq`, `kfec_desc_fetch` and `kfec_power_ctrl` pass. `kfec_llr_buf` routes clean but misses setup at the slow corner by 0.070 ns. `kfec_turbo_dec` routes globally with no overflow, but its detailed routing did not finish. Eight units are not done (see `doc/known_issues.rst`) | `make pnr` |
+| layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | `kfec_irq`, `kfec_desc_fetch`, `kfec_power_ctrl` and `kfec_queue_sched` pass. `kfec_llr_buf` routes clean but misses setup at the slow corner by 0.070 ns. `kfec_turbo_dec` routes globally with no overflow, but its detailed routing did not finish. Seven units are not done (see `doc/known_issues.rst`) | `make pnr` |
 | idle power, one queue enabled and empty, typical corner, synthesized netlist | under 5 % of busy | idle 1.006 mW, busy 52.29 mW on back-to-back K = 6,144 decodes: 1.92 %, before layout (no clock tree or wire load) | `make power` |
 
 Lint, elab, the six CI targets and the figures above were run on the committed design; the layout figures come from commits whose RTL for those units is the same. The layout is a miss, see `doc/known_issues.rst`. The decoding figures are also checked bit for bit against the reference model in every block.
