@@ -119,10 +119,10 @@ Every SRAM macro sits on its unit's gated clock. The macros have no retention pi
 Budgets
 -------
 
-=====================================  ===========================================================================
-target                                 how it is met
-=====================================  ===========================================================================
-64 MHz at the slow corner              every RAM output registered; single-cycle ACS; pipelined LLR trees; CRC 8 bits per cycle
-K = 6,144, 8 iterations, 52,000 cycles 16 half-iterations of 3,072 steps plus window latency and drain, each within 3,180 cycles
-loader hidden behind decoding          gather, clear or HARQ gather, walk and write-back of one block within one block's decode
-=====================================  ===========================================================================
+========================================  ===========================================================================
+target                                    how it is met
+========================================  ===========================================================================
+64 MHz at the slow corner                 RAM outputs registered (the LLR buffer's after its bank select, in the loader); single-cycle ACS; pipelined LLR trees; CRC 8 bits per cycle
+K = 6,144, 8 iterations, 52,000 cycles    16 half-iterations of 3,072 steps plus window latency and drain, each within 3,180 cycles
+loader hidden behind decoding             gather, clear or HARQ gather, walk and write-back of one block within one block's decode
+========================================  ===========================================================================
