@@ -8,6 +8,7 @@ class kfec_axi_burst;
   longint unsigned seq;
   longint unsigned accept_cycle;
   longint unsigned ready_cycle;
+  longint unsigned response_cycle;  // write response handshake
   bit [1:0]        resp;
   bit [1:0]        beat_resp[$];
   bit [63:0]       data[$];
@@ -188,6 +189,13 @@ class kfec_axi_mem;
   longint unsigned cqe_response_addrs[$];
   int unsigned protocol_errors;
 
+  // BURST TRACE
+  // With keep_trace set, every accepted read burst and every write burst whose response
+  // was taken is kept, for timing measured at the port.
+  bit keep_trace;
+  kfec_axi_burst read_trace[$];
+  kfec_axi_burst write_trace[$];
+
   function new(virtual kfec_axi_if vif, virtual kfec_sys_if vsys, kfec_ref_pkg::kfec_ref_mem mem,
                longint unsigned seed);
     this.vif = vif;
@@ -231,6 +239,8 @@ class kfec_axi_mem;
     desc_fetch_addrs.delete();
     cqe_response_cycles.delete();
     cqe_response_addrs.delete();
+    read_trace.delete();
+    write_trace.delete();
   endfunction
 
   function bit idle();
@@ -349,6 +359,7 @@ class kfec_axi_mem;
     kfec_tb_log::debug($sformatf("AXI memory: read ID %0d at %h, %0d beats, ready at %0d", burst.id,
                                  burst.addr, burst.beats, burst.ready_cycle));
     read_queue[burst.id].push_back(burst);
+    if (keep_trace) read_trace.push_back(burst);
     read_bursts++;
     read_bursts_by_id[burst.id]++;
     read_outstanding++;
@@ -523,6 +534,8 @@ class kfec_axi_mem;
     if (b_handshake) begin
       kfec_axi_burst burst = b_queue[vif.bid].pop_front();
       write_outstanding--;
+      burst.response_cycle = vsys.cycle;
+      if (keep_trace) write_trace.push_back(burst);
       if (burst.id == kfec_pkg::WR_CLIENT_CQE) begin
         cqe_response_cycles.push_back(vsys.cycle);
         cqe_response_addrs.push_back(burst.addr);

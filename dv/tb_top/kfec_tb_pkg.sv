@@ -64,4 +64,5 @@ package kfec_tb_pkg;
   `include "kfec_tb_stats_tests.svh"
   `include "kfec_tb_audit_tests.svh"
   `include "kfec_tb_sweep_tests.svh"
+  `include "kfec_tb_loader_tests.svh"
 endpackage
