@@ -54,9 +54,50 @@ fixed-point loss                2,000 K = 512 blocks, A = 488 with a 24-bit TB C
                                 E = 1,548, rv 0, eight fixed iterations, at 1.25 dB
 early termination               2,000 blocks at 2.00 dB, CRC early termination, at most      ``make test TB=top TEST=fig_et``
                                 eight iterations; mean of half-iterations / 2
+loader time at K = 6,144        K = 6,144, E = 18,444, eight fixed iterations, alone in     ``make test TB=top TEST=loader_time``
+                                the block, memory latency 2 cycles without backpressure;
+                                from the first read of the LLR input to the response of
+                                the last HARQ write-back burst, taken at the AXI port,
+                                for new data at rv 0 and then a combine at rv 2 on its
+                                buffer; target 24,000 cycles each
 ==============================  ==========================================================  =====================================================
 
 Every block of the two channel figures is also compared bit for bit with the model, and a block that passes its CRC while differing from what was sent fails the test. The channel noise and the payloads come from their own seed, so the figures do not depend on simulation timing.
+
+Loader and LLR buffer
+---------------------
+
+The loader (rate recovery and HARQ combining) and the LLR input buffer that it shares with both decoders have their own top-level tests. How the buffer is banked and how many values the loader moves per cycle are invisible in the decoded bits, so every job of these tests is held bit for bit against the model, and the tests must pass on any design that meets the specification.
+
+=======================  =====  ====================================================================================
+test                     seed   what it checks
+=======================  =====  ====================================================================================
+``loader_cc_sizes``      1001   convolutional K = 16, 17, 18 and 511, each with E below K, below 3K, 3K - 1, 5 x 3K
+                                and E_MAX; K = 16 with random bytes 6 to 20 times past the buffer
+``loader_stale_parity``  1002   K = 18, E = 18 over 32 columns (and other counts), which sends only d0, right behind
+                                jobs that leave strong parity LLRs of the wrong sign in the buffer
+``loader_cc_repeat``     1003   K = 16 with E from 3 to 10 times the 48 positions, over 1, 2, 7, 16, 31 and 32 columns
+``loader_cols``          1004   1, 3, 31, 2, 32 and 18 columns, turbo and convolutional, E below and above the
+                                circular buffer and never a multiple of the column count; K = 6,144 at rate 1/3
+                                over 1 and 31 columns
+``loader_harq_chain``    1005   new data and then combine jobs on one HARQ buffer, one job at a time, with the
+                                buffer held against the model after every job: every rv in turn, rv 3 with E
+                                below K three times, E past the buffer, two and three code blocks with filler in
+                                block 0, and K = 40 with filler and saturating sums
+``loader_abort_harq``    1007   a queue abort while a HARQ write-back burst of its only job is outstanding, on new
+                                data and on a combine, then new data and a combine on the same buffer
+``loader_reset``         1008   reset on the LLR gather, in mid-job and on the hard-bit write of a short block, a
+                                register read and write in the first cycle after it, then K = 18, E = 18
+``loader_time``          1006   the loader time figure above
+=======================  =====  ====================================================================================
+
+A test that can only fail if the decoded bits show the fault draws its inputs until the model shows that they do:
+
+* ``loader_stale_parity`` uses weak systematic LLRs (magnitude 1 to 3) and keeps a block only when stale parity at step 8, at step 17 or at both changes the Viterbi decisions of the model. Steps 8 and 17 are the last step of each half of a K = 18 block, the ones that a clear of K/4 offsets per bank would miss. Two earlier jobs, with the same stale parity at every step, fill both halves of the buffer whichever half the block is loaded into.
+* ``loader_cc_repeat`` draws LLRs of both signs small enough that no sum saturates, and keeps a block only when leaving out any one of at least a quarter of its additions changes the decisions. A lost read-modify-write, a parity word written without its mask or a read that misses a pending write each leave out an addition.
+* ``loader_abort_harq`` expects ABORTED from the aborted job, because its completion entry waits for the write response that is still outstanding, and expects no AXI transfer open once the queue is IDLE.
+
+Other loader cases are covered by earlier tests: rv 3 with E below K by ``dec_rv3_short``, filler in block 0 with C > 1 by ``dec_filler``, a Q-channel request under a HARQ write-back by ``q_harq_burst`` and ``qchannel_harq``, and a reset during a HARQ write-back, an LLR gather and the iterations by ``dec_reset``.
 
 Cover points
 ------------

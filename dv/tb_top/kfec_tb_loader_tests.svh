@@ -1,9 +1,9 @@
 // LOADER AND LLR BUFFER TESTS
 class kfec_tb_loader_tests extends kfec_tb_sweep_tests;
   localparam int unsigned LOADER_TARGET = 24_000;  // cycles per K = 6144 load
-  localparam int unsigned DR10_K = 18;
-  localparam int unsigned DR10_LAST_STEP = 8;  // last step of each half of a K = 18 block
-  localparam int unsigned DR11_K = 16;
+  localparam int unsigned SHORT_K = 18;
+  localparam int unsigned SHORT_LAST_STEP = 8;  // last step of each half of a K = 18 block
+  localparam int unsigned REPEAT_K = 16;
   localparam int unsigned MIN_SENSITIVE_PCT = 25;  // dropped additions that must show
 
   kfec_ref_viterbi viterbi;
@@ -71,6 +71,10 @@ class kfec_tb_loader_tests extends kfec_tb_sweep_tests;
     return bits;
   endfunction
 
+  function bit overlaps(kfec_axi_burst burst, longint unsigned lo, longint unsigned hi);
+    return burst.addr < hi && lo < burst.end_addr();
+  endfunction
+
   function bit same_bits(kfec_ref_bits_t a, kfec_ref_bits_t b);
     if (a.size() != b.size()) return 0;
     foreach (a[i]) if (a[i] != b[i]) return 0;
@@ -116,17 +120,17 @@ class kfec_tb_loader_tests extends kfec_tb_sweep_tests;
     finish();
   endtask
 
-  // DR-10: PARITY OF A SHORT BLOCK CLEARED
+  // PARITY OF A SHORT BLOCK CLEARED
   // A K = 18 block with E = 18 selects only d0, so every parity LLR that the Viterbi decoder
   // reads must be zero. The block runs behind jobs that leave strong parity LLRs of the wrong
   // sign at every step of the buffer. The weak systematic LLRs are drawn until the model shows
   // that stale parity at step 8, at step 17 or at both changes the decoded bits.
-  function kfec_tb_job dr10_target(int unsigned cols, output int stale_lp1[],
+  function kfec_tb_job stale_parity_target(int unsigned cols, output int stale_lp1[],
                                    output int stale_lp2[]);
-    kfec_ref_desc d = cc_desc(DR10_K, 0, 0, DR10_K, cols);
+    kfec_ref_desc d = cc_desc(SHORT_K, 0, 0, SHORT_K, cols);
     for (int unsigned attempt = 0; attempt < 200; attempt++) begin
-      kfec_ref_bytes_t payload = random_payload(DR10_K);
-      kfec_ref_bits_t block = kfec_ref_util::bytes_to_bits(payload, DR10_K);
+      kfec_ref_bytes_t payload = random_payload(SHORT_K);
+      kfec_ref_bits_t block = kfec_ref_util::bytes_to_bits(payload, SHORT_K);
       kfec_ref_bits_t coded = coded_of(d, payload);
       kfec_ref_bits_t d0;
       kfec_ref_bits_t d1;
@@ -140,7 +144,7 @@ class kfec_tb_loader_tests extends kfec_tb_sweep_tests;
         int magnitude = int'(rng.range(1, 3));
         llr.push_back(8'(coded[n] ? -magnitude : magnitude));
       end
-      clean = cc_soft(DR10_K, llr, cols);
+      clean = cc_soft(SHORT_K, llr, cols);
       foreach (clean.ls[k]) begin
         if (clean.ls[k] == 0) kfec_tb_log::fatal($sformatf("K 18, E 18 leaves Ls[%0d] unset", k));
         if (clean.lp1[k] != 0 || clean.lp2[k] != 0) parity_set++;
@@ -148,17 +152,17 @@ class kfec_tb_loader_tests extends kfec_tb_sweep_tests;
       kfec_tb_log::check(parity_set == 0, $sformatf("K 18, E 18 sets %0d parity LLRs", parity_set));
       clean_bits = viterbi_of(clean);
       kfec_ref_cc_enc::encode(block, d0, d1, d2);
-      stale_lp1 = new[DR10_K];
-      stale_lp2 = new[DR10_K];
+      stale_lp1 = new[SHORT_K];
+      stale_lp2 = new[SHORT_K];
       foreach (stale_lp1[k]) begin
         stale_lp1[k] = d1[k] ? 31 : -32;
         stale_lp2[k] = d2[k] ? 31 : -32;
       end
       // Stale at step 8, at step 17, at both
       for (int unsigned variant = 0; variant < 3 && sensitive; variant++) begin
-        kfec_ref_soft_cb stale = cc_soft(DR10_K, llr, cols);
+        kfec_ref_soft_cb stale = cc_soft(SHORT_K, llr, cols);
         for (int unsigned half = 0; half < 2; half++) begin
-          int unsigned k = DR10_LAST_STEP + half * (DR10_LAST_STEP + 1);
+          int unsigned k = SHORT_LAST_STEP + half * (SHORT_LAST_STEP + 1);
           if (variant != 2 && variant != half) continue;
           stale.lp1[k] = stale_lp1[k];
           stale.lp2[k] = stale_lp2[k];
@@ -166,7 +170,7 @@ class kfec_tb_loader_tests extends kfec_tb_sweep_tests;
         if (same_bits(viterbi_of(stale), clean_bits)) sensitive = 0;
       end
       if (!sensitive) continue;
-      kfec_tb_log::info($sformatf("DR-10 block after %0d draws: stale parity at step 8 or 17 changes the decode",
+      kfec_tb_log::info($sformatf("K = 18 block after %0d draws: stale parity at step 8 or 17 changes the decode",
                                   attempt + 1));
       return env.prepare(d, 1, llr);
     end
@@ -177,14 +181,14 @@ class kfec_tb_loader_tests extends kfec_tb_sweep_tests;
   // E = 3K with every parity LLR set to the given values and random systematic LLRs.
   function kfec_tb_job stale_parity_job(int stale_lp1[], int stale_lp2[]);
     int unsigned cols = rng.range(1, 32);
-    int unsigned e = 3 * DR10_K;
+    int unsigned e = 3 * SHORT_K;
     kfec_ref_ints_t stream;
     kfec_ref_ints_t index;
     kfec_ref_ints_t channel;
     kfec_ref_bytes_t llr;
     kfec_ref_soft_cb check;
     int unsigned wrong = 0;
-    cc_sources(DR10_K, e, cols, stream, index, channel);
+    cc_sources(SHORT_K, e, cols, stream, index, channel);
     for (int unsigned n = 0; n < e; n++) llr.push_back(8'h00);
     foreach (stream[i]) begin
       case (stream[i])
@@ -193,15 +197,15 @@ class kfec_tb_loader_tests extends kfec_tb_sweep_tests;
         default: llr[channel[i]] = 8'(stale_lp2[index[i]]);
       endcase
     end
-    check = cc_soft(DR10_K, llr, cols);
+    check = cc_soft(SHORT_K, llr, cols);
     foreach (check.lp1[k])
       if (check.lp1[k] != stale_lp1[k] || check.lp2[k] != stale_lp2[k]) wrong++;
     kfec_tb_log::check(wrong == 0,
                        $sformatf("stale-parity job leaves %0d parity pairs other than planned", wrong));
-    return env.prepare(cc_desc(DR10_K, 0, 0, e, cols), 1, llr);
+    return env.prepare(cc_desc(SHORT_K, 0, 0, e, cols), 1, llr);
   endfunction
 
-  task automatic test_loader_dr10();
+  task automatic test_loader_stale_parity();
     int unsigned rounds = 6;
     int unsigned passed = 0;
     kfec_tb_job targets[$];
@@ -211,7 +215,7 @@ class kfec_tb_loader_tests extends kfec_tb_sweep_tests;
       int stale_lp1[];
       int stale_lp2[];
       int unsigned q = round % 2;
-      kfec_tb_job target = dr10_target((round < 3) ? 32 : rng.range(1, 32), stale_lp1, stale_lp2);
+      kfec_tb_job target = stale_parity_target((round < 3) ? 32 : rng.range(1, 32), stale_lp1, stale_lp2);
       kfec_tb_job first;
       kfec_tb_job second;
       if (target == null) break;
@@ -248,19 +252,19 @@ class kfec_tb_loader_tests extends kfec_tb_sweep_tests;
       else kfec_tb_log::error($sformatf("%s completed %s", targets[i].describe(),
                                         status_name(targets[i].status)));
     end
-    kfec_tb_log::check(targets.size() == rounds, $sformatf("%0d of %0d DR-10 blocks built",
+    kfec_tb_log::check(targets.size() == rounds, $sformatf("%0d of %0d K = 18 blocks built",
                                                            targets.size(), rounds));
-    kfec_tb_log::info($sformatf("DR-10: %0d K = 18, E = 18 blocks decoded behind stale parity",
+    kfec_tb_log::info($sformatf("%0d K = 18, E = 18 blocks decoded behind stale parity",
                                 passed));
   endtask
 
-  // DR-11: SOFT COMBINING AT K = 16
+  // SOFT COMBINING AT K = 16
   // With E several times the 48 positions of a K = 16 block, a position comes back every 48
   // selected bits. Small LLRs of both signs keep the sums away from saturation, and the draw
   // is kept only when the model shows that leaving out any one of at least a quarter of the
   // additions changes the decoded bits, as a lost read-modify-write would.
-  function kfec_tb_job dr11_job(int unsigned e, int unsigned cols);
-    kfec_ref_desc d = cc_desc(DR11_K, 0, 0, e, cols);
+  function kfec_tb_job repeat_job(int unsigned e, int unsigned cols);
+    kfec_ref_desc d = cc_desc(REPEAT_K, 0, 0, e, cols);
     int unsigned passes = (e + 47) / 48;
     int magnitude = (passes > 31) ? 1 : 31 / int'(passes);
     for (int unsigned attempt = 0; attempt < 20; attempt++) begin
@@ -271,10 +275,10 @@ class kfec_tb_loader_tests extends kfec_tb_sweep_tests;
         int value = int'(rng.range(1, magnitude));
         llr.push_back(8'(rng.chance(50) ? -value : value));
       end
-      clean_bits = viterbi_of(cc_soft(DR11_K, llr, cols));
+      clean_bits = viterbi_of(cc_soft(REPEAT_K, llr, cols));
       for (int skip = 0; skip < int'(e); skip++)
-        if (!same_bits(viterbi_of(cc_soft(DR11_K, llr, cols, skip)), clean_bits)) changed++;
-      kfec_tb_log::info($sformatf("DR-11 block E %0d, %0d columns, LLRs up to %0d: %0d of %0d single additions change the decode",
+        if (!same_bits(viterbi_of(cc_soft(REPEAT_K, llr, cols, skip)), clean_bits)) changed++;
+      kfec_tb_log::info($sformatf("K = 16 block E %0d, %0d columns, LLRs up to %0d: %0d of %0d single additions change the decode",
                                   e, cols, magnitude, changed, e));
       if (100 * changed < MIN_SENSITIVE_PCT * e) continue;
       return env.prepare(d, 1, llr);
@@ -283,7 +287,7 @@ class kfec_tb_loader_tests extends kfec_tb_sweep_tests;
     return null;
   endfunction
 
-  task automatic test_loader_dr11();
+  task automatic test_loader_cc_repeat();
     int unsigned es[6];
     int unsigned cols[6] = '{1, 7, 32, 2, 31, 16};
     es = '{5 * 48, 5 * 48, 5 * 48, 7 * 48 + 13, 10 * 48, rng.range(3 * 48, 9 * 48)};
@@ -291,7 +295,7 @@ class kfec_tb_loader_tests extends kfec_tb_sweep_tests;
     stress();
     env.start_service();
     foreach (es[i]) begin
-      kfec_tb_job job = dr11_job(es[i], cols[i]);
+      kfec_tb_job job = repeat_job(es[i], cols[i]);
       if (job == null) continue;
       env.submit(i % 2, job, i % 3 != 0);
     end
@@ -351,9 +355,18 @@ class kfec_tb_loader_tests extends kfec_tb_sweep_tests;
   // redundancy version, rv 3 with E below K, E past the circular buffer, and transport blocks
   // of several code blocks with filler in block 0.
   task automatic run_harq_chain(kfec_ref_desc descs[$], int unsigned source, real ebn0_db,
-                                int unsigned q);
+                                int unsigned q, longint unsigned harq_addr = 0);
     kfec_tb_job jobs[$];
-    harq_chain_jobs(descs, source, ebn0_db, jobs);
+    kfec_ref_mem image = new();
+    foreach (descs[i]) begin
+      kfec_tb_job job;
+      descs[i].flags = (descs[i].flags & ~32'h1) | 32'(i != 0);
+      job = env.decode_job(descs[i], source, 31, ebn0_db, harq_addr, image);
+      if (i + 1 < descs.size()) job.harq_shared = 1;
+      job.model.apply(image);
+      harq_addr = job.harq_addr;
+      jobs.push_back(job);
+    end
     foreach (jobs[i]) begin
       kfec_tb_job job = jobs[i];
       env.submit(q, job);
@@ -445,14 +458,173 @@ class kfec_tb_loader_tests extends kfec_tb_sweep_tests;
     finish();
   endtask
 
+  // ABORT UNDER A HARQ WRITE-BACK
+  // The queue is aborted while a write-back burst of its only job is outstanding. That job
+  // cannot have issued its completion entry, because the entry waits for every response of
+  // the job, so it must complete ABORTED, and the block must be idle once the queue is. The
+  // HARQ buffer is then undefined, so new data and a combine on that same buffer follow, each
+  // checked in full. Round 1 aborts a combine job, the others a new-data job.
+  function bit harq_write_open(kfec_tb_job job);
+    foreach (env.axi.aw_wait[i])
+      if (overlaps(env.axi.aw_wait[i], job.harq_addr, job.harq_addr + job.harq_len)) return 1;
+    foreach (env.axi.b_queue[WR_CLIENT_HARQ][i])
+      if (overlaps(env.axi.b_queue[WR_CLIENT_HARQ][i], job.harq_addr, job.harq_addr + job.harq_len))
+        return 1;
+    return 0;
+  endfunction
+
+  task automatic test_loader_abort_harq();
+    env.setup(2, 4, 4);
+    env.axi.cfg.write_response_delay = 1;
+    env.axi.cfg.write_response_delay_min = 20;
+    env.axi.cfg.write_response_delay_max = 200;
+    env.start_service();
+    for (int unsigned round = 0; round < 3; round++) begin
+      int unsigned k = (round == 2) ? 6144 : k_at(rng.range(120, k_count() - 1));
+      kfec_ref_desc d = turbo_desc(k - 24, 24, KFEC_REF_CRC24A, 0, rng.range(k, 3 * k + 12), 0,
+                                   0, rng.range(1, 32), et_flags(ET_OFF), 1);
+      kfec_ref_desc follow[$];
+      kfec_tb_job target;
+      bit landed = 0;
+      int group;
+      if (round == 1) begin
+        // New data first, then the combine that is aborted
+        kfec_ref_mem image = new();
+        kfec_tb_job first = env.decode_job(d, LLR_CHANNEL, 31, 1.0, 0, image);
+        kfec_ref_desc combine = d.copy();
+        first.harq_shared = 1;
+        first.model.apply(image);
+        combine.flags = combine.flags | 32'h1;
+        combine.rv = 2;
+        env.submit(0, first);
+        env.wait_done();
+        target = env.decode_job(combine, LLR_CHANNEL, 31, 1.0, first.harq_addr, image);
+      end else begin
+        target = env.decode_job(d, LLR_CHANNEL, 31, 1.0);
+      end
+      target.harq_shared = 1;
+      env.submit(0, target);
+      for (int unsigned waited = 0; waited < 400_000 && !landed && !target.done; waited++) begin
+        landed = harq_write_open(target);
+        if (!landed) env.cycles(1);
+      end
+      kfec_tb_log::check(landed, $sformatf("no HARQ write-back burst of %s seen to abort under",
+                                           target.describe()));
+      group = env.abort_groups++;
+      target.may_abort = 1;
+      target.expect_abort = 1;
+      target.abort_group = group;
+      env.reg_write(queue_reg(0, Q_CTRL), 32'h2);
+      env.wait_state(0, QUEUE_IDLE);
+      kfec_tb_log::check(env.axi.idle(), "AXI transfers outstanding with the aborted queue IDLE");
+      env.drain(0);
+      kfec_tb_log::check(target.done && target.status == KFEC_REF_STATUS_ABORTED,
+                         $sformatf("%s, aborted under its HARQ write-back, completed %s",
+                                   target.describe(), status_name(target.status)));
+      kfec_tb_log::info($sformatf("round %0d: %s job of K %0d aborted under its HARQ write-back, %s",
+                                  round, (round == 1) ? "combine" : "new-data", k,
+                                  status_name(target.status)));
+      env.enable_queue(0);
+
+      // New data and a combine on the buffer the aborted job left undefined
+      follow.push_back(d.copy());
+      follow.push_back(d.copy());
+      follow[1].rv = rng.range(1, 3);
+      follow[1].e1 = rng.range(k / 2, 3 * k);
+      run_harq_chain(follow, LLR_CHANNEL, 1.0, 0, target.harq_addr);
+    end
+    finish();
+  endtask
+
+  // RESET IN MID-JOB, THEN A SHORT BLOCK
+  // Jobs leave strong parity of the wrong sign in both halves of the LLR buffer, and the reset
+  // lands on a third such job: on its LLR gather, a little after it, or on its hard-bit write.
+  // A register access in the first cycle after the reset must be taken, and a K = 18, E = 18
+  // block must then decode bit for bit, because the reset clears no RAM and the loader must
+  // still clear the parity that the block does not send.
+  task automatic test_loader_reset();
+    env.setup(2, 3, 3);
+    env.start_service();
+    for (int unsigned round = 0; round < 3; round++) begin
+      int stale_lp1[];
+      int stale_lp2[];
+      kfec_tb_job target;
+      kfec_tb_job victim;
+      bit landed = 0;
+      bit [31:0] id_value;
+      bit [1:0] id_resp;
+      bit [1:0] write_resp;
+      int unsigned delay = rng.range(5, 150);
+      longint unsigned first_read = 0;
+      if (round == 2) stress(1, 0);
+      target = stale_parity_target(32, stale_lp1, stale_lp2);
+      if (target == null) break;
+      env.submit(0, stale_parity_job(stale_lp1, stale_lp2), 0);
+      env.submit(0, stale_parity_job(stale_lp1, stale_lp2));
+      env.wait_done();
+      victim = stale_parity_job(stale_lp1, stale_lp2);
+      env.axi.keep_trace = 1;
+      env.axi.read_trace.delete();
+      env.submit(rng.range(0, 1), victim);
+      for (int unsigned waited = 0; waited < 100_000 && !landed && !victim.done; waited++) begin
+        if (first_read == 0)
+          foreach (env.axi.read_trace[i])
+            if (overlaps(env.axi.read_trace[i], victim.input_addr,
+                         victim.input_addr + victim.input_len))
+              first_read = env.now();
+        case (round)
+          0: landed = env.axi.read_queue[RD_CLIENT_LLR].size() != 0;
+          1: landed = first_read != 0 && env.now() >= first_read + delay;
+          default: landed = env.axi.write_open(WR_CLIENT_HARD);
+        endcase
+        if (!landed) env.cycles(1);
+      end
+      env.axi.keep_trace = 0;
+      kfec_tb_log::check(landed && !victim.done,
+                         $sformatf("reset round %0d did not land in mid-job", round));
+      kfec_tb_log::info($sformatf("reset %0d in mid-job, %0d read and %0d write bursts open",
+                                  round, env.axi.read_outstanding, env.axi.write_outstanding));
+      env.regs.max_delay = 0;
+      env.apply_reset(rng.range(2, 20));
+      fork
+        env.regs.read(REG_ID, id_value, id_resp);
+        env.regs.write(REG_IRQ_ENABLE, 32'h3c, write_resp);
+      join
+      kfec_tb_log::check(id_resp == AXI_RESP_OKAY && id_value == ID_VALUE,
+                         $sformatf("ID read in the first cycle after reset: %08h, response %0d",
+                                   id_value, id_resp));
+      kfec_tb_log::check(write_resp == AXI_RESP_OKAY, "write in the first cycle after reset refused");
+      env.reg_expect(REG_IRQ_ENABLE, 32'h3c, '1, "IRQ_ENABLE written in the first cycle after reset");
+      env.reg_write(REG_IRQ_ENABLE, 0);
+      check_reset_values();
+      env.axi.reset_counters();
+
+      // The short block first, then one of each code
+      env.setup(2, 3, 3);
+      env.start_service();
+      env.submit(0, target);
+      env.wait_done();
+      kfec_tb_log::check(target.done && target.status == KFEC_REF_STATUS_OK,
+                         $sformatf("%s after the reset completed %s", target.describe(),
+                                   status_name(target.status)));
+      begin
+        int unsigned k = k_at(rng.range(0, 100));
+        int unsigned kc = rng.range(16, 512);
+        env.submit(1, clean_job(turbo_desc(k - 24, 24, KFEC_REF_CRC24A, 0,
+                                           rng.range(k + 4, 3 * k + 12), 0, 0, rng.range(1, 32),
+                                           et_flags(ET_CRC), 4)));
+        env.submit(1, env.decode_job(cc_desc(kc, 0, 0, rng.range(kc, 4 * kc), rng.range(1, 32)),
+                                     LLR_RANDOM));
+      end
+      env.wait_done();
+    end
+    finish();
+  endtask
+
   // LOADER TIME
   // K = 6144 at rate 1/3, a new-data job and then a combine job on its HARQ buffer, each alone
   // in the block. The time runs from the first read of the job's LLR input to the response of
   // its last HARQ write-back burst, both taken at the AXI port and told apart by address.
-  function bit overlaps(kfec_axi_burst burst, longint unsigned lo, longint unsigned hi);
-    return burst.addr < hi && lo < burst.end_addr();
-  endfunction
-
   function void loader_span(kfec_tb_job job, output longint unsigned span,
                             output longint unsigned first_llr, output longint unsigned first_harq,
                             output longint unsigned last_write);
@@ -532,10 +704,12 @@ class kfec_tb_loader_tests extends kfec_tb_sweep_tests;
   task automatic run(string name);
     case (name)
       "loader_cc_sizes": test_loader_cc_sizes();
-      "loader_dr10": test_loader_dr10();
-      "loader_dr11": test_loader_dr11();
+      "loader_stale_parity": test_loader_stale_parity();
+      "loader_cc_repeat": test_loader_cc_repeat();
       "loader_cols": test_loader_cols();
       "loader_harq_chain": test_loader_harq_chain();
+      "loader_abort_harq": test_loader_abort_harq();
+      "loader_reset": test_loader_reset();
       "loader_time": test_loader_time();
       default: super.run(name);
     endcase
