@@ -93,7 +93,7 @@ test                     seed   what it checks
 
 A test that can only fail if the decoded bits show the fault draws its inputs until the model shows that they do:
 
-* ``loader_stale_parity`` uses weak systematic LLRs (magnitude 1 to 3) and keeps a block only when stale parity at step 8, at step 17 or at both changes the Viterbi decisions of the model. Steps 8 and 17 are the last step of each half of a K = 18 block, the ones that a clear of K/4 offsets per bank would miss. Two earlier jobs, with the same stale parity at every step, fill both halves of the buffer whichever half the block is loaded into.
+* ``loader_stale_parity`` uses weak systematic LLRs (magnitude 1 to 3) and keeps a block only when stale parity at step 8 alone, at step 17 alone and at both changes the Viterbi decisions of the model. Steps 8 and 17 are the last step of each half of a K = 18 block, the ones that a clear of K/4 offsets per bank would miss. Two earlier jobs, with the same stale parity at every step, fill both halves of the buffer whichever half the block is loaded into.
 * ``loader_cc_repeat`` draws LLRs of both signs small enough that no sum saturates, and keeps a block only when leaving out any one of at least a quarter of its additions changes the decisions. A lost read-modify-write, a parity word written without its mask or a read that misses a pending write each leave out an addition.
 * ``loader_abort_harq`` expects ABORTED from the aborted job, because its completion entry waits for the write response that is still outstanding, and expects no AXI transfer open once the queue is IDLE.
 

@@ -82,7 +82,7 @@ class kfec_tb_loader_tests extends kfec_tb_sweep_tests;
   endfunction
 
   // CONVOLUTIONAL BLOCK SIZES
-  // K = 16, 17, 18 and 511 with E below K, below 3K, five times 3K and E_MAX. Every job is
+  // K = 16, 17, 18 and 511 with E below K, below 3K, 3K - 1, five times 3K and E_MAX. Every job is
   // held bit for bit against the model, and a noiseless one that sends every coded bit must
   // return its data.
   task automatic test_loader_cc_sizes();
@@ -124,9 +124,10 @@ class kfec_tb_loader_tests extends kfec_tb_sweep_tests;
   // A K = 18 block with E = 18 selects only d0, so every parity LLR that the Viterbi decoder
   // reads must be zero. The block runs behind jobs that leave strong parity LLRs of the wrong
   // sign at every step of the buffer. The weak systematic LLRs are drawn until the model shows
-  // that stale parity at step 8, at step 17 or at both changes the decoded bits.
+  // that stale parity at step 8 alone, at step 17 alone and at both changes the decoded bits.
+  // Steps 8 and 17 end the two halves of the block.
   function kfec_tb_job stale_parity_target(int unsigned cols, output int stale_lp1[],
-                                   output int stale_lp2[]);
+                                           output int stale_lp2[]);
     kfec_ref_desc d = cc_desc(SHORT_K, 0, 0, SHORT_K, cols);
     for (int unsigned attempt = 0; attempt < 200; attempt++) begin
       kfec_ref_bytes_t payload = random_payload(SHORT_K);
@@ -170,7 +171,7 @@ class kfec_tb_loader_tests extends kfec_tb_sweep_tests;
         if (same_bits(viterbi_of(stale), clean_bits)) sensitive = 0;
       end
       if (!sensitive) continue;
-      kfec_tb_log::info($sformatf("K = 18 block after %0d draws: stale parity at step 8 or 17 changes the decode",
+      kfec_tb_log::info($sformatf("K = 18 block after %0d draws: stale parity at step 8, 17 or both changes the decode",
                                   attempt + 1));
       return env.prepare(d, 1, llr);
     end
@@ -215,7 +216,8 @@ class kfec_tb_loader_tests extends kfec_tb_sweep_tests;
       int stale_lp1[];
       int stale_lp2[];
       int unsigned q = round % 2;
-      kfec_tb_job target = stale_parity_target((round < 3) ? 32 : rng.range(1, 32), stale_lp1, stale_lp2);
+      kfec_tb_job target = stale_parity_target((round < 3) ? 32 : rng.range(1, 32), stale_lp1,
+                                               stale_lp2);
       kfec_tb_job first;
       kfec_tb_job second;
       if (target == null) break;
@@ -369,11 +371,11 @@ class kfec_tb_loader_tests extends kfec_tb_sweep_tests;
     end
     foreach (jobs[i]) begin
       kfec_tb_job job = jobs[i];
+      string kind = "new data";
+      if (job.desc.combine()) kind = "combine";
       env.submit(q, job);
       env.wait_done();
-      kfec_tb_log::info($sformatf("HARQ chain job %0d, %s: %s", i,
-                                  job.desc.combine() ? "combine" : "new data",
-                                  job.desc.to_string()));
+      kfec_tb_log::info($sformatf("HARQ chain job %0d, %s: %s", i, kind, job.desc.to_string()));
       if (!job.done
           || !(job.status == KFEC_REF_STATUS_OK || job.status == KFEC_REF_STATUS_CRC_FAIL)) begin
         kfec_tb_log::error($sformatf("HARQ chain %s completed %s", job.describe(),
@@ -521,9 +523,8 @@ class kfec_tb_loader_tests extends kfec_tb_sweep_tests;
       kfec_tb_log::check(target.done && target.status == KFEC_REF_STATUS_ABORTED,
                          $sformatf("%s, aborted under its HARQ write-back, completed %s",
                                    target.describe(), status_name(target.status)));
-      kfec_tb_log::info($sformatf("round %0d: %s job of K %0d aborted under its HARQ write-back, %s",
-                                  round, (round == 1) ? "combine" : "new-data", k,
-                                  status_name(target.status)));
+      kfec_tb_log::info($sformatf("round %0d: job of K %0d, combine %0d, aborted under its HARQ write-back: %s",
+                                  round, k, target.desc.combine(), status_name(target.status)));
       env.enable_queue(0);
 
       // New data and a combine on the buffer the aborted job left undefined
