@@ -44,6 +44,12 @@ package kfec_pkg;
   localparam int unsigned HD_WORD_W = 16;  // hard-decision read word
   localparam int unsigned HD_ADDR_W = 9;  // K_MAX / HD_WORD_W words
 
+  // LLR INPUT BUFFER BANKS
+  // Bank {h, b} of a half holds local position i = addr - h M of segment half h with
+  // i mod 2 = b, at offset i >> 1; bank index 2 h + b.
+  localparam int unsigned LLR_BANKS = 4;
+  localparam int unsigned LLR_OFFSET_W = M_W - 1;  // up to K_MAX / 4
+
   // REGISTER FIELDS
   localparam int unsigned RING_LOG2_W = 4;
   localparam int unsigned IN_FLIGHT_W = 3;

@@ -42,11 +42,17 @@ package kfec_turbo_pkg;
   typedef logic [NUM_STATES-1:0][METRIC_W-1:0] kfec_metric_vec_t;
   typedef logic [NUM_STATES-1:1][NII_ELEM_W-1:0] kfec_nii_vec_t;  // state 0 is zero
 
-  // Write position of a step, carried from the read to the extrinsic write.
+  // RADIX-4
+  // An engine takes two trellis steps per cycle, steps 2k and 2k + 1 of its segment. Index p
+  // of a pair is the step parity, which is also the parity bank of its position.
+  localparam int unsigned PAIR = 2;
+
+  // Write position of a step, carried from the read to the extrinsic write. The parity
+  // bank is the step's index in its pair.
   typedef struct packed {
-    logic           ref_bit;  // code-2 decision of the previous even half-iteration
-    logic           bank;
-    logic [M_W-1:0] offset;
+    logic                    ref_bit;  // code-2 decision of the previous even half-iteration
+    logic                    half;     // segment half of the position
+    logic [LLR_OFFSET_W-1:0] offset;   // (position mod M) >> 1
   } kfec_siso_pos_t;
 
   // One trellis step as read from the memories.
@@ -56,6 +62,8 @@ package kfec_turbo_pkg;
     logic [LLR_W-1:0] lp;
     kfec_siso_pos_t   pos;
   } kfec_siso_step_t;
+
+  typedef kfec_siso_step_t [PAIR-1:0] kfec_siso_pair_t;
 
   // Window LIFO entry.
   typedef struct packed {
@@ -69,13 +77,14 @@ package kfec_turbo_pkg;
 
   // Extrinsic and decision of one step.
   typedef struct packed {
-    logic             bank;
-    logic [M_W-1:0]   offset;
-    logic [M_W-1:0]   hd_index;  // bit index inside the hard-decision bank
-    logic [EXT_W-1:0] ext;
-    logic             decision;
-    logic             changed;   // decision differs from the reference bit
+    logic                    half;
+    logic [LLR_OFFSET_W-1:0] offset;
+    logic [EXT_W-1:0]        ext;
+    logic                    decision;
+    logic                    changed;   // decision differs from the reference bit
   } kfec_siso_out_t;
+
+  typedef kfec_siso_out_t [PAIR-1:0] kfec_siso_out_pair_t;
 
   // State s = 4 s1 + 2 s2 + s3, so s[2] = s1, s[1] = s2, s[0] = s3. The helpers take whole
   // states and use only the bits their equation needs.
