@@ -1,19 +1,23 @@
-// Recursive QPP interleaver address generator, one address per step.
+// Recursive QPP interleaver address generator, one or two addresses per cycle.
 module kfec_qpp_agen
   import kfec_pkg::*;
-(
-    input  logic           clk_i,
-    input  logic           rst_ni,
-    input  logic           start_i,
-    input  logic [K_W-1:0] k_i,
-    input  logic [K_W-1:0] f1_i,
-    input  logic [K_W-1:0] f2_i,
-    input  logic           advance_i,
-    output logic           valid_o,
-    output logic [K_W-1:0] index_o
+#(
+    parameter int unsigned LANES = 1  // 1: pi(t) per advance, 2: pi(2k) and pi(2k + 1)
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      start_i,
+    input  logic [  K_W-1:0]          k_i,
+    input  logic [  K_W-1:0]          f1_i,
+    input  logic [  K_W-1:0]          f2_i,
+    input  logic                      advance_i,
+    output logic                      valid_o,
+    output logic [LANES-1:0][K_W-1:0] index_o     // [l] is pi(LANES t + l)
 );
 
   localparam int unsigned WIDE_W = K_W + 2;  // two's complement, down to -2K
+  localparam int unsigned SETUP_CYCLES = (LANES == 1) ? 1 : 4;
+  localparam int unsigned PHASE_W = 2;
 
   typedef enum logic [1:0] {
     AGEN_IDLE,
@@ -21,19 +25,21 @@ module kfec_qpp_agen
     AGEN_RUN
   } agen_state_e;
 
-  agen_state_e              agen_state_q;
-  agen_state_e              agen_state_d;
-  logic                     agen_load_en;
-  logic                     agen_setup_en;
-  logic                     agen_advance_en;
-  logic        [WIDE_W-1:0] agen_k_q;
-  logic        [WIDE_W-1:0] agen_sum_q;  // f1 + f2, not yet reduced
-  logic        [WIDE_W-1:0] agen_double_q;  // 2 f2, not yet reduced
-  logic        [WIDE_W-1:0] agen_pi_q;
-  logic        [WIDE_W-1:0] agen_g_q;
-  logic        [WIDE_W-1:0] agen_g_low_q;  // g - K
-  logic        [WIDE_W-1:0] agen_step_q;  // 2 f2 mod K
-  logic        [WIDE_W-1:0] agen_step_low_q;  // (2 f2 mod K) - K
+  agen_state_e                           agen_state_q;
+  agen_state_e                           agen_state_d;
+  logic        [PHASE_W-1:0]             agen_phase_q;  // setup cycle
+  logic                                  agen_setup_last;
+  logic                                  agen_load_en;
+  logic                                  agen_setup_en;
+  logic                                  agen_advance_en;
+  logic        [ WIDE_W-1:0]             agen_k_q;
+  logic        [ WIDE_W-1:0]             agen_sum_q;  // f1 + f2, not yet reduced
+  logic        [ WIDE_W-1:0]             agen_double_q;  // 2 f2, not yet reduced
+  logic        [ WIDE_W-1:0]             agen_step_q;  // g increment mod K
+  logic        [ WIDE_W-1:0]             agen_step_low_q;  // increment - K
+  logic        [  LANES-1:0][WIDE_W-1:0] agen_pi_q;
+  logic        [  LANES-1:0][WIDE_W-1:0] agen_g_q;
+  logic        [  LANES-1:0][WIDE_W-1:0] agen_g_low_q;  // g - K
 
   // Reduce x < 2K once, and also give the reduced value minus K. Both
   // differences come straight from x, so the two subtractions run side by side.
@@ -48,11 +54,13 @@ module kfec_qpp_agen
   endfunction
 
   // CONTROL
+  assign agen_setup_last = (agen_phase_q == PHASE_W'(SETUP_CYCLES - 1));
+
   always_comb begin
     agen_state_d = agen_state_q;
     if (start_i) begin
       agen_state_d = AGEN_SETUP;
-    end else if (agen_state_q == AGEN_SETUP) begin
+    end else if (agen_state_q == AGEN_SETUP && agen_setup_last) begin
       agen_state_d = AGEN_RUN;
     end
   end
@@ -60,8 +68,14 @@ module kfec_qpp_agen
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       agen_state_q <= AGEN_IDLE;
+      agen_phase_q <= '0;
     end else begin
       agen_state_q <= agen_state_d;
+      if (start_i) begin
+        agen_phase_q <= '0;
+      end else if (agen_state_q == AGEN_SETUP) begin
+        agen_phase_q <= agen_phase_q + PHASE_W'(1);
+      end
     end
   end
 
@@ -83,49 +97,139 @@ module kfec_qpp_agen
   end
 
   // RECURSION
-  // pi(t+1) = pi + g wrapped by one K, g(t+1) = g + 2 f2 wrapped by one K.
-  // Keeping g - K and 2 f2 - K beside g and 2 f2 makes every sum of a step
+  // pi(t+L) = pi + g wrapped by one K, g(t+L) = g + step wrapped by one K, per lane.
+  // Keeping g - K and step - K beside g and step makes every sum of a step
   // come straight from flops, so a step is one add and a select.
-  logic [WIDE_W-1:0] pi_sum;
-  logic [WIDE_W-1:0] pi_wrapped;
-  logic [WIDE_W-1:0] g_sum;
-  logic [WIDE_W-1:0] g_wrapped;
-  logic [WIDE_W-1:0] g_wrapped_low;
-  logic              g_wrap;
+  logic [LANES-1:0][WIDE_W-1:0] pi_next;
+  logic [LANES-1:0][WIDE_W-1:0] g_next;
+  logic [LANES-1:0][WIDE_W-1:0] g_low_next;
 
-  assign pi_sum        = agen_pi_q + agen_g_q;
-  assign pi_wrapped    = agen_pi_q + agen_g_low_q;
-  assign g_sum         = agen_g_q + agen_step_q;
-  assign g_wrapped     = agen_g_q + agen_step_low_q;
-  assign g_wrapped_low = agen_g_low_q + agen_step_low_q;
-  assign g_wrap        = !g_wrapped[WIDE_W-1];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      agen_step_q     <= '0;
-      agen_step_low_q <= '0;
-    end else if (agen_setup_en) begin
-      {agen_step_q, agen_step_low_q} <= reduce_once(agen_double_q, agen_k_q);
+  always_comb begin
+    for (int unsigned l = 0; l < LANES; l++) begin
+      logic [WIDE_W-1:0] pi_sum;
+      logic [WIDE_W-1:0] pi_wrapped;
+      logic [WIDE_W-1:0] g_sum;
+      logic [WIDE_W-1:0] g_wrapped;
+      logic [WIDE_W-1:0] g_wrapped_low;
+      pi_sum        = agen_pi_q[l] + agen_g_q[l];
+      pi_wrapped    = agen_pi_q[l] + agen_g_low_q[l];
+      g_sum         = agen_g_q[l] + agen_step_q;
+      g_wrapped     = agen_g_q[l] + agen_step_low_q;
+      g_wrapped_low = agen_g_low_q[l] + agen_step_low_q;
+      pi_next[l]    = pi_wrapped[WIDE_W-1] ? pi_sum : pi_wrapped;
+      g_next[l]     = !g_wrapped[WIDE_W-1] ? g_wrapped : g_sum;
+      g_low_next[l] = !g_wrapped[WIDE_W-1] ? g_wrapped_low : g_wrapped;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      agen_pi_q    <= '0;
-      agen_g_q     <= '0;
-      agen_g_low_q <= '0;
-    end else if (agen_setup_en) begin
-      agen_pi_q                <= '0;
-      {agen_g_q, agen_g_low_q} <= reduce_once(agen_sum_q, agen_k_q);
-    end else if (agen_advance_en) begin
-      agen_pi_q    <= pi_wrapped[WIDE_W-1] ? pi_sum : pi_wrapped;
-      agen_g_q     <= g_wrap ? g_wrapped : g_sum;
-      agen_g_low_q <= g_wrap ? g_wrapped_low : g_wrapped;
+  if (LANES == 1) begin : g_single
+
+    // SETUP: g(0) = f1 + f2, step 2 f2
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        agen_step_q     <= '0;
+        agen_step_low_q <= '0;
+      end else if (agen_setup_en) begin
+        {agen_step_q, agen_step_low_q} <= reduce_once(agen_double_q, agen_k_q);
+      end
     end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        agen_pi_q    <= '0;
+        agen_g_q     <= '0;
+        agen_g_low_q <= '0;
+      end else if (agen_setup_en) begin
+        agen_pi_q                      <= '0;
+        {agen_g_q[0], agen_g_low_q[0]} <= reduce_once(agen_sum_q, agen_k_q);
+      end else if (agen_advance_en) begin
+        agen_pi_q    <= pi_next;
+        agen_g_q     <= g_next;
+        agen_g_low_q <= g_low_next;
+      end
+    end
+
+  end else begin : g_pair
+
+    // SETUP
+    // Lane l runs x = 2k + l with g(x) = 2 f1 + 4 f2 (x + 1) and the step 8 f2, all mod K.
+    // The step register doubles 2 f2 twice, and each lane's g is added to 2 f1 once, so
+    // no sum in the four setup cycles exceeds 2K.
+    logic [WIDE_W-1:0] twice_f1_q;  // 2 f1 mod K
+    logic [WIDE_W-1:0] twice_f1_reduced;
+    logic [WIDE_W-1:0] twice_f1_low;
+    logic [WIDE_W-1:0] twice_f1_raw;
+    logic [WIDE_W-1:0] step_doubled;
+    logic [WIDE_W-1:0] sum_reduced;
+    logic [WIDE_W-1:0] sum_reduced_low;
+    logic [WIDE_W-1:0] g_start;
+    logic [WIDE_W-1:0] g_start_low;
+
+    assign twice_f1_raw = {agen_sum_q[WIDE_W-2:0], 1'b0} - agen_double_q;
+    assign step_doubled = {agen_step_q[WIDE_W-2:0], 1'b0};
+    assign {twice_f1_reduced, twice_f1_low} = reduce_once(twice_f1_raw, agen_k_q);
+    assign {sum_reduced, sum_reduced_low} = reduce_once(agen_sum_q, agen_k_q);
+    assign {g_start, g_start_low} = reduce_once(twice_f1_q + agen_step_q, agen_k_q);
+
+    // 2 f1 = 2 (f1 + f2) - 2 f2 is formed from the load flops, so f1 needs no flop of its own.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        twice_f1_q <= '0;
+      end else if (agen_setup_en && agen_phase_q == PHASE_W'(0)) begin
+        twice_f1_q <= twice_f1_reduced;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        agen_step_q     <= '0;
+        agen_step_low_q <= '0;
+      end else if (agen_setup_en) begin
+        unique case (agen_phase_q)
+          PHASE_W'(0): {agen_step_q, agen_step_low_q} <= reduce_once(agen_double_q, agen_k_q);
+          PHASE_W'(1), PHASE_W'(2): begin
+            {agen_step_q, agen_step_low_q} <= reduce_once(step_doubled, agen_k_q);
+          end
+          default: ;
+        endcase
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        agen_pi_q    <= '0;
+        agen_g_q     <= '0;
+        agen_g_low_q <= '0;
+      end else if (agen_setup_en) begin
+        unique case (agen_phase_q)
+          PHASE_W'(0): begin
+            agen_pi_q[0] <= '0;
+            agen_pi_q[1] <= sum_reduced;
+          end
+          PHASE_W'(2): {agen_g_q[0], agen_g_low_q[0]} <= {g_start, g_start_low};
+          PHASE_W'(3): {agen_g_q[1], agen_g_low_q[1]} <= {g_start, g_start_low};
+          default: ;
+        endcase
+      end else if (agen_advance_en) begin
+        agen_pi_q    <= pi_next;
+        agen_g_q     <= g_next;
+        agen_g_low_q <= g_low_next;
+      end
+    end
+
+    // Only the reduced value of 2 f1 and of f1 + f2 is kept.
+    logic unused_low;
+    assign unused_low = ^{twice_f1_low, sum_reduced_low};
+
   end
 
   // OUTPUTS
   assign valid_o = (agen_state_q == AGEN_RUN);
-  assign index_o = agen_pi_q[K_W-1:0];
+
+  always_comb begin
+    for (int unsigned l = 0; l < LANES; l++) begin
+      index_o[l] = agen_pi_q[l][K_W-1:0];
+    end
+  end
 
 endmodule

@@ -61,9 +61,15 @@ module kfec_ram_checker #(
   end
 
   // PORT CONFLICT
-  // The macro ports have no conflict handling, so the read data would be undefined.
+  // The macro ports have no conflict handling, so the read data would be undefined. A
+  // memory whose conflicts the specification leaves undefined (the turbo extrinsic banks
+  // under an interleaver pair that does not permute) has this flag set by the checker of
+  // its owner through a hierarchical assignment. Every other RAM keeps the initial value,
+  // which is given explicitly so that random initialization cannot clear the check.
+  bit collision_waived = 1'b0;
+
   a_rd_wr_same_address :
-  assert property (@(posedge clk_i) disable iff (!checks_on)
+  assert property (@(posedge clk_i) disable iff (!checks_on || collision_waived)
     !(rd_en_i && wr_en_i && rd_addr_i == wr_addr_i))
   else $error("RAM read and write of address %0d in one cycle", rd_addr_i);
 

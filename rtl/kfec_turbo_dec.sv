@@ -1,40 +1,40 @@
-// Turbo decoder core: two lock-step SISO engines, their memories and the iteration control.
+// Turbo decoder core: two lock-step radix-4 SISO engines, their memories and the iteration control.
 module kfec_turbo_dec
   import kfec_pkg::*;
   import kfec_turbo_pkg::*;
 #(
     parameter int unsigned MAX_K = K_MAX
 ) (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
-    input  logic          [ NUM_TAGS-1:0]              job_kill_i,
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  logic          [    NUM_TAGS-1:0]                   job_kill_i,
     // code blocks from the loader
-    input  logic                                       ldr_dec_cb_valid_i,
-    output logic                                       dec_ldr_cb_ready_o,
-    input  kfec_cb_t                                   ldr_dec_cb_i,
+    input  logic                                               ldr_dec_cb_valid_i,
+    output logic                                               dec_ldr_cb_ready_o,
+    input  kfec_cb_t                                           ldr_dec_cb_i,
     // decoded blocks to the output unit
-    output logic                                       dec_out_valid_o,
-    input  logic                                       out_dec_ready_i,
-    output kfec_dec_out_t                              dec_out_block_o,
-    input  logic                                       out_dec_hd_rd_en_i,
-    input  logic                                       out_dec_hd_rd_copy_i,
-    input  logic          [HD_ADDR_W-1:0]              out_dec_hd_rd_addr_i,
-    output logic                                       dec_out_hd_rd_valid_o,
-    output logic          [HD_WORD_W-1:0]              dec_out_hd_rd_data_o,
-    input  logic                                       out_dec_hd_release_i,
-    output logic                                       dec_busy_o,
+    output logic                                               dec_out_valid_o,
+    input  logic                                               out_dec_ready_i,
+    output kfec_dec_out_t                                      dec_out_block_o,
+    input  logic                                               out_dec_hd_rd_en_i,
+    input  logic                                               out_dec_hd_rd_copy_i,
+    input  logic          [   HD_ADDR_W-1:0]                   out_dec_hd_rd_addr_i,
+    output logic                                               dec_out_hd_rd_valid_o,
+    output logic          [   HD_WORD_W-1:0]                   dec_out_hd_rd_data_o,
+    input  logic                                               out_dec_hd_release_i,
+    output logic                                               dec_busy_o,
     // LLR input buffer
-    output logic                                       dec_llr_claim_o,
-    output logic                                       dec_llr_claim_half_o,
-    output logic                                       dec_llr_release_o,
-    output logic                                       dec_llr_release_half_o,
-    output logic                                       dec_llr_rd_en_o,
-    output logic                                       dec_llr_rd_half_o,
-    output logic          [      M_W-1:0]              dec_llr_rd_sys_offset_o,
-    output logic          [      M_W-1:0]              dec_llr_rd_par_offset_o,
-    input  logic          [          1:0][  LLR_W-1:0] llr_dec_rd_sys_data_i,
-    input  logic          [          1:0][2*LLR_W-1:0] llr_dec_rd_par_data_i,
-    input  logic          [TAIL_LLRS-1:0][  LLR_W-1:0] llr_dec_tail_i
+    output logic                                               dec_llr_claim_o,
+    output logic                                               dec_llr_claim_half_o,
+    output logic                                               dec_llr_release_o,
+    output logic                                               dec_llr_release_half_o,
+    output logic                                               dec_llr_rd_en_o,
+    output logic                                               dec_llr_rd_half_o,
+    output logic          [        PAIR-1:0][LLR_OFFSET_W-1:0] dec_llr_rd_sys_offset_o,
+    output logic          [LLR_OFFSET_W-1:0]                   dec_llr_rd_par_offset_o,
+    input  logic          [   LLR_BANKS-1:0][       LLR_W-1:0] llr_dec_rd_sys_data_i,
+    input  logic          [   LLR_BANKS-1:0][     2*LLR_W-1:0] llr_dec_rd_par_data_i,
+    input  logic          [   TAIL_LLRS-1:0][       LLR_W-1:0] llr_dec_tail_i
 );
 
   // CONTROL
@@ -71,10 +71,10 @@ module kfec_turbo_dec
 
   // FETCH
   logic fetch_mem_ext_rd_en;
-  logic [M_W-1:0] fetch_mem_ext_rd_offset;
-  logic [1:0][EXT_WORD_W-1:0] mem_fetch_ext_rd_data;
-  logic fetch_siso_step_valid;
-  kfec_siso_step_t [1:0] fetch_siso_step;
+  logic [PAIR-1:0][LLR_OFFSET_W-1:0] fetch_mem_ext_rd_offset;
+  logic [LLR_BANKS-1:0][EXT_WORD_W-1:0] mem_fetch_ext_rd_data;
+  logic fetch_siso_pair_valid;
+  kfec_siso_pair_t [1:0] fetch_siso_pair;
   logic fetch_ctrl_busy;
 
   // ENGINES
@@ -86,7 +86,7 @@ module kfec_turbo_dec
   kfec_nii_vec_t mem_ctrl_nii_alpha;
   kfec_nii_vec_t mem_ctrl_nii_beta;
   logic [1:0] siso_mem_out_valid;
-  kfec_siso_out_t [1:0] siso_mem_out;
+  kfec_siso_out_pair_t [1:0] siso_mem_out;
   logic [1:0] siso_mem_nii_rd_en;
   logic [1:0][NII_ADDR_W-1:0] siso_mem_nii_rd_addr;
   kfec_nii_vec_t [1:0] mem_siso_nii_rd_data;
@@ -152,8 +152,14 @@ module kfec_turbo_dec
     end
   end
   assign dec_ctrl_busy = fetch_ctrl_busy || (|siso_ctrl_busy);
-  assign dec_ctrl_changed = (siso_mem_out_valid[0] && siso_mem_out[0].changed)
-      || (siso_mem_out_valid[1] && siso_mem_out[1].changed);
+  always_comb begin
+    dec_ctrl_changed = 1'b0;
+    for (int unsigned e = 0; e < 2; e++) begin
+      for (int unsigned p = 0; p < PAIR; p++) begin
+        dec_ctrl_changed |= siso_mem_out_valid[e] && siso_mem_out[e][p].changed;
+      end
+    end
+  end
 
   // EARLY-TERMINATION CRC
   kfec_turbo_crc_chk u_crc_chk (
@@ -175,7 +181,7 @@ module kfec_turbo_dec
       .crc_ctrl_pass_o     (crc_ctrl_pass)
   );
 
-  // STEP ISSUE
+  // PAIR ISSUE
   kfec_turbo_fetch u_fetch (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),
@@ -197,8 +203,8 @@ module kfec_turbo_dec
       .fetch_mem_ext_rd_en_o    (fetch_mem_ext_rd_en),
       .fetch_mem_ext_rd_offset_o(fetch_mem_ext_rd_offset),
       .mem_fetch_ext_rd_data_i  (mem_fetch_ext_rd_data),
-      .fetch_siso_step_valid_o  (fetch_siso_step_valid),
-      .fetch_siso_step_o        (fetch_siso_step),
+      .fetch_siso_pair_valid_o  (fetch_siso_pair_valid),
+      .fetch_siso_pair_o        (fetch_siso_pair),
       .fetch_ctrl_busy_o        (fetch_ctrl_busy)
   );
 
@@ -239,8 +245,8 @@ module kfec_turbo_dec
         .ctrl_siso_nii_valid_i      (ctrl_dec_nii_valid),
         .ctrl_siso_alpha_init_i     (ctrl_siso_alpha_init[e]),
         .ctrl_siso_beta_last_i      (ctrl_siso_beta_last[e]),
-        .fetch_siso_step_valid_i    (fetch_siso_step_valid),
-        .fetch_siso_step_i          (fetch_siso_step[e]),
+        .fetch_siso_pair_valid_i    (fetch_siso_pair_valid),
+        .fetch_siso_pair_i          (fetch_siso_pair[e]),
         .siso_mem_out_valid_o       (siso_mem_out_valid[e]),
         .siso_mem_out_o             (siso_mem_out[e]),
         .siso_mem_nii_rd_en_o       (siso_mem_nii_rd_en[e]),

@@ -5,31 +5,32 @@ module kfec_turbo_dec_checker
 #(
     parameter int unsigned MAX_K = K_MAX
 ) (
-    input logic                 clk_i,
-    input logic                 rst_ni,
-    input logic                 ldr_dec_cb_valid_i,
-    input logic                 dec_ldr_cb_ready_o,
-    input kfec_cb_t             ldr_dec_cb_i,
-    input logic                 dec_out_valid_o,
-    input logic                 out_dec_ready_i,
-    input kfec_dec_out_t        dec_out_block_o,
-    input logic                 out_dec_hd_rd_en_i,
-    input logic                 out_dec_hd_rd_copy_i,
-    input logic                 dec_out_hd_rd_valid_o,
-    input logic                 out_dec_hd_release_i,
-    input logic                 dec_busy_o,
-    input logic                 dec_llr_claim_o,
-    input logic                 dec_llr_release_o,
-    input logic                 ctrl_dec_start,
-    input logic                 ctrl_dec_copy,
-    input logic                 dec_ctrl_busy,
-    input logic                 ctrl_crc_start,
-    input logic                 crc_ctrl_busy,
-    input logic                 crc_mem_hd_rd_en,
-    input logic                 crc_mem_hd_rd_copy,
-    input logic                 tail_ctrl_ready,
-    input logic           [1:0] siso_mem_out_valid,
-    input kfec_siso_out_t [1:0] siso_mem_out
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic                      ldr_dec_cb_valid_i,
+    input logic                      dec_ldr_cb_ready_o,
+    input kfec_cb_t                  ldr_dec_cb_i,
+    input logic                      dec_out_valid_o,
+    input logic                      out_dec_ready_i,
+    input kfec_dec_out_t             dec_out_block_o,
+    input logic                      out_dec_hd_rd_en_i,
+    input logic                      out_dec_hd_rd_copy_i,
+    input logic                      dec_out_hd_rd_valid_o,
+    input logic                      out_dec_hd_release_i,
+    input logic                      dec_busy_o,
+    input logic                      dec_llr_claim_o,
+    input logic                      dec_llr_release_o,
+    input logic                      ctrl_dec_start,
+    input logic                      ctrl_dec_copy,
+    input logic                      dec_ctrl_busy,
+    input logic                      ctrl_crc_start,
+    input logic                      crc_ctrl_busy,
+    input logic                      crc_mem_hd_rd_en,
+    input logic                      crc_mem_hd_rd_copy,
+    input logic                      tail_ctrl_ready,
+    input logic                [1:0] siso_mem_out_valid,
+    input kfec_siso_out_pair_t [1:0] siso_mem_out,
+    input logic                      pair_permutes
 );
 
   // CHECK ENABLE
@@ -46,8 +47,8 @@ module kfec_turbo_dec_checker
 
   localparam int unsigned HD_LATENCY = 3;
   localparam int unsigned TAIL_CYCLES = 4;
-  // Steps of a segment, the last window, the pipeline and its drain.
-  localparam int unsigned HALF_ITER_CYCLES = MAX_K / 2 + WINDOW + 32;
+  // Pairs of a segment, the last window, the pipeline and its drain.
+  localparam int unsigned HALF_ITER_CYCLES = MAX_K / 4 + WINDOW + 32;
   localparam int unsigned CYCLE_W = $clog2(HALF_ITER_CYCLES + 2);
 
   logic [        1:0] held_q;  // model of the copies the output unit holds
@@ -76,7 +77,7 @@ module kfec_turbo_dec_checker
     ldr_dec_cb_valid_i |-> (ldr_dec_cb_i.k[2:0] == '0) && (ldr_dec_cb_i.k >= K_W'(K_MIN))
       && (ldr_dec_cb_i.k <= K_W'(MAX_K)) && (ldr_dec_cb_i.max_iter >= ITER_W'(1))
       && (ldr_dec_cb_i.max_iter <= ITER_W'(ITER_MAX)) && (ldr_dec_cb_i.f1 < ldr_dec_cb_i.k)
-      && (ldr_dec_cb_i.f2 < ldr_dec_cb_i.k))
+      && (ldr_dec_cb_i.f2 < ldr_dec_cb_i.k) && ldr_dec_cb_i.f1[0] && !ldr_dec_cb_i.f2[0])
   else $error("code-block record out of range: K %0d", ldr_dec_cb_i.k);
 
   // DECODED-BLOCK STREAM
@@ -153,17 +154,29 @@ module kfec_turbo_dec_checker
   else $error("CRC check reads copy %0d while another unit uses it", crc_mem_hd_rd_copy);
 
   // BANKS
-  // Lock-step engines write opposite banks at one offset, so no bank port sees two writes.
+  // Lock-step engines write, per parity, opposite segment halves at one offset, so no bank
+  // port sees two writes.
   a_engines_lock_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     siso_mem_out_valid[0] == siso_mem_out_valid[1])
   else $error("engines out of lock-step");
 
-  a_banks_disjoint :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    siso_mem_out_valid[0] |-> (siso_mem_out[0].bank != siso_mem_out[1].bank)
-      && (siso_mem_out[0].offset == siso_mem_out[1].offset))
-  else $error("both engines write bank %0d", siso_mem_out[0].bank);
+  for (genvar p = 0; p < PAIR; p++) begin : g_parity
+    a_banks_disjoint :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      siso_mem_out_valid[0] |-> (siso_mem_out[0][p].half != siso_mem_out[1][p].half)
+        && (siso_mem_out[0][p].offset == siso_mem_out[1][p].offset))
+    else $error("both engines write parity %0d of half %0d", p, siso_mem_out[0][p].half);
+  end
+
+  // EXTRINSIC PORT CONFLICTS
+  // A pair that passes the descriptor check without permuting reads a position twice in a
+  // half-iteration, so a bank can read and write one offset in one cycle. The output is
+  // then undefined, and only for such a pair the RAM checker of the extrinsic banks lets
+  // the conflict pass. The flag comes from the interleaver checker's walk at each start.
+  for (genvar bank = 0; bank < LLR_BANKS; bank++) begin : g_ext_waiver
+    always_comb u_mem.g_ext_bank[bank].u_ext_ram.u_ram_checker.collision_waived = !pair_permutes;
+  end
 
   // LLR HALF
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -260,5 +273,6 @@ bind kfec_turbo_dec kfec_turbo_dec_checker #(
     .crc_mem_hd_rd_copy   (crc_mem_hd_rd_copy),
     .tail_ctrl_ready      (tail_ctrl_ready),
     .siso_mem_out_valid   (siso_mem_out_valid),
-    .siso_mem_out         (siso_mem_out)
+    .siso_mem_out         (siso_mem_out),
+    .pair_permutes        (u_fetch.u_agen.u_qpp_agen_checker.pair_permutes_q)
 );

@@ -16,12 +16,12 @@ module kfec_turbo_mem
     input logic fetch_mem_ext_rd_en_i,
     // A reduced MAX_K leaves the upper offset bits unused.
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [M_W-1:0] fetch_mem_ext_rd_offset_i,
+    input logic [PAIR-1:0][LLR_OFFSET_W-1:0] fetch_mem_ext_rd_offset_i,  // [parity]
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic [1:0][EXT_WORD_W-1:0] mem_fetch_ext_rd_data_o,  // [bank], registered
+    output logic [LLR_BANKS-1:0][EXT_WORD_W-1:0] mem_fetch_ext_rd_data_o,  // [bank], registered
     // extrinsic and decision writes, per engine
     input logic [1:0] siso_mem_out_valid_i,
-    input kfec_siso_out_t [1:0] siso_mem_out_i,
+    input kfec_siso_out_pair_t [1:0] siso_mem_out_i,
     // window NII, per engine
     input logic [1:0] siso_mem_nii_rd_en_i,
     input logic [1:0][NII_ADDR_W-1:0] siso_mem_nii_rd_addr_i,
@@ -49,11 +49,13 @@ module kfec_turbo_mem
     output logic mem_hd_rd_busy_o
 );
 
-  localparam int unsigned BANK_DEPTH = MAX_K / 2;
+  localparam int unsigned BANK_DEPTH = MAX_K / 4;
   localparam int unsigned BANK_AW = $clog2(BANK_DEPTH);
+  localparam int unsigned HD_BYTE_W = HD_WORD_W / PAIR;  // bits of one parity in a word
+  localparam int unsigned HD_BYTE_BIT_W = HD_BIT_W - 1;
   localparam int unsigned HD_COPY_WORDS = MAX_K / (2 * HD_WORD_W) + 1;  // per copy and bank
-  localparam int unsigned HD_COPY_AW = $clog2(HD_COPY_WORDS);
-  localparam int unsigned HD_BANK_DEPTH = 2 << HD_COPY_AW;  // both copies, copy in the MSB
+  localparam int unsigned HD_BANK_DEPTH = 2 * HD_COPY_WORDS;  // copy 1 above copy 0
+  localparam int unsigned HD_BANK_AW = $clog2(HD_BANK_DEPTH);
   localparam int unsigned HD_WORD_AW = M_W - HD_BIT_W;  // word index inside a bank
   localparam int unsigned NW_MAX = (MAX_K / 2 + WINDOW - 1) / WINDOW;
   localparam int unsigned NII_DEPTH = 2 * NW_MAX;
@@ -65,52 +67,63 @@ module kfec_turbo_mem
 
   // Natural-order read of one hard-decision word.
   typedef struct packed {
-    logic [1:0]           use_bank;
-    logic [HD_WORD_W-1:0] bank0_mask;  // bits taken from bank 0, the rest from bank 1
+    logic [1:0]           use_half;
+    logic [HD_BYTE_W-1:0] half0_mask;  // pair bits taken from segment half 0
     logic [HD_WORD_W-1:0] k_mask;      // positions below K
   } hd_read_t;
 
   // EXTRINSIC
-  logic [1:0][EXT_WORD_W-1:0] ext_rd_data;
-  logic [1:0][EXT_WORD_W-1:0] ext_rd_data_q;
+  logic [LLR_BANKS-1:0][EXT_WORD_W-1:0] ext_rd_data;
+  logic [LLR_BANKS-1:0][EXT_WORD_W-1:0] ext_rd_data_q;
   logic ext_rd_valid_q;
-  logic [1:0] ext_wr_en;
-  logic [1:0][M_W-1:0] ext_wr_offset;
-  logic [1:0][EXT_WORD_W-1:0] ext_wr_data;
+  logic [LLR_BANKS-1:0] ext_wr_en;
+  logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ext_wr_offset;
+  logic [LLR_BANKS-1:0][EXT_WORD_W-1:0] ext_wr_data;
   logic [EXT_WORD_W-1:0] ext_wr_mask;
-  logic [1:0] bank_engine;  // engine writing each bank
+  logic [LLR_BANKS-1:0] bank_engine;  // engine writing each bank
 
   // HARD DECISIONS
-  logic [1:0] hd_wr_en;
-  logic [1:0][HD_WORD_AW-1:0] hd_wr_word;
-  logic [1:0][HD_WORD_W-1:0] hd_wr_data;
-  logic [1:0][HD_WORD_W-1:0] hd_wr_mask;
+  logic [HD_BYTE_BIT_W-1:0] hd_split_bit;  // (M / 2) mod 8
+  logic [LLR_BANKS-1:0] hd_wr_en;
+  logic [LLR_BANKS-1:0][HD_WORD_AW-1:0] hd_wr_word;
+  logic [LLR_BANKS-1:0][HD_BYTE_W-1:0] hd_wr_data;
+  logic [LLR_BANKS-1:0][HD_BYTE_W-1:0] hd_wr_mask;
   logic [NUM_PORTS-1:0] port_en;
   logic [NUM_PORTS-1:0] port_copy;
   logic [NUM_PORTS-1:0][HD_ADDR_W-1:0] port_addr;
   hd_read_t [NUM_PORTS-1:0] port_read;
-  logic [NUM_PORTS-1:0][1:0][HD_WORD_AW-1:0] port_bank_addr;
+  logic [NUM_PORTS-1:0][1:0][HD_WORD_AW-1:0] port_half_addr;
   logic [NUM_PORTS-1:0] port_valid_s1;
   logic [NUM_PORTS-1:0] port_valid_s2;
   logic [NUM_PORTS-1:0] port_valid_s3;
   hd_read_t [NUM_PORTS-1:0] port_read_s1;
   hd_read_t [NUM_PORTS-1:0] port_read_s2;
   logic [NUM_PORTS-1:0][HD_WORD_W-1:0] port_data_s3;
-  logic [1:0] hd_rd_en;  // [bank]
-  logic [1:0][HD_COPY_AW:0] hd_rd_addr;
-  logic [1:0][HD_WORD_W-1:0] hd_rd_data;
-  logic [1:0] hd_rd_valid_q;
-  logic [1:0][HD_WORD_W-1:0] hd_rd_data_q;
+  logic [LLR_BANKS-1:0] hd_rd_en;  // [bank]
+  logic [LLR_BANKS-1:0][HD_BANK_AW-1:0] hd_rd_addr;
+  logic [LLR_BANKS-1:0][HD_BYTE_W-1:0] hd_rd_data;
+  logic [LLR_BANKS-1:0] hd_rd_valid_q;
+  logic [LLR_BANKS-1:0][HD_BYTE_W-1:0] hd_rd_data_q;
   logic [1:0][K_W-1:0] copy_k_q;  // block size each copy was written for
 
   // NII
   kfec_nii_vec_t [1:0] nii_alpha_q;  // [code]
   kfec_nii_vec_t [1:0] nii_beta_q;
 
-  // EXTRINSIC WRITE CROSSBAR
-  // The engines always write opposite banks at the same offset.
-  assign bank_engine[0] = siso_mem_out_i[0].bank;
-  assign bank_engine[1] = !siso_mem_out_i[0].bank;
+  // Address of a word of one copy in a hard-decision bank.
+  function automatic logic [HD_BANK_AW-1:0] hd_bank_address(input logic copy,
+                                                            input logic [HD_WORD_AW-1:0] word);
+    return copy ? HD_BANK_AW'(word) + HD_BANK_AW'(HD_COPY_WORDS) : HD_BANK_AW'(word);
+  endfunction
+
+  // WRITE CROSSBAR
+  // Per parity the engines write opposite segment halves at one offset, so bank (h, b)
+  // takes parity b of engine h ^ half of engine 0.
+  always_comb begin
+    for (int unsigned bank = 0; bank < LLR_BANKS; bank++) begin
+      bank_engine[bank] = bank[1] ^ siso_mem_out_i[0][bank[0]].half;
+    end
+  end
 
   always_comb begin
     ext_wr_mask = EXT_WORD_W'({EXT_W{1'b1}});
@@ -121,36 +134,42 @@ module kfec_turbo_mem
     end
   end
 
+  // A position of half 1 is kept at its natural place in the pair word, so its offset
+  // is moved by (M / 2) mod 8 within the bank.
+  assign hd_split_bit = HD_BYTE_BIT_W'(ctrl_mem_k_i >> 2);
+
   always_comb begin
-    for (int unsigned b = 0; b < 2; b++) begin
+    for (int unsigned bank = 0; bank < LLR_BANKS; bank++) begin
       // The changed flag is for the iteration control only.
       /* verilator lint_off UNUSEDSIGNAL */
       kfec_siso_out_t out;
       /* verilator lint_on UNUSEDSIGNAL */
-      out              = siso_mem_out_i[bank_engine[b]];
-      ext_wr_en[b]     = siso_mem_out_valid_i[bank_engine[b]];
-      ext_wr_offset[b] = out.offset;
-      ext_wr_data[b]   = {out.decision, out.decision, out.ext};
-      hd_wr_en[b]      = siso_mem_out_valid_i[bank_engine[b]];
-      hd_wr_word[b]    = out.hd_index[M_W-1:HD_BIT_W];
-      hd_wr_data[b]    = {HD_WORD_W{out.decision}};
-      hd_wr_mask[b]    = HD_WORD_W'(1) << out.hd_index[HD_BIT_W-1:0];
+      logic [M_W-1:0] pair_index;
+      out                 = siso_mem_out_i[bank_engine[bank]][bank[0]];
+      ext_wr_en[bank]     = siso_mem_out_valid_i[bank_engine[bank]];
+      ext_wr_offset[bank] = out.offset;
+      ext_wr_data[bank]   = {out.decision, out.decision, out.ext};
+      pair_index          = M_W'(out.offset) + (bank[1] ? M_W'(hd_split_bit) : '0);
+      hd_wr_en[bank]      = siso_mem_out_valid_i[bank_engine[bank]];
+      hd_wr_word[bank]    = HD_WORD_AW'(pair_index >> HD_BYTE_BIT_W);
+      hd_wr_data[bank]    = {HD_BYTE_W{out.decision}};
+      hd_wr_mask[bank]    = HD_BYTE_W'(1) << pair_index[HD_BYTE_BIT_W-1:0];
     end
   end
 
   // EXTRINSIC BANKS
-  for (genvar b = 0; b < 2; b++) begin : g_ext_bank
+  for (genvar bank = 0; bank < LLR_BANKS; bank++) begin : g_ext_bank
     kfec_ram_2p #(
         .DEPTH(BANK_DEPTH),
         .WIDTH(EXT_WORD_W)
     ) u_ext_ram (
         .clk_i    (clk_i),
         .rd_en_i  (fetch_mem_ext_rd_en_i),
-        .rd_addr_i(fetch_mem_ext_rd_offset_i[BANK_AW-1:0]),
-        .rd_data_o(ext_rd_data[b]),
-        .wr_en_i  (ext_wr_en[b]),
-        .wr_addr_i(ext_wr_offset[b][BANK_AW-1:0]),
-        .wr_data_i(ext_wr_data[b]),
+        .rd_addr_i(fetch_mem_ext_rd_offset_i[bank%PAIR][BANK_AW-1:0]),
+        .rd_data_o(ext_rd_data[bank]),
+        .wr_en_i  (ext_wr_en[bank]),
+        .wr_addr_i(ext_wr_offset[bank][BANK_AW-1:0]),
+        .wr_data_i(ext_wr_data[bank]),
         .wr_mask_i(ext_wr_mask)
     );
   end
@@ -172,10 +191,11 @@ module kfec_turbo_mem
   assign mem_fetch_ext_rd_data_o = ext_rd_data_q;
 
   // HARD-DECISION READ MAPPING
-  // Bank 1 keeps every position at its natural bit within the word, shifted down by whole
-  // words, so a natural word needs at most the split word of both banks. A copy keeps the
-  // size of the block it was written for, because the output unit reads it while the next
-  // block runs.
+  // Bank (h, b) holds bit b of pair index q = x >> 1 of every position x of half h, eight
+  // pair indices to a word, so natural word w is pair word w of both parities. Half 1
+  // keeps each pair index at its natural bit, shifted down by whole words, so a natural
+  // word needs at most the split word of both halves. A copy keeps the size of the block
+  // it was written for, because the output unit reads it while the next block runs.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       copy_k_q <= '0;
@@ -193,77 +213,77 @@ module kfec_turbo_mem
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      logic [      K_W-1:0] size;
-      logic [HD_ADDR_W-1:0] word;
-      logic [HD_ADDR_W-1:0] split;
-      logic [ HD_BIT_W-1:0] split_bit;
-      logic [HD_ADDR_W-1:0] last_word;
+      logic [          K_W-1:0] size;
+      logic [    HD_ADDR_W-1:0] word;
+      logic [    HD_ADDR_W-1:0] split;
+      logic [HD_BYTE_BIT_W-1:0] split_bit;
+      logic [    HD_ADDR_W-1:0] last_word;
       size      = copy_k_q[port_copy[p]];
       word      = port_addr[p];
       split     = HD_ADDR_W'(size >> (HD_BIT_W + 1));
-      split_bit = size[HD_BIT_W:1];
+      split_bit = size[HD_BIT_W:2];
       last_word = HD_ADDR_W'((size - K_W'(1)) >> HD_BIT_W);
       if (word < split) begin
-        port_read[p].use_bank   = 2'b01;
-        port_read[p].bank0_mask = '1;
+        port_read[p].use_half   = 2'b01;
+        port_read[p].half0_mask = '1;
       end else if (word == split) begin
-        port_read[p].use_bank   = (split_bit == '0) ? 2'b10 : 2'b11;
-        port_read[p].bank0_mask = ~({HD_WORD_W{1'b1}} << split_bit);
+        port_read[p].use_half   = (split_bit == '0) ? 2'b10 : 2'b11;
+        port_read[p].half0_mask = ~({HD_BYTE_W{1'b1}} << split_bit);
       end else begin
-        port_read[p].use_bank   = 2'b10;
-        port_read[p].bank0_mask = '0;
+        port_read[p].use_half   = 2'b10;
+        port_read[p].half0_mask = '0;
       end
       if (word == last_word && size[HD_BIT_W-1]) begin
         port_read[p].k_mask = HD_WORD_W'({(HD_WORD_W / 2) {1'b1}});
       end else begin
         port_read[p].k_mask = '1;
       end
-      port_bank_addr[p][0] = HD_WORD_AW'(word);
-      port_bank_addr[p][1] = HD_WORD_AW'(word - split);
+      port_half_addr[p][0] = HD_WORD_AW'(word);
+      port_half_addr[p][1] = HD_WORD_AW'(word - split);
     end
   end
 
   // Both readers share the read port of a bank. The CRC reader never issues in a cycle
   // with an output read, so the output unit always sees its fixed latency.
   always_comb begin
-    for (int unsigned b = 0; b < 2; b++) begin
+    for (int unsigned bank = 0; bank < LLR_BANKS; bank++) begin
       if (port_en[PORT_OUT]) begin
-        hd_rd_en[b]   = port_read[PORT_OUT].use_bank[b];
-        hd_rd_addr[b] = {port_copy[PORT_OUT], port_bank_addr[PORT_OUT][b][HD_COPY_AW-1:0]};
+        hd_rd_en[bank]   = port_read[PORT_OUT].use_half[bank[1]];
+        hd_rd_addr[bank] = hd_bank_address(port_copy[PORT_OUT], port_half_addr[PORT_OUT][bank[1]]);
       end else begin
-        hd_rd_en[b]   = port_en[PORT_CRC] && port_read[PORT_CRC].use_bank[b];
-        hd_rd_addr[b] = {port_copy[PORT_CRC], port_bank_addr[PORT_CRC][b][HD_COPY_AW-1:0]};
+        hd_rd_en[bank]   = port_en[PORT_CRC] && port_read[PORT_CRC].use_half[bank[1]];
+        hd_rd_addr[bank] = hd_bank_address(port_copy[PORT_CRC], port_half_addr[PORT_CRC][bank[1]]);
       end
     end
   end
 
   // HARD-DECISION COPIES
-  for (genvar b = 0; b < 2; b++) begin : g_hd_bank
+  for (genvar bank = 0; bank < LLR_BANKS; bank++) begin : g_hd_bank
     kfec_ram_2p #(
         .DEPTH(HD_BANK_DEPTH),
-        .WIDTH(HD_WORD_W)
+        .WIDTH(HD_BYTE_W)
     ) u_hd_ram (
         .clk_i    (clk_i),
-        .rd_en_i  (hd_rd_en[b]),
-        .rd_addr_i(hd_rd_addr[b]),
-        .rd_data_o(hd_rd_data[b]),
-        .wr_en_i  (hd_wr_en[b]),
-        .wr_addr_i({ctrl_mem_copy_i, hd_wr_word[b][HD_COPY_AW-1:0]}),
-        .wr_data_i(hd_wr_data[b]),
-        .wr_mask_i(hd_wr_mask[b])
+        .rd_en_i  (hd_rd_en[bank]),
+        .rd_addr_i(hd_rd_addr[bank]),
+        .rd_data_o(hd_rd_data[bank]),
+        .wr_en_i  (hd_wr_en[bank]),
+        .wr_addr_i(hd_bank_address(ctrl_mem_copy_i, hd_wr_word[bank])),
+        .wr_data_i(hd_wr_data[bank]),
+        .wr_mask_i(hd_wr_mask[bank])
     );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        hd_rd_valid_q[b] <= 1'b0;
+        hd_rd_valid_q[bank] <= 1'b0;
       end else begin
-        hd_rd_valid_q[b] <= hd_rd_en[b];
+        hd_rd_valid_q[bank] <= hd_rd_en[bank];
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (hd_rd_valid_q[b]) begin
-        hd_rd_data_q[b] <= hd_rd_data[b];
+      if (hd_rd_valid_q[bank]) begin
+        hd_rd_data_q[bank] <= hd_rd_data[bank];
       end
     end
   end
@@ -294,10 +314,20 @@ module kfec_turbo_mem
       end
     end
 
+    logic [HD_WORD_W-1:0] merged;
+
+    always_comb begin
+      for (int unsigned j = 0; j < HD_BYTE_W; j++) begin
+        for (int unsigned b = 0; b < PAIR; b++) begin
+          merged[PAIR*j+b] = port_read_s2[p].half0_mask[j] ? hd_rd_data_q[b][j]
+              : hd_rd_data_q[PAIR+b][j];
+        end
+      end
+    end
+
     always_ff @(posedge clk_i) begin
       if (port_valid_s2[p]) begin
-        port_data_s3[p] <= ((hd_rd_data_q[0] & port_read_s2[p].bank0_mask)
-            | (hd_rd_data_q[1] & ~port_read_s2[p].bank0_mask)) & port_read_s2[p].k_mask;
+        port_data_s3[p] <= merged & port_read_s2[p].k_mask;
       end
     end
   end

@@ -1,5 +1,6 @@
 module tb_turbo_dec;
   import kfec_pkg::*;
+  import kfec_turbo_pkg::*;
   import tb_turbo_dec_pkg::*;
 
   localparam realtime CLOCK_PERIOD = 10ns;
@@ -23,12 +24,11 @@ module tb_turbo_dec;
   logic dec_llr_release_half;
   logic dec_llr_rd_en;
   logic dec_llr_rd_half;
-  logic [M_W-1:0] dec_llr_rd_sys_offset;
-  logic [M_W-1:0] dec_llr_rd_par_offset;
-  logic [1:0][LLR_W-1:0] llr_dec_rd_sys_data;
-  logic [1:0][2*LLR_W-1:0] llr_dec_rd_par_data;
+  logic [PAIR-1:0][LLR_OFFSET_W-1:0] dec_llr_rd_sys_offset;
+  logic [LLR_OFFSET_W-1:0] dec_llr_rd_par_offset;
+  logic [LLR_BANKS-1:0][LLR_W-1:0] llr_dec_rd_sys_data;
+  logic [LLR_BANKS-1:0][2*LLR_W-1:0] llr_dec_rd_par_data;
   logic [TAIL_LLRS-1:0][LLR_W-1:0] llr_dec_tail;
-  logic [2*LLR_W-1:0] llr_ldr_rd_data;
 
   assign tb_if.dec_llr_claim = dec_llr_claim;
   assign tb_if.dec_llr_claim_half = dec_llr_claim_half;
@@ -36,37 +36,87 @@ module tb_turbo_dec;
   assign tb_if.dec_llr_release_half = dec_llr_release_half;
   assign tb_if.dec_llr_rd_en = dec_llr_rd_en;
 
-  // DESIGN
-  kfec_llr_buf u_llr_buf (
-      .clk_i                  (clk),
-      .rst_ni                 (tb_if.rst_ni),
-      .llr_ldr_free_o         (tb_if.llr_ldr_free),
-      .ldr_llr_wr_en_i        (tb_if.ldr_llr_wr_en),
-      .ldr_llr_wr_half_i      (tb_if.ldr_llr_wr_half),
-      .ldr_llr_wr_sel_i       (tb_if.ldr_llr_wr_sel),
-      .ldr_llr_wr_bank_i      (tb_if.ldr_llr_wr_bank),
-      .ldr_llr_wr_offset_i    (tb_if.ldr_llr_wr_offset),
-      .ldr_llr_wr_data_i      (tb_if.ldr_llr_wr_data),
-      .ldr_llr_wr_mask_i      (tb_if.ldr_llr_wr_mask),
-      .ldr_llr_rd_en_i        (1'b0),
-      .ldr_llr_rd_half_i      (1'b0),
-      .ldr_llr_rd_sel_i       (LLR_SEL_SYS),
-      .ldr_llr_rd_bank_i      (1'b0),
-      .ldr_llr_rd_offset_i    ('0),
-      .llr_ldr_rd_data_o      (llr_ldr_rd_data),
-      .dec_llr_claim_i        (dec_llr_claim),
-      .dec_llr_claim_half_i   (dec_llr_claim_half),
-      .dec_llr_release_i      (dec_llr_release),
-      .dec_llr_release_half_i (dec_llr_release_half),
-      .dec_llr_rd_en_i        (dec_llr_rd_en),
-      .dec_llr_rd_half_i      (dec_llr_rd_half),
-      .dec_llr_rd_sys_offset_i(dec_llr_rd_sys_offset),
-      .dec_llr_rd_par_offset_i(dec_llr_rd_par_offset),
-      .llr_dec_rd_sys_data_o  (llr_dec_rd_sys_data),
-      .llr_dec_rd_par_data_o  (llr_dec_rd_par_data),
-      .llr_dec_tail_o         (llr_dec_tail)
-  );
+  // LLR BUFFER MODEL
+  // The decoder side of the input buffer: two halves of four systematic and four parity
+  // banks, read data from flops two cycles after the read. The testbench loads a free half
+  // through a simple write port, so this unit test does not depend on the loader.
+  localparam int unsigned LLR_DEPTH = K_MAX / 4;
 
+  logic [LLR_W-1:0] model_sys[2][LLR_BANKS][LLR_DEPTH];
+  logic [2*LLR_W-1:0] model_par[2][LLR_BANKS][LLR_DEPTH];
+  logic [TAIL_LLRS-1:0][LLR_W-1:0] model_tail[2];
+  logic [1:0] model_owned;
+  logic model_rd_s1;
+  logic model_rd_half_s1;
+  logic [PAIR-1:0][LLR_OFFSET_W-1:0] model_sys_offset_s1;
+  logic [LLR_OFFSET_W-1:0] model_par_offset_s1;
+
+  always_ff @(posedge clk or negedge tb_if.rst_ni) begin
+    if (!tb_if.rst_ni) begin
+      model_owned <= '0;
+    end else begin
+      if (dec_llr_claim) model_owned[dec_llr_claim_half] <= 1'b1;
+      if (dec_llr_release) model_owned[dec_llr_release_half] <= 1'b0;
+    end
+  end
+
+  assign tb_if.llr_ldr_free = ~model_owned;
+
+  always_ff @(posedge clk) begin
+    if (tb_if.ldr_llr_wr_en) begin
+      unique case (tb_if.ldr_llr_wr_sel)
+        LLR_SEL_SYS: begin
+          model_sys[tb_if.ldr_llr_wr_half][tb_if.ldr_llr_wr_bank][tb_if.ldr_llr_wr_offset] <=
+              tb_if.ldr_llr_wr_data[LLR_W-1:0];
+        end
+        LLR_SEL_PAR: begin
+          if (tb_if.ldr_llr_wr_mask[0]) begin
+            model_par[tb_if.ldr_llr_wr_half][tb_if.ldr_llr_wr_bank][tb_if.ldr_llr_wr_offset][LLR_W-1:0] <=
+                tb_if.ldr_llr_wr_data[LLR_W-1:0];
+          end
+          if (tb_if.ldr_llr_wr_mask[1]) begin
+            model_par[tb_if.ldr_llr_wr_half][tb_if.ldr_llr_wr_bank][tb_if.ldr_llr_wr_offset][2*LLR_W-1:LLR_W] <=
+                tb_if.ldr_llr_wr_data[2*LLR_W-1:LLR_W];
+          end
+        end
+        default: begin
+          model_tail[tb_if.ldr_llr_wr_half][tb_if.ldr_llr_wr_offset] <=
+              tb_if.ldr_llr_wr_data[LLR_W-1:0];
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge tb_if.rst_ni) begin
+    if (!tb_if.rst_ni) begin
+      model_rd_s1 <= 1'b0;
+    end else begin
+      model_rd_s1 <= dec_llr_rd_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dec_llr_rd_en) begin
+      model_rd_half_s1    <= dec_llr_rd_half;
+      model_sys_offset_s1 <= dec_llr_rd_sys_offset;
+      model_par_offset_s1 <= dec_llr_rd_par_offset;
+    end
+    if (model_rd_s1) begin
+      for (int bank = 0; bank < LLR_BANKS; bank++) begin
+        llr_dec_rd_sys_data[bank] <=
+            model_sys[model_rd_half_s1][bank][model_sys_offset_s1[bank%PAIR]];
+        llr_dec_rd_par_data[bank] <= model_par[model_rd_half_s1][bank][model_par_offset_s1];
+      end
+    end
+  end
+
+  assign llr_dec_tail = model_tail[dec_llr_rd_half];
+
+  assert property (@(posedge clk) disable iff (!tb_if.rst_ni)
+      dec_llr_rd_en |-> model_owned[dec_llr_rd_half])
+  else $error("decoder reads LLR half %0d, which it has not claimed", dec_llr_rd_half);
+
+  // DESIGN
   kfec_turbo_dec u_dec (
       .clk_i                  (clk),
       .rst_ni                 (tb_if.rst_ni),
@@ -108,6 +158,42 @@ module tb_turbo_dec;
       .valid_o  (tb_if.agen_valid),
       .index_o  (tb_if.agen_index)
   );
+
+  kfec_qpp_agen #(
+      .LANES(PAIR)
+  ) u_agen_pair (
+      .clk_i    (clk),
+      .rst_ni   (tb_if.rst_ni),
+      .start_i  (tb_if.agen_start),
+      .k_i      (tb_if.agen_k),
+      .f1_i     (tb_if.agen_f1),
+      .f2_i     (tb_if.agen_f2),
+      .advance_i(tb_if.agen_pair_advance),
+      .valid_o  (tb_if.agen_pair_valid),
+      .index_o  (tb_if.agen_pair_index)
+  );
+
+  // INTERNAL EVENTS
+  // Counted for the tests that must show they reached them: a read and a write of one
+  // extrinsic address in one cycle (a pair without a permutation), and a half-iteration
+  // abandoned while its pairs were still being issued.
+  logic [LLR_BANKS-1:0] ext_collision;
+
+  for (genvar bank = 0; bank < LLR_BANKS; bank++) begin : g_ext_watch
+    assign ext_collision[bank] = u_dec.u_mem.g_ext_bank[bank].u_ext_ram.rd_en_i
+        && u_dec.u_mem.g_ext_bank[bank].u_ext_ram.wr_en_i
+        && (u_dec.u_mem.g_ext_bank[bank].u_ext_ram.rd_addr_i
+            == u_dec.u_mem.g_ext_bank[bank].u_ext_ram.wr_addr_i);
+  end
+
+  assign tb_if.collision_waived = u_dec.u_mem.g_ext_bank[0].u_ext_ram.u_ram_checker.collision_waived;
+
+  always @(posedge clk) begin
+    if (tb_if.rst_ni === 1'b1) begin
+      if (ext_collision != '0) tb_if.ext_collisions++;
+      if (u_dec.ctrl_dec_clear && u_dec.u_fetch.issue_active_q) tb_if.mid_half_clears++;
+    end
+  end
 
   // HANDSHAKE RULES SEEN AT THE PORTS
   property stable_until_ready(logic valid, logic ready, logic [63:0] payload);

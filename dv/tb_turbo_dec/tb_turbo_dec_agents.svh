@@ -6,6 +6,7 @@ class tb_scoreboard;
   int unsigned compared_blocks;
   int unsigned compared_bits;
   int unsigned killed_blocks;
+  int unsigned undefined_blocks;
   int unsigned failed_blocks;
   int unsigned received;
   int max_span;
@@ -122,6 +123,20 @@ class tb_scoreboard;
       return;
     end
 
+    // UNDEFINED OUTPUT
+    // The decisions of a pair without a permutation are undefined; the block must still
+    // run its half-iterations and be handed out.
+    if (blk.undefined_output) begin
+      undefined_blocks++;
+      if (blk.et_mode == ET_OFF) begin
+        kfec_tb_log::check(half_iters == 2 * blk.max_iter, $sformatf(
+                           "%s: %0d half-iterations", blk.describe(), half_iters));
+      end
+      kfec_tb_log::check(words.size() == (blk.k + HD_WORD_W - 1) / HD_WORD_W, $sformatf(
+                         "%s: %0d words read", blk.describe(), words.size()));
+      return;
+    end
+
     // MODEL CHECKS
     if (blk.model.max_span > max_span) max_span = blk.model.max_span;
     if (blk.model.max_pair > max_pair) max_pair = blk.model.max_pair;
@@ -229,7 +244,7 @@ class tb_driver;
     vif.ldr_llr_wr_en <= 1'b0;
     vif.ldr_llr_wr_half <= 1'b0;
     vif.ldr_llr_wr_sel <= LLR_SEL_SYS;
-    vif.ldr_llr_wr_bank <= 1'b0;
+    vif.ldr_llr_wr_bank <= '0;
     vif.ldr_llr_wr_offset <= '0;
     vif.ldr_llr_wr_data <= '0;
     vif.ldr_llr_wr_mask <= '0;
@@ -237,7 +252,8 @@ class tb_driver;
     vif.ldr_dec_cb <= '0;
   endtask
 
-  task write(bit half, kfec_llr_sel_e sel, bit bank, int unsigned offset, int data, bit [1:0] mask);
+  task write(bit half, kfec_llr_sel_e sel, bit [1:0] bank, int unsigned offset, int data,
+             bit [1:0] mask);
     while (rng.chance(
         settings.write_gap_percent
     )) begin
@@ -248,7 +264,7 @@ class tb_driver;
     vif.ldr_llr_wr_half <= half;
     vif.ldr_llr_wr_sel <= sel;
     vif.ldr_llr_wr_bank <= bank;
-    vif.ldr_llr_wr_offset <= M_W'(offset);
+    vif.ldr_llr_wr_offset <= LLR_OFFSET_W'(offset);
     vif.ldr_llr_wr_data <= (2 * LLR_W)'(data);
     vif.ldr_llr_wr_mask <= mask;
     @(posedge vif.clk_i);
@@ -256,6 +272,8 @@ class tb_driver;
       kfec_tb_log::error($sformatf("LLR half %0d written while not free", half));
   endtask
 
+  // Bank 2 h + b at offset i >> 1 holds local position i = x - h M of segment half h,
+  // b = i mod 2.
   task load(tb_block blk);
     int unsigned m = blk.k / 2;
     int order[$];
@@ -271,12 +289,16 @@ class tb_driver;
     foreach (order[n]) begin
       int item = order[n];
       if (item < int'(blk.k)) begin
-        bit bank = (item >= int'(m));
-        write(blk.half, LLR_SEL_SYS, bank, item - (bank ? m : 0), blk.ls[item] & 6'h3f, 2'b01);
+        bit segment = (item >= int'(m));
+        int local_index = item - (segment ? m : 0);
+        write(blk.half, LLR_SEL_SYS, {segment, local_index[0]}, local_index >> 1,
+              blk.ls[item] & 6'h3f, 2'b01);
       end else if (item < 2 * int'(blk.k)) begin
         int position = item - blk.k;
-        bit bank = (position >= int'(m));
-        int offset = position - (bank ? m : 0);
+        bit segment = (position >= int'(m));
+        int local_index = position - (segment ? m : 0);
+        bit [1:0] bank = {segment, local_index[0]};
+        int offset = local_index >> 1;
         int lp1 = blk.lp1[position] & 6'h3f;
         int lp2 = blk.lp2[position] & 6'h3f;
         if (rng.chance(settings.split_parity_percent)) begin
@@ -288,7 +310,7 @@ class tb_driver;
         end
       end else begin
         int index = item - 2 * blk.k;
-        write(blk.half, LLR_SEL_TAIL, 1'b0, index, blk.tail[index] & 6'h3f, 2'b01);
+        write(blk.half, LLR_SEL_TAIL, 2'b00, index, blk.tail[index] & 6'h3f, 2'b01);
       end
     end
     vif.ldr_llr_wr_en <= 1'b0;

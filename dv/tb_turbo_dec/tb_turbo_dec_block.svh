@@ -43,6 +43,7 @@ class tb_block;
   int tail[12];
 
   bit killed;
+  bit undefined_output;  // interleaver pair without a permutation
   kfec_ref_turbo_dec model;
   bit [HD_WORD_W-1:0] seen_words[$];
   longint unsigned accept_cycle;
@@ -153,7 +154,8 @@ class tb_stimulus;
   // Block with random data, its CRC if selected, encoded and sent through the channel.
   function tb_block make(int unsigned k, int unsigned filler, kfec_crc_sel_e crc_sel,
                          kfec_et_mode_e et_mode, int unsigned max_iter, bit noiseless, real ebn0_db,
-                         string label, bit [23:0] tb_poly = KFEC_REF_CRC24A);
+                         string label, bit [23:0] tb_poly = KFEC_REF_CRC24A,
+                         int unsigned pair_f1 = 0, int unsigned pair_f2 = 0);
     tb_block blk = new();
     kfec_ref_bits_t c;
     kfec_ref_bits_t d0;
@@ -165,6 +167,10 @@ class tb_stimulus;
     int unsigned f2;
 
     if (!kfec_ref_qpp::lookup(k, f1, f2)) kfec_tb_log::fatal($sformatf("K=%0d not in table", k));
+    if (pair_f1 != 0) begin
+      f1 = pair_f1;
+      f2 = pair_f2;
+    end
     blk.label = label;
     blk.k = k;
     blk.f1 = f1;

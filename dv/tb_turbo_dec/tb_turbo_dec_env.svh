@@ -46,6 +46,7 @@ class tb_env;
     vif.job_kill <= '0;
     vif.agen_start <= 1'b0;
     vif.agen_advance <= 1'b0;
+    vif.agen_pair_advance <= 1'b0;
     vif.agen_k <= '0;
     vif.agen_f1 <= '0;
     vif.agen_f2 <= '0;
@@ -167,6 +168,92 @@ class tb_env;
     kfec_tb_log::info($sformatf(
                       "kfec_qpp_agen: %0d K values, every address against the closed form, permutation and opposite banks at the same offset",
                       rtl_checked
+                      ));
+    check_pair_generator();
+  endtask
+
+  // The pair generator of the decoder against the closed form, for every table entry and
+  // for random pairs with f1 odd and f2 even, permutations or not.
+  task check_pair_generator();
+    int unsigned checked = 0;
+    int unsigned entries = kfec_ref_qpp::table_k.size();
+    for (int unsigned i = 0; i < entries + 40; i++) begin
+      int unsigned k;
+      int unsigned f1;
+      int unsigned f2;
+      int unsigned t = 0;
+      int seen[$];
+      if (i < entries) begin
+        stimulus.table_entry(i, k, f1, f2);
+      end else begin
+        k  = kfec_ref_qpp::table_k[stimulus.random_table_index()];
+        f1 = 2 * stimulus.rng.range(0, k / 2 - 1) + 1;
+        f2 = 2 * stimulus.rng.range(0, k / 2 - 1);
+      end
+      vif.agen_k <= K_W'(k);
+      vif.agen_f1 <= K_W'(f1);
+      vif.agen_f2 <= K_W'(f2);
+      vif.agen_start <= 1'b1;
+      vif.agen_pair_advance <= 1'b0;
+      @(posedge vif.clk_i);
+      vif.agen_start <= 1'b0;
+      repeat (4) begin
+        @(posedge vif.clk_i);
+        kfec_tb_log::check(!vif.agen_pair_valid, $sformatf(
+                           "pair agen K=%0d: valid before its setup ended", k));
+      end
+      @(posedge vif.clk_i);
+      kfec_tb_log::check(vif.agen_pair_valid, $sformatf(
+                         "pair agen K=%0d: not valid five cycles after start", k));
+      vif.agen_pair_advance <= stimulus.rng.chance(80);
+      while (t < k) begin
+        @(posedge vif.clk_i);
+        if (!vif.agen_pair_valid) begin
+          kfec_tb_log::error($sformatf("pair agen K=%0d: valid dropped at t=%0d", k, t));
+          break;
+        end
+        if (vif.agen_pair_index[0] != K_W'(kfec_ref_qpp::pi(
+                t, k, f1, f2
+            )) || vif.agen_pair_index[1] != K_W'(kfec_ref_qpp::pi(
+                t + 1, k, f1, f2
+            ))) begin
+          kfec_tb_log::error($sformatf(
+                             "pair agen K=%0d f1=%0d f2=%0d: %0d %0d at t=%0d, expected %0d %0d",
+                             k,
+                             f1,
+                             f2,
+                             vif.agen_pair_index[0],
+                             vif.agen_pair_index[1],
+                             t,
+                             kfec_ref_qpp::pi(
+                                 t, k, f1, f2
+                             ),
+                             kfec_ref_qpp::pi(
+                                 t + 1, k, f1, f2
+                             )
+                             ));
+          break;
+        end
+        if (vif.agen_pair_advance) begin
+          seen.push_back(int'(vif.agen_pair_index[0]));
+          seen.push_back(int'(vif.agen_pair_index[1]));
+          t += 2;
+        end
+        vif.agen_pair_advance <= (t < k) && stimulus.rng.chance(80);
+      end
+      vif.agen_pair_advance <= 1'b0;
+      @(posedge vif.clk_i);
+      if (i < entries) begin
+        kfec_tb_log::check(kfec_ref_qpp::is_permutation(seen), $sformatf(
+                           "pair agen K=%0d: addresses are not a permutation", k));
+        kfec_tb_log::check(kfec_ref_qpp::is_bank_free(seen), $sformatf(
+                           "pair agen K=%0d: pi(j) and pi(j+M) collide in a bank", k));
+      end
+      checked++;
+    end
+    kfec_tb_log::info($sformatf(
+                      "pair generator: %0d pairs (every table entry and 40 random), both lanes against the closed form",
+                      checked
                       ));
   endtask
 
@@ -559,6 +646,183 @@ class tb_env;
                       ));
   endtask
 
+  // SEGMENTS SHORTER THAN ONE WINDOW
+  // K = 40, 48 and 56 give 10, 12 and 14 pairs per engine, one window of an odd or even
+  // pair count, which the windows of 16 pairs never see otherwise.
+  task test_short_k();
+    int unsigned ks[3] = '{40, 48, 56};
+    real points[] = '{0.0, 1.0, 2.0, 3.0};
+    int unsigned count = 0;
+    foreach (ks[i]) begin
+      int unsigned k = ks[i];
+      queue(stimulus.make(k, 0, CRC_SEL_NONE, ET_OFF, 8, 1'b1, 0.0, "short noiseless"));
+      queue(stimulus.make(k, 9, CRC_SEL_CB, ET_CRC, 8, 1'b1, 0.0, "short filler CRC"));
+      queue(stimulus.make(k, 0, CRC_SEL_NONE, ET_HARD, 8, 1'b1, 0.0, "short hard"));
+      count += 3;
+      for (int n = 0; n < 8; n++) begin
+        kfec_et_mode_e mode = random_mode(1'b1);
+        queue(stimulus.make(
+              k,
+              (n % 3 == 0) ? 7 : 0,
+              (mode == ET_CRC) ? CRC_SEL_CB : CRC_SEL_NONE,
+              mode,
+              stimulus.rng.range(
+                  1, 8
+              ),
+              1'b0,
+              points[n%4],
+              "short noisy"
+              ));
+        count++;
+      end
+    end
+    drain(count);
+    kfec_tb_log::info($sformatf(
+                      "K=40, 48, 56: %0d blocks of one short window per engine compared", count));
+  endtask
+
+  // PAIRS OUTSIDE THE TABLE
+  // Random f1 odd and f2 even below K that give a permutation, decoded bit-exactly.
+  task test_random_pairs();
+    int unsigned count = (blocks_plusarg > 0) ? blocks_plusarg : 24;
+    int unsigned outside = 0;
+    for (int n = 0; n < int'(count); n++) begin
+      int unsigned k = (n % 3 == 0) ? kfec_ref_qpp::table_k[stimulus.rng.range(
+          0, 7
+      )] : kfec_ref_qpp::table_k[stimulus.rng.range(
+          0, 60
+      )];
+      int unsigned f1;
+      int unsigned f2;
+      int unsigned table_f1;
+      int unsigned table_f2;
+      kfec_et_mode_e mode = random_mode(1'b1);
+      for (int tries = 0; tries < 100_000; tries++) begin
+        f1 = 2 * stimulus.rng.range(0, k / 2 - 1) + 1;
+        f2 = 2 * stimulus.rng.range(0, k / 2 - 1);
+        if (kfec_ref_qpp::is_permutation(kfec_ref_qpp::addresses(k, f1, f2))) break;
+      end
+      kfec_tb_log::check(kfec_ref_qpp::is_permutation(kfec_ref_qpp::addresses(k, f1, f2)),
+                         $sformatf("no permuting pair found for K=%0d", k));
+      void'(kfec_ref_qpp::lookup(k, table_f1, table_f2));
+      if (f1 != table_f1 || f2 != table_f2) outside++;
+      queue(stimulus.make(
+            k,
+            stimulus.rng.chance(
+                30
+            ) ? stimulus.rng.range(
+                1, 15
+            ) : 0,
+            (mode == ET_CRC) ? CRC_SEL_CB : CRC_SEL_NONE,
+            mode,
+            stimulus.rng.range(
+                1, 6
+            ),
+            stimulus.rng.chance(
+                30
+            ),
+            0.8,
+            "random pair",
+            KFEC_REF_CRC24A,
+            f1,
+            f2
+            ));
+    end
+    drain(count);
+    kfec_tb_log::check(outside > count / 2, $sformatf(
+                       "only %0d of %0d pairs differ from the table", outside, count));
+    kfec_tb_log::info(
+        $sformatf(
+        "random pairs: %0d blocks compared, %0d with a pair outside the table", count, outside));
+  endtask
+
+  // PAIRS WITHOUT A PERMUTATION
+  // Accepted by the descriptor check with undefined output: the block must complete, the
+  // extrinsic banks may read and write one address in one cycle without a RAM checker
+  // failure, and the blocks after it decode bit-exactly with the conflict check on again.
+  task test_bad_qpp();
+    int unsigned ks[4] = '{40, 520, 1000, 6144};  // each with an odd prime factor
+    int unsigned count = 0;
+    int unsigned collisions_before;
+    foreach (ks[i]) begin
+      int unsigned k = ks[i];
+      int unsigned f1;
+      int unsigned f2;
+      tb_block bad;
+      tb_block good;
+      for (int tries = 0; tries < 10_000; tries++) begin
+        f1 = 2 * stimulus.rng.range(0, k / 2 - 1) + 1;
+        f2 = 2 * stimulus.rng.range(0, k / 2 - 1);
+        if (!kfec_ref_qpp::is_permutation(kfec_ref_qpp::addresses(k, f1, f2))) break;
+      end
+      kfec_tb_log::check(!kfec_ref_qpp::is_permutation(kfec_ref_qpp::addresses(k, f1, f2)),
+                         $sformatf("no pair without a permutation found for K=%0d", k));
+      collisions_before = vif.ext_collisions;
+      bad = stimulus.make(
+          k,
+          0,
+          CRC_SEL_NONE,
+          ET_OFF,
+          2,
+          1'b0,
+          1.0,
+          "pair without a permutation",
+          KFEC_REF_CRC24A,
+          f1,
+          f2
+      );
+      bad.undefined_output = 1'b1;
+      queue(bad);
+      drain(count + 1);
+      kfec_tb_log::info($sformatf(
+                        "K=%0d f1=%0d f2=%0d: %0d cycles with an extrinsic conflict",
+                        k,
+                        f1,
+                        f2,
+                        vif.ext_collisions - collisions_before
+                        ));
+      kfec_tb_log::check(vif.collision_waived === 1'b1, $sformatf(
+                         "K=%0d: conflict check not waived for a pair without a permutation", k));
+      good = stimulus.make(k, 0, CRC_SEL_CB, ET_CRC, 3, 1'b0, 1.5, "after the bad pair");
+      queue(good);
+      drain(count + 2);
+      kfec_tb_log::check(vif.collision_waived === 1'b0, $sformatf(
+                         "K=%0d: conflict check still waived for a table pair", k));
+      count += 2;
+    end
+    kfec_tb_log::check(vif.ext_collisions > 0,
+                       "no pair without a permutation made an extrinsic read and write meet");
+    kfec_tb_log::info($sformatf(
+                      "bad pairs: %0d blocks handed out with undefined output, %0d cycles of extrinsic conflict, the blocks after them bit-exact",
+                      scoreboard.undefined_blocks,
+                      vif.ext_collisions
+                      ));
+  endtask
+
+  // EARLY TERMINATION IN MID-HALF-ITERATION
+  // A noiseless block passes the CRC of copy 1 while half-iteration 2 runs, which is then
+  // abandoned; at K = 40 the check may end after it, and the stop comes at the boundary.
+  task test_et_mid_half();
+    int unsigned ks[6] = '{40, 56, 512, 1024, 4096, 6144};
+    int unsigned clears_before = vif.mid_half_clears;
+    int unsigned count = 0;
+    foreach (ks[i]) begin
+      queue(stimulus.make(ks[i], 0, CRC_SEL_CB, ET_CRC, 8, 1'b1, 0.0, "CRC stop at h=1"));
+      queue(stimulus.make(ks[i], 0, CRC_SEL_TB, ET_CRC, 8, 1'b0, 2.5, "CRC stop, noisy"));
+      count += 2;
+    end
+    drain(count);
+    kfec_tb_log::check(vif.mid_half_clears - clears_before >= 4, $sformatf(
+                       "only %0d half-iterations abandoned while issuing pairs",
+                       vif.mid_half_clears - clears_before
+                       ));
+    kfec_tb_log::info($sformatf(
+                      "early termination: %0d blocks, %0d half-iterations abandoned in mid-issue",
+                      count,
+                      vif.mid_half_clears - clears_before
+                      ));
+  endtask
+
   `include "tb_turbo_dec_cover.svh"
 
   task count_reads();
@@ -574,7 +838,9 @@ class tb_env;
   endtask
 
   task test_throughput();
+    localparam int unsigned HALF_ITER_LIMIT = 1620;
     int unsigned count = (blocks_plusarg > 0) ? blocks_plusarg : 3;
+    longint unsigned longest = 0;
     tb_block list[$];
     for (int n = 0; n < int'(count); n++) begin
       tb_block blk = stimulus.make(6144, 0, CRC_SEL_NONE, ET_OFF, 8, 1'b0, 1.0, "throughput");
@@ -600,9 +866,10 @@ class tb_env;
                         cycles,
                         per_half
                         ));
-      kfec_tb_log::check(cycles <= 16 * 3180, $sformatf(
-                         "block %0d: %0d cycles for 16 half-iterations, above 16 x 3,180", n, cycles
-                         ));
+      kfec_tb_log::check(
+          cycles <= 16 * HALF_ITER_LIMIT, $sformatf(
+          "block %0d: %0d cycles for 16 half-iterations, above 16 x %0d", n, cycles, HALF_ITER_LIMIT
+          ));
       if (n > 0) begin
         kfec_tb_log::info($sformatf(
                           "block %0d: %0d cycles between record acceptances",
@@ -617,13 +884,16 @@ class tb_env;
         if (i % 16 == 15) period = list[i/16].out_cycle - read_starts[i];
         else period = read_starts[i+1] - read_starts[i];
         kfec_tb_log::check(
-            period <= 3180, $sformatf(
+            period <= HALF_ITER_LIMIT, $sformatf(
             "block %0d half-iteration %0d: %0d cycles with its drain", i / 16, i % 16 + 1, period));
+        if (period > longest) longest = period;
         if (i < 16) kfec_tb_log::debug($sformatf("half-iteration %0d: %0d cycles", i + 1, period));
       end
       kfec_tb_log::info($sformatf(
-                        "every one of %0d half-iterations, delimited by its LLR reads, within 3,180 cycles",
-                        read_starts.size()
+                        "every one of %0d half-iterations, delimited by its LLR reads, within %0d cycles, the longest %0d",
+                        read_starts.size(),
+                        HALF_ITER_LIMIT,
+                        longest
                         ));
     end else begin
       kfec_tb_log::info($sformatf(
@@ -660,6 +930,10 @@ class tb_env;
       "single": test_single();
       "reset": test_reset();
       "throughput": test_throughput();
+      "short_k": test_short_k();
+      "random_pairs": test_random_pairs();
+      "bad_qpp": test_bad_qpp();
+      "et_mid_half": test_et_mid_half();
       default: kfec_tb_log::fatal($sformatf("unknown test %s", test_name));
     endcase
     if (scoreboard.expected.size() != 0) begin

@@ -6,14 +6,17 @@ interface tb_turbo_dec_if
   logic rst_ni;
   longint unsigned cycle;
   int unsigned reset_violations = 0;  // cycles in reset with a ready or valid high
+  int unsigned ext_collisions = 0;  // cycles with an extrinsic read and write of one address
+  int unsigned mid_half_clears = 0;  // half-iterations abandoned while pairs were issued
+  logic collision_waived;
 
   // LOADER SIDE OF THE LLR BUFFER
   logic [1:0] llr_ldr_free;
   logic ldr_llr_wr_en;
   logic ldr_llr_wr_half;
   kfec_llr_sel_e ldr_llr_wr_sel;
-  logic ldr_llr_wr_bank;
-  logic [M_W-1:0] ldr_llr_wr_offset;
+  logic [1:0] ldr_llr_wr_bank;  // 2 h + b
+  logic [LLR_OFFSET_W-1:0] ldr_llr_wr_offset;
   logic [2*LLR_W-1:0] ldr_llr_wr_data;
   logic [1:0] ldr_llr_wr_mask;
 
@@ -50,4 +53,7 @@ interface tb_turbo_dec_if
   logic agen_advance;
   logic agen_valid;
   logic [K_W-1:0] agen_index;
+  logic agen_pair_advance;
+  logic agen_pair_valid;
+  logic [1:0][K_W-1:0] agen_pair_index;
 endinterface
