@@ -160,14 +160,20 @@ module kfec_qpp_agen_checker
   end
 
   // LANE PARITY
-  // pi(x) has the parity of x for f1 odd and f2 even, so lane l always addresses parity
-  // bank l, whether or not the pair permutes.
-  if (LANES > 1) begin : g_parity
+  // pi(x) has the parity of x for f1 odd and f2 even, so lane l of the decoder always
+  // addresses parity bank l, whether or not the pair permutes.
+  for (genvar l = 0; l < LANES; l++) begin : g_parity
+    logic in_block;
+
+    assign in_block = valid_o && (step_q + l < int'(agen_k_q));
+
     a_lane_parity :
     assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-      valid_o && pair_parity_q |-> !index_o[0][0] && index_o[1][0])
-    else $error("QPP lanes give positions %0d and %0d of the wrong parity", index_o[0], index_o[1]);
+      in_block && pair_parity_q |-> index_o[l][0] == 1'((step_q + l) % 2))
+    else $error("QPP position %0d at step %0d has the wrong parity", index_o[l], step_q + l);
+  end
 
+  if (LANES > 1) begin : g_lanes
     a_lanes_distinct :
     assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
       !(pair_permutes_q && valid_o && index_o[0] == index_o[1]))

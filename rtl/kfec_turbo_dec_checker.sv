@@ -29,8 +29,7 @@ module kfec_turbo_dec_checker
     input logic                      crc_mem_hd_rd_copy,
     input logic                      tail_ctrl_ready,
     input logic                [1:0] siso_mem_out_valid,
-    input kfec_siso_out_pair_t [1:0] siso_mem_out,
-    input logic                      pair_permutes
+    input kfec_siso_out_pair_t [1:0] siso_mem_out
 );
 
   // CHECK ENABLE
@@ -174,6 +173,10 @@ module kfec_turbo_dec_checker
   // half-iteration, so a bank can read and write one offset in one cycle. The output is
   // then undefined, and only for such a pair the RAM checker of the extrinsic banks lets
   // the conflict pass. The flag comes from the interleaver checker's walk at each start.
+  bit pair_permutes;
+
+  assign pair_permutes = u_fetch.u_agen.u_qpp_agen_checker.pair_permutes_q;
+
   for (genvar bank = 0; bank < LLR_BANKS; bank++) begin : g_ext_waiver
     always_comb u_mem.g_ext_bank[bank].u_ext_ram.u_ram_checker.collision_waived = !pair_permutes;
   end
@@ -224,6 +227,26 @@ module kfec_turbo_dec_checker
     ctrl_crc_start |-> !crc_ctrl_busy)
   else $error("CRC check started while one runs");
 
+  // The check of a copy runs while the next half-iteration runs, and must end before it
+  // drains, unless hard-decision reads of the output unit took its read port.
+  logic crc_delayed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crc_delayed_q <= 1'b0;
+    end else if (ctrl_crc_start) begin
+      crc_delayed_q <= 1'b0;
+    end else if (crc_ctrl_busy && out_dec_hd_rd_en_i) begin
+      crc_delayed_q <= 1'b1;
+    end
+  end
+
+  a_crc_inside_half :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) $fell(
+      dec_ctrl_busy
+  ) |-> !crc_ctrl_busy || crc_delayed_q)
+  else $error("CRC check still runs when the next half-iteration has drained");
+
   a_idle_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     !dec_busy_o |-> !dec_ctrl_busy && !crc_ctrl_busy)
@@ -273,6 +296,5 @@ bind kfec_turbo_dec kfec_turbo_dec_checker #(
     .crc_mem_hd_rd_copy   (crc_mem_hd_rd_copy),
     .tail_ctrl_ready      (tail_ctrl_ready),
     .siso_mem_out_valid   (siso_mem_out_valid),
-    .siso_mem_out         (siso_mem_out),
-    .pair_permutes        (u_fetch.u_agen.u_qpp_agen_checker.pair_permutes_q)
+    .siso_mem_out         (siso_mem_out)
 );

@@ -166,10 +166,11 @@ class tb_stimulus;
     int unsigned f1;
     int unsigned f2;
 
-    if (!kfec_ref_qpp::lookup(k, f1, f2)) kfec_tb_log::fatal($sformatf("K=%0d not in table", k));
     if (pair_f1 != 0) begin
       f1 = pair_f1;
       f2 = pair_f2;
+    end else if (!kfec_ref_qpp::lookup(k, f1, f2)) begin
+      kfec_tb_log::fatal($sformatf("K=%0d not in table", k));
     end
     blk.label = label;
     blk.k = k;

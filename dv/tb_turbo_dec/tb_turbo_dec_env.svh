@@ -616,7 +616,8 @@ class tb_env;
     count += 3;
     while (driver.sent < 1) @(posedge vif.clk_i);
     accept = vif.cycle;
-    repeat (stimulus.rng.range(9000, 14000)) @(posedge vif.clk_i);
+    // Half-iterations 3 to 5 of the eight of the victim.
+    repeat (stimulus.rng.range(4500, 7000)) @(posedge vif.clk_i);
     victim.kill_cycle = vif.cycle;
     vif.job_kill <= NUM_TAGS'(1) << victim.tag;
     while (victim.out_cycle == 0) @(posedge vif.clk_i);
@@ -740,61 +741,65 @@ class tb_env;
   // Accepted by the descriptor check with undefined output: the block must complete, the
   // extrinsic banks may read and write one address in one cycle without a RAM checker
   // failure, and the blocks after it decode bit-exactly with the conflict check on again.
+  // A conflict needs two steps x and y of one position with y - x twice a pair's read-to-
+  // write latency, and pi(x) - pi(y) = (x - y)(f1 + f2 (x + y)) with an odd second factor,
+  // so whether any arises depends on the engine's latencies; the count is reported. The
+  // waiver is checked on the RAM checker's own flag.
+  function void bad_pair(int unsigned k, output int unsigned f1, output int unsigned f2);
+    for (int tries = 0; tries < 10_000; tries++) begin
+      f1 = 2 * stimulus.rng.range(0, k / 2 - 1) + 1;
+      f2 = 2 * stimulus.rng.range(0, k / 2 - 1);
+      if (!kfec_ref_qpp::is_permutation(kfec_ref_qpp::addresses(k, f1, f2))) return;
+    end
+    kfec_tb_log::fatal($sformatf("no pair without a permutation found for K=%0d", k));
+  endfunction
+
+  function void good_pair(int unsigned k, output int unsigned f1, output int unsigned f2);
+    if (kfec_ref_qpp::lookup(k, f1, f2)) return;
+    for (int tries = 0; tries < 100_000; tries++) begin
+      f1 = 2 * stimulus.rng.range(0, k / 2 - 1) + 1;
+      f2 = 2 * stimulus.rng.range(0, k / 2 - 1);
+      if (kfec_ref_qpp::is_permutation(kfec_ref_qpp::addresses(k, f1, f2))) return;
+    end
+    kfec_tb_log::fatal($sformatf("no permuting pair found for K=%0d", k));
+  endfunction
+
   task test_bad_qpp();
-    int unsigned ks[4] = '{40, 520, 1000, 6144};  // each with an odd prime factor
+    // Each K has an odd prime factor; 520 and 1000 are outside the table.
+    int unsigned ks[8] = '{40, 520, 1000, 6144, 120, 168, 264, 440};
     int unsigned count = 0;
-    int unsigned collisions_before;
-    foreach (ks[i]) begin
-      int unsigned k = ks[i];
+    int unsigned conflict_blocks = 0;
+    foreach (ks[n]) begin
+      int unsigned k = ks[n];
       int unsigned f1;
       int unsigned f2;
+      int unsigned collisions_before = vif.ext_collisions;
       tb_block bad;
       tb_block good;
-      for (int tries = 0; tries < 10_000; tries++) begin
-        f1 = 2 * stimulus.rng.range(0, k / 2 - 1) + 1;
-        f2 = 2 * stimulus.rng.range(0, k / 2 - 1);
-        if (!kfec_ref_qpp::is_permutation(kfec_ref_qpp::addresses(k, f1, f2))) break;
-      end
-      kfec_tb_log::check(!kfec_ref_qpp::is_permutation(kfec_ref_qpp::addresses(k, f1, f2)),
-                         $sformatf("no pair without a permutation found for K=%0d", k));
-      collisions_before = vif.ext_collisions;
-      bad = stimulus.make(
-          k,
-          0,
-          CRC_SEL_NONE,
-          ET_OFF,
-          2,
-          1'b0,
-          1.0,
-          "pair without a permutation",
-          KFEC_REF_CRC24A,
-          f1,
-          f2
-      );
+      bad_pair(k, f1, f2);
+      bad = stimulus.make(k, 0, CRC_SEL_NONE, ET_OFF, (k > 2000) ? 2 : 4, 1'b0, 1.0,
+                          "pair without a permutation", KFEC_REF_CRC24A, f1, f2);
       bad.undefined_output = 1'b1;
       queue(bad);
       drain(count + 1);
-      kfec_tb_log::info($sformatf(
-                        "K=%0d f1=%0d f2=%0d: %0d cycles with an extrinsic conflict",
-                        k,
-                        f1,
-                        f2,
-                        vif.ext_collisions - collisions_before
-                        ));
+      if (vif.ext_collisions != collisions_before) conflict_blocks++;
+      kfec_tb_log::info($sformatf("K=%0d f1=%0d f2=%0d: %0d cycles with an extrinsic conflict", k,
+                                  f1, f2, vif.ext_collisions - collisions_before));
       kfec_tb_log::check(vif.collision_waived === 1'b1, $sformatf(
                          "K=%0d: conflict check not waived for a pair without a permutation", k));
-      good = stimulus.make(k, 0, CRC_SEL_CB, ET_CRC, 3, 1'b0, 1.5, "after the bad pair");
+      good_pair(k, f1, f2);
+      good = stimulus.make(k, 0, CRC_SEL_CB, ET_CRC, 3, 1'b0, 1.5, "after the bad pair",
+                           KFEC_REF_CRC24A, f1, f2);
       queue(good);
       drain(count + 2);
       kfec_tb_log::check(vif.collision_waived === 1'b0, $sformatf(
-                         "K=%0d: conflict check still waived for a table pair", k));
+                         "K=%0d: conflict check still waived for a permuting pair", k));
       count += 2;
     end
-    kfec_tb_log::check(vif.ext_collisions > 0,
-                       "no pair without a permutation made an extrinsic read and write meet");
     kfec_tb_log::info($sformatf(
-                      "bad pairs: %0d blocks handed out with undefined output, %0d cycles of extrinsic conflict, the blocks after them bit-exact",
+                      "bad pairs: %0d blocks handed out with undefined output, %0d of them with %0d cycles of extrinsic conflict in all, the blocks after them bit-exact",
                       scoreboard.undefined_blocks,
+                      conflict_blocks,
                       vif.ext_collisions
                       ));
   endtask
