@@ -1,4 +1,4 @@
-// Radix-2 max-log-MAP SISO engine over one segment, windows of 32 with NII.
+// Radix-4 max-log-MAP SISO engine over one segment, windows of 32 steps with NII.
 module kfec_siso
   import kfec_pkg::*;
   import kfec_turbo_pkg::*;
@@ -6,19 +6,19 @@ module kfec_siso
     input logic clk_i,
     input logic rst_ni,
     // half-iteration control
-    input logic ctrl_siso_start_i,  // pulse, before the first step
+    input logic ctrl_siso_start_i,  // pulse, before the first pair
     input logic ctrl_siso_clear_i,  // abandon all work in flight
-    input logic [M_W-1:0] ctrl_siso_m_i,  // segment length, held
+    input logic [M_W-1:0] ctrl_siso_m_i,  // segment length in steps, a multiple of 4, held
     input logic ctrl_siso_code_i,  // 0: code 1, 1: code 2, held
     input logic ctrl_siso_nii_valid_i,  // stored NII vectors are valid, held
     input kfec_metric_vec_t ctrl_siso_alpha_init_i,  // sampled with ctrl_siso_start_i
     input kfec_metric_vec_t ctrl_siso_beta_last_i,  // start of the last window, held
-    // steps
-    input logic fetch_siso_step_valid_i,
-    input kfec_siso_step_t fetch_siso_step_i,
-    // extrinsic and decision
+    // step pairs, [0] is step 2k and [1] step 2k + 1
+    input logic fetch_siso_pair_valid_i,
+    input kfec_siso_pair_t fetch_siso_pair_i,
+    // extrinsics and decisions, [p] of the step of parity p
     output logic siso_mem_out_valid_o,
-    output kfec_siso_out_t siso_mem_out_o,
+    output kfec_siso_out_pair_t siso_mem_out_o,
     // window NII memory
     output logic siso_mem_nii_rd_en_o,
     output logic [NII_ADDR_W-1:0] siso_mem_nii_rd_addr_o,
@@ -35,46 +35,49 @@ module kfec_siso
 );
 
   // FORWARD AND LIFO
-  logic                              fwd_lifo_push_valid;
-  kfec_siso_entry_t                  fwd_lifo_push_entry;
-  kfec_metric_vec_t                  fwd_siso_alpha;
-  logic                              lifo_siso_push_last;
-  logic                              lifo_siso_issue_first;
-  logic             [      NW_W-1:0] lifo_siso_issue_window;
-  logic                              lifo_siso_issue_last;
-  logic                              lifo_bwd_pop_valid;
-  kfec_siso_entry_t                  lifo_bwd_pop_entry;
-  logic                              lifo_bwd_pop_first;
-  logic                              lifo_bwd_pop_end;
-  logic             [      NW_W-1:0] lifo_bwd_pop_window;
-  logic                              lifo_bwd_pop_last;
-  logic                              lifo_siso_busy;
+  logic                                         fwd_lifo_push_valid;
+  kfec_siso_entry_t                             fwd_lifo_push_entry;
+  kfec_metric_vec_t                             fwd_siso_alpha;
+  logic                                         fwd_siso_busy;
+  logic                                         lifo_siso_push_last;
+  logic                                         lifo_siso_issue_first;
+  logic             [      NW_W-1:0]            lifo_siso_issue_window;
+  logic                                         lifo_siso_issue_last;
+  logic                                         lifo_bwd_pop_valid;
+  kfec_siso_entry_t                             lifo_bwd_pop_entry;
+  logic                                         lifo_bwd_pop_first;
+  logic                                         lifo_bwd_pop_end;
+  logic             [      NW_W-1:0]            lifo_bwd_pop_window;
+  logic                                         lifo_bwd_pop_last;
+  logic                                         lifo_siso_busy;
 
   // BACKWARD AND OUTPUT
-  kfec_metric_vec_t                  siso_bwd_beta_start_q;
-  logic                              bwd_llr_valid;
-  kfec_metric_vec_t                  bwd_llr_alpha;
-  kfec_metric_vec_t                  bwd_llr_beta;
-  logic             [     LSA_W-1:0] bwd_llr_lsa;
-  logic             [     LLR_W-1:0] bwd_llr_lp;
-  kfec_siso_pos_t                    bwd_llr_pos;
-  logic                              bwd_siso_end_valid;
-  logic             [      NW_W-1:0] bwd_siso_end_window;
-  kfec_metric_vec_t                  bwd_siso_end_beta;
-  logic                              llr_siso_busy;
+  kfec_metric_vec_t                             siso_bwd_beta_start_q;
+  logic                                         bwd_llr_valid;
+  kfec_metric_rel_t                             bwd_llr_alpha;
+  kfec_branch_t                                 bwd_llr_gamma;
+  kfec_metric_vec_t                             bwd_llr_beta_mid;
+  kfec_metric_vec_t                             bwd_llr_beta;
+  logic             [      PAIR-1:0][LSA_W-1:0] bwd_llr_lsa;
+  logic             [      PAIR-1:0][LLR_W-1:0] bwd_llr_lp;
+  kfec_siso_pos_t   [      PAIR-1:0]            bwd_llr_pos;
+  logic                                         bwd_siso_end_valid;
+  logic             [      NW_W-1:0]            bwd_siso_end_window;
+  kfec_metric_vec_t                             bwd_siso_end_beta;
+  logic                                         llr_siso_busy;
 
   // NII
-  logic                              nii_read_s1;
-  kfec_nii_vec_t                     nii_data_s2;
-  logic                              nii_wr_en_q;
-  logic             [NII_ADDR_W-1:0] nii_wr_addr_q;
-  kfec_nii_vec_t                     nii_wr_data_q;
-  logic                              beta_start_valid_q;
-  kfec_nii_vec_t                     beta_start_q;
-  logic                              alpha_capture_q;
-  logic                              alpha_end_valid_q;
-  kfec_nii_vec_t                     alpha_end_q;
-  logic                              siso_clear;
+  logic                                         nii_read_s1;
+  kfec_nii_vec_t                                nii_data_s2;
+  logic                                         nii_wr_en_q;
+  logic             [NII_ADDR_W-1:0]            nii_wr_addr_q;
+  kfec_nii_vec_t                                nii_wr_data_q;
+  logic                                         beta_start_valid_q;
+  kfec_nii_vec_t                                beta_start_q;
+  logic                                         alpha_capture_q;
+  logic                                         alpha_end_valid_q;
+  kfec_nii_vec_t                                alpha_end_q;
+  logic                                         siso_clear;
 
   assign siso_clear = ctrl_siso_clear_i;
 
@@ -85,11 +88,12 @@ module kfec_siso
       .siso_fwd_clear_i     (siso_clear),
       .siso_fwd_start_i     (ctrl_siso_start_i),
       .siso_fwd_alpha_init_i(ctrl_siso_alpha_init_i),
-      .siso_fwd_step_valid_i(fetch_siso_step_valid_i),
-      .siso_fwd_step_i      (fetch_siso_step_i),
+      .siso_fwd_pair_valid_i(fetch_siso_pair_valid_i),
+      .siso_fwd_pair_i      (fetch_siso_pair_i),
       .fwd_lifo_push_valid_o(fwd_lifo_push_valid),
       .fwd_lifo_push_entry_o(fwd_lifo_push_entry),
-      .fwd_siso_alpha_o     (fwd_siso_alpha)
+      .fwd_siso_alpha_o     (fwd_siso_alpha),
+      .fwd_siso_busy_o      (fwd_siso_busy)
   );
 
   // WINDOW LIFO
@@ -160,6 +164,8 @@ module kfec_siso
       .siso_bwd_beta_start_i(siso_bwd_beta_start_q),
       .bwd_llr_valid_o      (bwd_llr_valid),
       .bwd_llr_alpha_o      (bwd_llr_alpha),
+      .bwd_llr_gamma_o      (bwd_llr_gamma),
+      .bwd_llr_beta_mid_o   (bwd_llr_beta_mid),
       .bwd_llr_beta_o       (bwd_llr_beta),
       .bwd_llr_lsa_o        (bwd_llr_lsa),
       .bwd_llr_lp_o         (bwd_llr_lp),
@@ -174,9 +180,10 @@ module kfec_siso
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .siso_llr_clear_i    (siso_clear),
-      .siso_llr_hd_shift_i (ctrl_siso_m_i[HD_BIT_W-1:0]),
       .bwd_llr_valid_i     (bwd_llr_valid),
       .bwd_llr_alpha_i     (bwd_llr_alpha),
+      .bwd_llr_gamma_i     (bwd_llr_gamma),
+      .bwd_llr_beta_mid_i  (bwd_llr_beta_mid),
       .bwd_llr_beta_i      (bwd_llr_beta),
       .bwd_llr_lsa_i       (bwd_llr_lsa),
       .bwd_llr_lp_i        (bwd_llr_lp),
@@ -242,7 +249,7 @@ module kfec_siso
   assign siso_mem_alpha_end_o = alpha_end_q;
   assign siso_mem_beta_start_valid_o = beta_start_valid_q;
   assign siso_mem_beta_start_o = beta_start_q;
-  assign siso_ctrl_busy_o = fetch_siso_step_valid_i || fwd_lifo_push_valid || lifo_siso_busy
+  assign siso_ctrl_busy_o = fetch_siso_pair_valid_i || fwd_siso_busy || lifo_siso_busy
       || bwd_llr_valid || bwd_siso_end_valid || llr_siso_busy || nii_wr_en_q
       || beta_start_valid_q || alpha_capture_q || alpha_end_valid_q;
 

@@ -1,27 +1,38 @@
-// Metric-span checks of a SISO engine, bound into kfec_siso.
+// Metric-span and busy checks of a SISO engine, bound into kfec_siso.
 module kfec_siso_checker
   import kfec_pkg::*;
   import kfec_turbo_pkg::*;
 (
-    input logic             clk_i,
-    input logic             rst_ni,
-    input logic             fwd_lifo_push_valid,
-    input kfec_metric_vec_t push_alpha,
-    input logic             alpha_capture_q,
-    input kfec_metric_vec_t fwd_siso_alpha,
-    input logic             bwd_llr_valid,
-    input kfec_metric_vec_t bwd_llr_beta,
-    input logic             bwd_siso_end_valid,
-    input kfec_metric_vec_t bwd_siso_end_beta,
-    input logic             ctrl_siso_start_i,
-    input logic             fetch_siso_step_valid_i,
-    input logic             siso_ctrl_busy_o
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic                       ctrl_siso_start_i,
+    input logic                       ctrl_siso_clear_i,
+    input logic             [M_W-1:0] ctrl_siso_m_i,
+    input logic                       fetch_siso_pair_valid_i,
+    input logic                       siso_mem_out_valid_o,
+    input logic                       siso_ctrl_busy_o,
+    // forward recursion
+    input logic                       alpha_en,
+    input kfec_metric_vec_t           alpha_update,
+    input logic                       alpha_capture_q,
+    input kfec_metric_vec_t           fwd_siso_alpha,
+    // backward recursion and the odd-step vectors behind it
+    input logic                       bwd_llr_valid,
+    input kfec_metric_vec_t           beta_in,
+    input kfec_metric_vec_t           beta_next,
+    input kfec_metric_vec_t           beta_mid,
+    input kfec_metric_vec_t           alpha_odd
 );
+
+  localparam int unsigned COUNT_W = M_W;
 
   // CHECK ENABLE
   // Flops behind an internal reset net keep their random initial values until the first
   // clock edge, so no property is checked at that edge.
-  bit checks_on;
+  bit                 checks_on;
+
+  logic [COUNT_W-1:0] pairs_in_q;
+  logic [COUNT_W-1:0] pairs_out_q;
 
   initial begin
     checks_on = 1'b0;
@@ -30,7 +41,7 @@ module kfec_siso_checker
     checks_on = 1'b1;
   end
 
-  // Spread of a metric vector, each state taken relative to state 0.
+  // Spread of a metric vector as modulo differences to state 0.
   function automatic int unsigned metric_span(input kfec_metric_vec_t x);
     int signed high;
     int signed low;
@@ -46,12 +57,13 @@ module kfec_siso_checker
   endfunction
 
   // METRIC SPAN
+  // A span of at most 384 keeps every compared pair of either level of the four-way
+  // compare, and of the output trees, less than 512 apart.
   a_alpha_span :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    fwd_lifo_push_valid |-> metric_span(
-      push_alpha
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) alpha_en |-> metric_span(
+      alpha_update
   ) <= SPAN_MAX)
-  else $error("alpha vector spans %0d", metric_span(push_alpha));
+  else $error("alpha vector spans %0d", metric_span(alpha_update));
 
   a_alpha_end_span :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
@@ -60,19 +72,67 @@ module kfec_siso_checker
   ) <= SPAN_MAX)
   else $error("alpha vector at the segment end spans %0d", metric_span(fwd_siso_alpha));
 
+  a_alpha_odd_span :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    bwd_llr_valid |-> metric_span(
+      alpha_odd
+  ) <= SPAN_MAX)
+  else $error("alpha vector of an odd step spans %0d", metric_span(alpha_odd));
+
+  a_beta_in_span :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    bwd_llr_valid |-> metric_span(
+      beta_in
+  ) <= SPAN_MAX)
+  else $error("beta vector spans %0d", metric_span(beta_in));
+
   a_beta_span :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     bwd_llr_valid |-> metric_span(
-      bwd_llr_beta
+      beta_next
   ) <= SPAN_MAX)
-  else $error("beta vector spans %0d", metric_span(bwd_llr_beta));
+  else $error("beta vector spans %0d", metric_span(beta_next));
 
-  a_beta_end_span :
+  a_beta_mid_span :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    bwd_siso_end_valid |-> metric_span(
-      bwd_siso_end_beta
+    bwd_llr_valid |-> metric_span(
+      beta_mid
   ) <= SPAN_MAX)
-  else $error("beta vector at a window start spans %0d", metric_span(bwd_siso_end_beta));
+  else $error("beta vector of an odd step spans %0d", metric_span(beta_mid));
+
+  // PAIRS IN FLIGHT
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pairs_in_q  <= '0;
+      pairs_out_q <= '0;
+    end else if (ctrl_siso_start_i || ctrl_siso_clear_i) begin
+      pairs_in_q  <= '0;
+      pairs_out_q <= '0;
+    end else begin
+      pairs_in_q  <= pairs_in_q + COUNT_W'(fetch_siso_pair_valid_i);
+      pairs_out_q <= pairs_out_q + COUNT_W'(siso_mem_out_valid_o);
+    end
+  end
+
+  a_busy_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    (pairs_in_q != pairs_out_q) |-> siso_ctrl_busy_o)
+  else $error("engine idle with %0d pairs in flight", pairs_in_q - pairs_out_q);
+
+  a_out_after_in :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    siso_mem_out_valid_o && !ctrl_siso_clear_i |-> pairs_out_q < pairs_in_q)
+  else $error("output pair without an input pair");
+
+  a_pairs_in_segment :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    fetch_siso_pair_valid_i |-> pairs_in_q < COUNT_W'(ctrl_siso_m_i >> 1))
+  else $error("more pairs than the segment holds");
+
+  a_clear_drains :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    ctrl_siso_clear_i |=> !siso_ctrl_busy_o || fetch_siso_pair_valid_i)
+  else $error("engine busy after a clear");
 
   // HALF-ITERATION ORDER
   a_start_idle :
@@ -80,25 +140,29 @@ module kfec_siso_checker
     ctrl_siso_start_i |-> !siso_ctrl_busy_o)
   else $error("engine started while it holds work");
 
-  a_step_after_start :
+  a_pair_after_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    ctrl_siso_start_i |-> !fetch_siso_step_valid_i)
-  else $error("step in the start cycle");
+    ctrl_siso_start_i |-> !fetch_siso_pair_valid_i)
+  else $error("pair in the start cycle");
 
 endmodule
 
 bind kfec_siso kfec_siso_checker u_siso_checker (
     .clk_i                  (clk_i),
     .rst_ni                 (rst_ni),
-    .fwd_lifo_push_valid    (fwd_lifo_push_valid),
-    .push_alpha             (fwd_lifo_push_entry.alpha),
+    .ctrl_siso_start_i      (ctrl_siso_start_i),
+    .ctrl_siso_clear_i      (ctrl_siso_clear_i),
+    .ctrl_siso_m_i          (ctrl_siso_m_i),
+    .fetch_siso_pair_valid_i(fetch_siso_pair_valid_i),
+    .siso_mem_out_valid_o   (siso_mem_out_valid_o),
+    .siso_ctrl_busy_o       (siso_ctrl_busy_o),
+    .alpha_en               (u_fwd.alpha_en),
+    .alpha_update           (ctrl_siso_start_i ? ctrl_siso_alpha_init_i : u_fwd.alpha_next),
     .alpha_capture_q        (alpha_capture_q),
     .fwd_siso_alpha         (fwd_siso_alpha),
     .bwd_llr_valid          (bwd_llr_valid),
-    .bwd_llr_beta           (bwd_llr_beta),
-    .bwd_siso_end_valid     (bwd_siso_end_valid),
-    .bwd_siso_end_beta      (bwd_siso_end_beta),
-    .ctrl_siso_start_i      (ctrl_siso_start_i),
-    .fetch_siso_step_valid_i(fetch_siso_step_valid_i),
-    .siso_ctrl_busy_o       (siso_ctrl_busy_o)
+    .beta_in                (bwd_llr_beta),
+    .beta_next              (u_bwd.beta_next),
+    .beta_mid               (bwd_llr_beta_mid),
+    .alpha_odd              (u_llr.alpha_odd)
 );

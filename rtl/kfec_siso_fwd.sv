@@ -1,4 +1,4 @@
-// Forward unit of a SISO engine: branch metrics and the alpha recursion.
+// Forward unit of a SISO engine: branch metrics and the alpha recursion, two steps a cycle.
 module kfec_siso_fwd
   import kfec_pkg::*;
   import kfec_turbo_pkg::*;
@@ -8,81 +8,120 @@ module kfec_siso_fwd
     input  logic             siso_fwd_clear_i,
     input  logic             siso_fwd_start_i,
     input  kfec_metric_vec_t siso_fwd_alpha_init_i,
-    input  logic             siso_fwd_step_valid_i,
-    input  kfec_siso_step_t  siso_fwd_step_i,
+    input  logic             siso_fwd_pair_valid_i,
+    input  kfec_siso_pair_t  siso_fwd_pair_i,
     output logic             fwd_lifo_push_valid_o,
     output kfec_siso_entry_t fwd_lifo_push_entry_o,
-    output kfec_metric_vec_t fwd_siso_alpha_o
+    output kfec_metric_vec_t fwd_siso_alpha_o,
+    output logic             fwd_siso_busy_o
 );
 
   localparam logic signed [EXT_W:0] LSA_HIGH = (EXT_W + 1)'(LSA_LIMIT);
   localparam logic signed [EXT_W:0] LSA_LOW = (EXT_W + 1)'(-LSA_LIMIT);
 
-  logic             [    EXT_W:0] step_sum_wide;  // Ls + La
-  logic             [  LSA_W-1:0] step_lsa;
-  logic             [GAMMA_W-1:0] step_g_sys_par;
+  logic              [PAIR-1:0][LSA_W-1:0] step_lsa;
 
-  logic                           branch_valid_s1;
-  logic             [  LSA_W-1:0] branch_lsa_s1;
-  logic             [  LLR_W-1:0] branch_lp_s1;
-  logic             [GAMMA_W-1:0] branch_g_sys_par_s1;
-  kfec_siso_pos_t                 branch_pos_s1;
+  // stage 1: branch metrics of each step
+  logic                                    branch_valid_s1;
+  kfec_branch_t      [PAIR-1:0]            branch_gamma_s1;
+  logic              [PAIR-1:0][LSA_W-1:0] branch_lsa_s1;
+  logic              [PAIR-1:0][LLR_W-1:0] branch_lp_s1;
+  kfec_siso_pos_t    [PAIR-1:0]            branch_pos_s1;
 
-  kfec_metric_vec_t               alpha_q;
-  kfec_metric_vec_t               alpha_next;
-  logic                           alpha_en;
+  // stage 2: branch metrics of the two-step paths, and the recursion
+  logic                                    path_valid_s2;
+  kfec_branch_pair_t                       path_sums_s2;
+  logic              [PAIR-1:0][LSA_W-1:0] path_lsa_s2;
+  logic              [PAIR-1:0][LLR_W-1:0] path_lp_s2;
+  kfec_siso_pos_t    [PAIR-1:0]            path_pos_s2;
 
-  // BRANCH METRIC
-  // The a-priori value is already zero in the first half-iteration.
-  assign step_sum_wide = {{(EXT_W - LLR_W + 1) {siso_fwd_step_i.ls[LLR_W-1]}}, siso_fwd_step_i.ls}
-      + {siso_fwd_step_i.la[EXT_W-1], siso_fwd_step_i.la};
+  kfec_metric_vec_t                        alpha_q;
+  kfec_metric_vec_t                        alpha_next;
+  logic                                    alpha_en;
+  kfec_metric_rel_t                        alpha_rel;
 
-  always_comb begin
-    if ($signed(step_sum_wide) > LSA_HIGH) begin
-      step_lsa = LSA_W'(LSA_LIMIT);
-    end else if ($signed(step_sum_wide) < LSA_LOW) begin
-      step_lsa = LSA_W'(-LSA_LIMIT);
-    end else begin
-      step_lsa = step_sum_wide[LSA_W-1:0];
+  // Alpha two steps on. The four paths into a state are compared in two levels grouped by
+  // the state between the steps, so each comparison is one a radix-2 step makes and stays
+  // exact in METRIC_W bits. A flat four-way compare would not be.
+  function automatic kfec_metric_vec_t alpha_pair_step(input kfec_metric_vec_t alpha,
+                                                       input kfec_branch_pair_t sums);
+    kfec_metric_vec_t next;
+    for (int unsigned s2 = 0; s2 < NUM_STATES; s2++) begin
+      logic [METRIC_W-1:0] level[2];
+      for (int unsigned k2 = 0; k2 < 2; k2++) begin
+        logic [STATE_W-1:0] s1;
+        logic [1:0] b;
+        logic [METRIC_W-1:0] cand[2];
+        s1 = {s2[1], s2[0], k2[0]};
+        b  = branch_kind(s1, trellis_input_into(STATE_W'(s2), s1));
+        for (int unsigned k1 = 0; k1 < 2; k1++) begin
+          logic [STATE_W-1:0] s0;
+          logic [1:0] a;
+          s0 = {s1[1], s1[0], k1[0]};
+          a = branch_kind(s0, trellis_input_into(s1, s0));
+          cand[k1] = alpha[s0] + path_ext(sums[a][b]);
+        end
+        level[k2] = metric_max(cand[0], cand[1]);
+      end
+      next[s2] = metric_max(level[0], level[1]);
     end
-    step_g_sys_par = step_lsa
-        + {{(GAMMA_W - LLR_W) {siso_fwd_step_i.lp[LLR_W-1]}}, siso_fwd_step_i.lp};
+    return next;
+  endfunction
+
+  // BRANCH METRICS
+  // The a-priori value is already zero in the first half-iteration.
+  always_comb begin
+    for (int unsigned p = 0; p < PAIR; p++) begin
+      logic [EXT_W:0] sum;  // Ls + La
+      sum = {{(EXT_W - LLR_W + 1) {siso_fwd_pair_i[p].ls[LLR_W-1]}}, siso_fwd_pair_i[p].ls}
+          + {siso_fwd_pair_i[p].la[EXT_W-1], siso_fwd_pair_i[p].la};
+      if ($signed(sum) > LSA_HIGH) begin
+        step_lsa[p] = LSA_W'(LSA_LIMIT);
+      end else if ($signed(sum) < LSA_LOW) begin
+        step_lsa[p] = LSA_W'(-LSA_LIMIT);
+      end else begin
+        step_lsa[p] = sum[LSA_W-1:0];
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       branch_valid_s1 <= 1'b0;
+      path_valid_s2   <= 1'b0;
+    end else if (siso_fwd_clear_i) begin
+      branch_valid_s1 <= 1'b0;
+      path_valid_s2   <= 1'b0;
     end else begin
-      branch_valid_s1 <= siso_fwd_step_valid_i && !siso_fwd_clear_i;
+      branch_valid_s1 <= siso_fwd_pair_valid_i;
+      path_valid_s2   <= branch_valid_s1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (siso_fwd_step_valid_i) begin
-      branch_lsa_s1       <= step_lsa;
-      branch_lp_s1        <= siso_fwd_step_i.lp;
-      branch_g_sys_par_s1 <= step_g_sys_par;
-      branch_pos_s1       <= siso_fwd_step_i.pos;
+    if (siso_fwd_pair_valid_i) begin
+      for (int unsigned p = 0; p < PAIR; p++) begin
+        branch_gamma_s1[p] <= branch_metrics(step_lsa[p], siso_fwd_pair_i[p].lp);
+        branch_lsa_s1[p]   <= step_lsa[p];
+        branch_lp_s1[p]    <= siso_fwd_pair_i[p].lp;
+        branch_pos_s1[p]   <= siso_fwd_pair_i[p].pos;
+      end
+    end
+  end
+
+  // PATH METRICS
+  always_ff @(posedge clk_i) begin
+    if (branch_valid_s1) begin
+      path_sums_s2 <= branch_pair(branch_gamma_s1[0], branch_gamma_s1[1]);
+      path_lsa_s2  <= branch_lsa_s1;
+      path_lp_s2   <= branch_lp_s1;
+      path_pos_s2  <= branch_pos_s1;
     end
   end
 
   // FORWARD RECURSION
-  always_comb begin
-    for (int unsigned sn = 0; sn < NUM_STATES; sn++) begin
-      logic [METRIC_W-1:0] cand[2];
-      for (int unsigned k = 0; k < 2; k++) begin
-        logic [STATE_W-1:0] s;
-        logic               u;
-        s = {sn[1], sn[0], k[0]};
-        u = trellis_input_into(STATE_W'(sn), s);
-        cand[k] = alpha_q[s] + gamma_ext(
-            gamma_sel(u, trellis_parity(s, u), branch_g_sys_par_s1, branch_lsa_s1, branch_lp_s1));
-      end
-      alpha_next[sn] = metric_max(cand[0], cand[1]);
-    end
-  end
-
-  assign alpha_en = siso_fwd_start_i || branch_valid_s1;
+  assign alpha_next = alpha_pair_step(alpha_q, path_sums_s2);
+  assign alpha_en   = siso_fwd_start_i || path_valid_s2;
 
   always_ff @(posedge clk_i) begin
     if (alpha_en) begin
@@ -91,13 +130,20 @@ module kfec_siso_fwd
   end
 
   // WINDOW LIFO PUSH
-  assign fwd_lifo_push_valid_o = branch_valid_s1;
+  always_comb begin
+    for (int unsigned s = 1; s < NUM_STATES; s++) begin
+      alpha_rel[s] = alpha_q[s] - alpha_q[0];
+    end
+  end
+
+  assign fwd_lifo_push_valid_o = path_valid_s2;
   assign fwd_lifo_push_entry_o = '{
-          alpha: alpha_q,
-          lsa: branch_lsa_s1,
-          lp: branch_lp_s1,
-          pos: branch_pos_s1
+          alpha: alpha_rel,
+          lsa: path_lsa_s2,
+          lp: path_lp_s2,
+          pos: path_pos_s2
       };
   assign fwd_siso_alpha_o = alpha_q;
+  assign fwd_siso_busy_o = branch_valid_s1 || path_valid_s2;
 
 endmodule

@@ -1,4 +1,4 @@
-// Window LIFO of a SISO engine: two windows of forward results, read back in reverse.
+// Window LIFO of a SISO engine: two windows of forward results by pair, read back in reverse.
 module kfec_siso_lifo
   import kfec_pkg::*;
   import kfec_turbo_pkg::*;
@@ -7,11 +7,11 @@ module kfec_siso_lifo
     input logic rst_ni,
     input logic siso_lifo_clear_i,
     input logic siso_lifo_start_i,
-    input logic [M_W-1:0] siso_lifo_m_i,  // segment length
+    input logic [M_W-1:0] siso_lifo_m_i,  // segment length in steps, a multiple of 4
     // push side
     input logic fwd_lifo_push_valid_i,
     input kfec_siso_entry_t fwd_lifo_push_entry_i,
-    output logic lifo_siso_push_last_o,  // the segment's last step is pushed
+    output logic lifo_siso_push_last_o,  // the segment's last pair is pushed
     // pop issue, one cycle before the RAM data
     output logic lifo_siso_issue_first_o,  // first read of a window
     output logic [NW_W-1:0] lifo_siso_issue_window_o,
@@ -29,14 +29,16 @@ module kfec_siso_lifo
   // Window waiting for the pop side.
   typedef struct packed {
     logic             half;
-    logic [WIN_W-1:0] top;     // index of its last entry
+    logic [WIN_W-1:0] top;     // index of its last pair
     logic [NW_W-1:0]  window;
     logic             last;
   } lifo_window_t;
 
   // PUSH SIDE
-  logic             [        M_W-1:0] push_t_q;
+  logic             [     PAIR_W-1:0] push_k_q;  // pair index in the segment
+  logic             [     PAIR_W-1:0] push_last_k;
   logic                               push_en;
+  logic                               push_open_q;  // the window being pushed holds pairs
   logic                               push_window_end;
   logic                               push_segment_end;
   lifo_window_t                       push_window;
@@ -73,22 +75,35 @@ module kfec_siso_lifo
 
   // PUSH COUNTER
   assign push_en = fwd_lifo_push_valid_i && !siso_lifo_clear_i;
-  assign push_segment_end = (push_t_q == siso_lifo_m_i - M_W'(1));
-  assign push_window_end = push_en && (push_t_q[WIN_W-1:0] == '1 || push_segment_end);
+  assign push_last_k = siso_lifo_m_i[M_W-1:1] - PAIR_W'(1);
+  assign push_segment_end = (push_k_q == push_last_k);
+  assign push_window_end = push_en && (push_k_q[WIN_W-1:0] == '1 || push_segment_end);
   assign push_window = '{
-          half: push_t_q[WIN_W],
-          top: push_t_q[WIN_W-1:0],
-          window: NW_W'(push_t_q >> WIN_W),
+          half: push_k_q[WIN_W],
+          top: push_k_q[WIN_W-1:0],
+          window: NW_W'(push_k_q >> WIN_W),
           last: push_segment_end
       };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      push_t_q <= '0;
+      push_k_q <= '0;
     end else if (siso_lifo_start_i || siso_lifo_clear_i) begin
-      push_t_q <= '0;
+      push_k_q <= '0;
     end else if (push_en) begin
-      push_t_q <= push_t_q + M_W'(1);
+      push_k_q <= push_k_q + PAIR_W'(1);
+    end
+  end
+
+  // A window that is only partly pushed counts as work in flight, because the fetch may
+  // pause inside a window.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_open_q <= 1'b0;
+    end else if (siso_lifo_start_i || siso_lifo_clear_i) begin
+      push_open_q <= 1'b0;
+    end else if (push_en) begin
+      push_open_q <= !push_window_end;
     end
   end
 
@@ -150,7 +165,7 @@ module kfec_siso_lifo
   end
 
   // WINDOW RAM
-  assign ram_wr_addr = {push_t_q[WIN_W], push_t_q[WIN_W-1:0]};
+  assign ram_wr_addr = push_k_q[LIFO_ADDR_W-1:0];
   assign ram_rd_addr = {pop_half_q, pop_index_q};
 
   kfec_ram_2p #(
@@ -201,15 +216,16 @@ module kfec_siso_lifo
   end
 
   // OUTPUTS
-  assign lifo_siso_issue_first_o  = pop_active_q && pop_first_q;
+  assign lifo_siso_issue_first_o = pop_active_q && pop_first_q;
   assign lifo_siso_issue_window_o = pop_number_q;
-  assign lifo_siso_issue_last_o   = pop_last_q;
-  assign lifo_bwd_pop_valid_o     = read_valid_s2;
-  assign lifo_bwd_pop_entry_o     = read_entry_s2;
-  assign lifo_bwd_pop_first_o     = read_first_s2;
-  assign lifo_bwd_pop_end_o       = read_end_s2;
-  assign lifo_bwd_pop_window_o    = read_window_s2;
-  assign lifo_bwd_pop_last_o      = read_last_s2;
-  assign lifo_siso_busy_o         = pop_active_q || pend_valid_q || read_valid_s1 || read_valid_s2;
+  assign lifo_siso_issue_last_o = pop_last_q;
+  assign lifo_bwd_pop_valid_o = read_valid_s2;
+  assign lifo_bwd_pop_entry_o = read_entry_s2;
+  assign lifo_bwd_pop_first_o = read_first_s2;
+  assign lifo_bwd_pop_end_o = read_end_s2;
+  assign lifo_bwd_pop_window_o = read_window_s2;
+  assign lifo_bwd_pop_last_o = read_last_s2;
+  assign lifo_siso_busy_o         = push_open_q || pop_active_q || pend_valid_q || read_valid_s1
+      || read_valid_s2;
 
 endmodule

@@ -3,17 +3,18 @@ module kfec_siso_lifo_checker
   import kfec_pkg::*;
   import kfec_turbo_pkg::*;
 (
-    input logic             clk_i,
-    input logic             rst_ni,
-    input logic             siso_lifo_start_i,
-    input logic             siso_lifo_clear_i,
-    input logic             push_en,
-    input logic [  M_W-1:0] push_t_q,
-    input logic             push_window_end,
-    input logic             pop_active_q,
-    input logic             pop_half_q,
-    input logic [WIN_W-1:0] pop_index_q,
-    input logic             pend_valid_q
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic              siso_lifo_start_i,
+    input logic              siso_lifo_clear_i,
+    input logic [   M_W-1:0] siso_lifo_m_i,
+    input logic              push_en,
+    input logic [PAIR_W-1:0] push_k_q,
+    input logic              push_window_end,
+    input logic              pop_active_q,
+    input logic              pop_half_q,
+    input logic [ WIN_W-1:0] pop_index_q,
+    input logic              pend_valid_q
 );
 
   // CHECK ENABLE
@@ -35,8 +36,10 @@ module kfec_siso_lifo_checker
   logic                    push_half;
   logic [1:0]              push_here;
   logic [1:0]              pop_here;
+  logic [1:0]              windows_open_q;  // windows closed by the push side and not yet popped
+  logic                    pop_done;
 
-  assign push_half = push_t_q[WIN_W];
+  assign push_half = push_k_q[WIN_W];
 
   // OCCUPANCY MODEL
   always_comb begin
@@ -65,10 +68,43 @@ module kfec_siso_lifo_checker
     end
   end
 
+  // WINDOW ACCOUNTING
+  assign pop_done = pop_active_q && (pop_index_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      windows_open_q <= '0;
+    end else if (siso_lifo_start_i || siso_lifo_clear_i) begin
+      windows_open_q <= '0;
+    end else begin
+      windows_open_q <= windows_open_q + 2'(push_window_end) - 2'(pop_done);
+    end
+  end
+
+  a_push_in_segment :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    push_en |-> push_k_q < PAIR_W'(siso_lifo_m_i >> 1))
+  else $error("window LIFO push past the segment end");
+
+  a_pop_while_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    pop_active_q == (windows_open_q != '0))
+  else
+    $error(
+        "backward unit %s with %0d windows waiting",
+        pop_active_q ? "reads" : "idles",
+        windows_open_q
+    );
+
+  a_pending_second :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    pend_valid_q == (windows_open_q == 2'd2))
+  else $error("pending window does not match %0d windows waiting", windows_open_q);
+
   // OVERFLOW AND UNDERFLOW
   a_push_open_half :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    push_en |-> !closed_q[push_half] && (fill_q[push_half] < COUNT_W'(WINDOW)))
+    push_en |-> !closed_q[push_half] && (fill_q[push_half] < COUNT_W'(WIN_PAIRS)))
   else $error("window LIFO overflow: push into a half that still holds a window");
 
   a_pop_closed_half :
@@ -93,8 +129,9 @@ bind kfec_siso_lifo kfec_siso_lifo_checker u_lifo_checker (
     .rst_ni           (rst_ni),
     .siso_lifo_start_i(siso_lifo_start_i),
     .siso_lifo_clear_i(siso_lifo_clear_i),
+    .siso_lifo_m_i    (siso_lifo_m_i),
     .push_en          (push_en),
-    .push_t_q         (push_t_q),
+    .push_k_q         (push_k_q),
     .push_window_end  (push_window_end),
     .pop_active_q     (pop_active_q),
     .pop_half_q       (pop_half_q),

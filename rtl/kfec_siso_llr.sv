@@ -1,4 +1,4 @@
-// Output unit of a SISO engine: a posteriori LLR, decision and scaled extrinsic.
+// Output unit of a SISO engine: a posteriori LLR, decision and scaled extrinsic of a step pair.
 module kfec_siso_llr
   import kfec_pkg::*;
   import kfec_turbo_pkg::*;
@@ -6,15 +6,16 @@ module kfec_siso_llr
     input logic clk_i,
     input logic rst_ni,
     input logic siso_llr_clear_i,
-    input logic [HD_BIT_W-1:0] siso_llr_hd_shift_i,  // M mod HD_WORD_W, start of bank 1 in its word
     input logic bwd_llr_valid_i,
-    input kfec_metric_vec_t bwd_llr_alpha_i,  // alpha[t]
-    input kfec_metric_vec_t bwd_llr_beta_i,  // beta[t+1]
-    input logic [LSA_W-1:0] bwd_llr_lsa_i,
-    input logic [LLR_W-1:0] bwd_llr_lp_i,
-    input kfec_siso_pos_t bwd_llr_pos_i,
+    input kfec_metric_rel_t bwd_llr_alpha_i,  // alpha[2k]
+    input kfec_branch_t bwd_llr_gamma_i,  // branch metrics of step 2k
+    input kfec_metric_vec_t bwd_llr_beta_mid_i,  // beta[2k+1]
+    input kfec_metric_vec_t bwd_llr_beta_i,  // beta[2k+2]
+    input logic [PAIR-1:0][LSA_W-1:0] bwd_llr_lsa_i,
+    input logic [PAIR-1:0][LLR_W-1:0] bwd_llr_lp_i,
+    input kfec_siso_pos_t [PAIR-1:0] bwd_llr_pos_i,
     output logic llr_siso_out_valid_o,
-    output kfec_siso_out_t llr_siso_out_o,
+    output kfec_siso_out_pair_t llr_siso_out_o,
     output logic llr_siso_busy_o
 );
 
@@ -23,49 +24,60 @@ module kfec_siso_llr
   typedef logic signed [METRIC_W-1:0] rel_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
+  kfec_metric_vec_t                                               alpha_even;
+  kfec_metric_vec_t                                               alpha_odd;
+
   // stage 4: metrics relative to state 0
-  logic                            valid_s4;
-  rel_t           [NUM_STATES-1:0] rel_alpha_s4;
-  rel_t           [NUM_STATES-1:0] rel_beta_s4;
-  logic           [     LSA_W-1:0] lsa_s4;
-  logic           [     LLR_W-1:0] lp_s4;
-  kfec_siso_pos_t                  pos_s4;
+  logic                                                           valid_s4;
+  rel_t                [PAIR-1:0][NUM_STATES-1:0]                 rel_alpha_s4;
+  rel_t                [PAIR-1:0][NUM_STATES-1:0]                 rel_beta_s4;
+  logic                [PAIR-1:0][     LSA_W-1:0]                 lsa_s4;
+  logic                [PAIR-1:0][     LLR_W-1:0]                 lp_s4;
+  kfec_siso_pos_t      [PAIR-1:0]                                 pos_s4;
 
   // stage 5: path sums
-  logic                            valid_s5;
-  sum_t           [NUM_STATES-1:0] path_sum_s5  [2];
-  logic           [     LSA_W-1:0] lsa_s5;
-  kfec_siso_pos_t                  pos_s5;
-  logic           [       M_W-1:0] hd_index_s5;
-  logic           [       M_W-1:0] hd_index;
+  logic                                                           valid_s5;
+  sum_t                [PAIR-1:0][           1:0][NUM_STATES-1:0] path_sum_s5;
+  logic                [PAIR-1:0][     LSA_W-1:0]                 lsa_s5;
+  kfec_siso_pos_t      [PAIR-1:0]                                 pos_s5;
 
   // stage 6: two levels of the max trees
-  logic                            valid_s6;
-  sum_t           [    TREE_W-1:0] tree_s6      [2];
-  sum_t           [    TREE_W-1:0] tree_next    [2];
-  logic           [     LSA_W-1:0] lsa_s6;
-  kfec_siso_pos_t                  pos_s6;
-  logic           [       M_W-1:0] hd_index_s6;
+  logic                                                           valid_s6;
+  sum_t                [PAIR-1:0][           1:0][    TREE_W-1:0] tree_s6;
+  sum_t                [PAIR-1:0][           1:0][    TREE_W-1:0] tree_next;
+  logic                [PAIR-1:0][     LSA_W-1:0]                 lsa_s6;
+  kfec_siso_pos_t      [PAIR-1:0]                                 pos_s6;
 
   // stage 7: Q(0) and Q(1)
-  logic                            valid_s7;
-  sum_t                            q_s7         [2];
-  logic           [     LSA_W-1:0] lsa_s7;
-  kfec_siso_pos_t                  pos_s7;
-  logic           [       M_W-1:0] hd_index_s7;
+  logic                                                           valid_s7;
+  sum_t                [PAIR-1:0][           1:0]                 q_s7;
+  logic                [PAIR-1:0][     LSA_W-1:0]                 lsa_s7;
+  kfec_siso_pos_t      [PAIR-1:0]                                 pos_s7;
 
   // stage 8: outputs
-  logic signed    [    LRAW_W-1:0] llr_raw;
-  logic signed    [    LRAW_W-1:0] llr_app;
-  logic signed    [   SCALE_W-1:0] llr_scaled;
-  logic signed    [   SCALE_W-1:0] llr_shifted;
-  logic           [     EXT_W-1:0] llr_ext;
-  logic                            llr_decision;
-  logic                            valid_s8;
-  kfec_siso_out_t                  out_s8;
+  kfec_siso_out_pair_t                                            out_next;
+  logic                                                           valid_s8;
+  kfec_siso_out_pair_t                                            out_s8;
 
   function automatic sum_t sum_max(input sum_t a, input sum_t b);
     return (a >= b) ? a : b;
+  endfunction
+
+  // Alpha one step on. This is the first level of the forward unit's compare tree, formed
+  // again here so that the LIFO holds one alpha vector per pair.
+  function automatic kfec_metric_vec_t alpha_step(input kfec_metric_vec_t alpha,
+                                                  input kfec_branch_t gamma);
+    kfec_metric_vec_t next;
+    for (int unsigned sn = 0; sn < NUM_STATES; sn++) begin
+      logic [METRIC_W-1:0] cand[2];
+      for (int unsigned k = 0; k < 2; k++) begin
+        logic [STATE_W-1:0] s;
+        s = {sn[1], sn[0], k[0]};
+        cand[k] = alpha[s] + gamma_ext(gamma[branch_kind(s, trellis_input_into(STATE_W'(sn), s))]);
+      end
+      next[sn] = metric_max(cand[0], cand[1]);
+    end
+    return next;
   endfunction
 
   // PIPELINE VALID
@@ -92,12 +104,17 @@ module kfec_siso_llr
   end
 
   // RELATIVE METRICS
-  // The span bound of 384 makes each 10-bit difference exact.
+  // The span bound of 384 makes each METRIC_W difference exact.
+  assign alpha_even = {bwd_llr_alpha_i, METRIC_W'(0)};
+  assign alpha_odd  = alpha_step(alpha_even, bwd_llr_gamma_i);
+
   always_ff @(posedge clk_i) begin
     if (bwd_llr_valid_i) begin
       for (int unsigned s = 0; s < NUM_STATES; s++) begin
-        rel_alpha_s4[s] <= bwd_llr_alpha_i[s] - bwd_llr_alpha_i[0];
-        rel_beta_s4[s]  <= bwd_llr_beta_i[s] - bwd_llr_beta_i[0];
+        rel_alpha_s4[0][s] <= alpha_even[s];
+        rel_alpha_s4[1][s] <= alpha_odd[s] - alpha_odd[0];
+        rel_beta_s4[0][s]  <= bwd_llr_beta_mid_i[s] - bwd_llr_beta_mid_i[0];
+        rel_beta_s4[1][s]  <= bwd_llr_beta_i[s] - bwd_llr_beta_i[0];
       end
       lsa_s4 <= bwd_llr_lsa_i;
       lp_s4  <= bwd_llr_lp_i;
@@ -106,84 +123,93 @@ module kfec_siso_llr
   end
 
   // PATH SUMS
-  assign hd_index = pos_s4.offset + (pos_s4.bank ? M_W'(siso_llr_hd_shift_i) : M_W'(0));
-
   always_ff @(posedge clk_i) begin
     if (valid_s4) begin
-      for (int unsigned u = 0; u < 2; u++) begin
-        for (int unsigned s = 0; s < NUM_STATES; s++) begin
-          path_sum_s5[u][s] <= SUM_W'(rel_alpha_s4[s]) +
-              SUM_W'(rel_beta_s4[trellis_next(STATE_W'(s), u[0])]) +
-              (trellis_parity(STATE_W'(s), u[0]) ? sum_t'(0) : SUM_W'($signed(lp_s4)));
+      for (int unsigned p = 0; p < PAIR; p++) begin
+        for (int unsigned u = 0; u < 2; u++) begin
+          for (int unsigned s = 0; s < NUM_STATES; s++) begin
+            path_sum_s5[p][u][s] <= SUM_W'(rel_alpha_s4[p][s]) +
+                SUM_W'(rel_beta_s4[p][trellis_next(STATE_W'(s), u[0])]) +
+                (trellis_parity(STATE_W'(s), u[0]) ? sum_t'(0) : SUM_W'($signed(lp_s4[p])));
+          end
         end
       end
-      lsa_s5      <= lsa_s4;
-      pos_s5      <= pos_s4;
-      hd_index_s5 <= hd_index;
+      lsa_s5 <= lsa_s4;
+      pos_s5 <= pos_s4;
     end
   end
 
   // MAX TREES
   always_comb begin
-    for (int unsigned u = 0; u < 2; u++) begin
-      for (int unsigned i = 0; i < TREE_W; i++) begin
-        tree_next[u][i] = sum_max(
-          sum_max(
-            path_sum_s5[u][4*i], path_sum_s5[u][4*i+1]
-          ),
-          sum_max(
-            path_sum_s5[u][4*i+2], path_sum_s5[u][4*i+3])
-        );
+    for (int unsigned p = 0; p < PAIR; p++) begin
+      for (int unsigned u = 0; u < 2; u++) begin
+        for (int unsigned i = 0; i < TREE_W; i++) begin
+          tree_next[p][u][i] = sum_max(
+            sum_max(
+              path_sum_s5[p][u][4*i], path_sum_s5[p][u][4*i+1]
+            ),
+            sum_max(
+              path_sum_s5[p][u][4*i+2], path_sum_s5[p][u][4*i+3])
+          );
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (valid_s5) begin
-      tree_s6     <= tree_next;
-      lsa_s6      <= lsa_s5;
-      pos_s6      <= pos_s5;
-      hd_index_s6 <= hd_index_s5;
+      tree_s6 <= tree_next;
+      lsa_s6  <= lsa_s5;
+      pos_s6  <= pos_s5;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (valid_s6) begin
-      for (int unsigned u = 0; u < 2; u++) begin
-        q_s7[u] <= sum_max(tree_s6[u][0], tree_s6[u][1]);
+      for (int unsigned p = 0; p < PAIR; p++) begin
+        for (int unsigned u = 0; u < 2; u++) begin
+          q_s7[p][u] <= sum_max(tree_s6[p][u][0], tree_s6[p][u][1]);
+        end
       end
-      lsa_s7      <= lsa_s6;
-      pos_s7      <= pos_s6;
-      hd_index_s7 <= hd_index_s6;
+      lsa_s7 <= lsa_s6;
+      pos_s7 <= pos_s6;
     end
   end
 
   // DECISION AND SCALING
   always_comb begin
-    llr_raw      = LRAW_W'(q_s7[0]) - LRAW_W'(q_s7[1]);
-    llr_app      = LRAW_W'($signed(lsa_s7)) + llr_raw;
-    llr_decision = llr_app[LRAW_W-1];
-    llr_scaled   = SCALE_W'(llr_raw) + (SCALE_W'(llr_raw) <<< 1) + SCALE_W'(2);
-    llr_shifted  = llr_scaled >>> 2;
-    if (llr_shifted > 127) begin
-      llr_ext = EXT_W'(127);
-    end else if (llr_shifted < -128) begin
-      llr_ext = EXT_W'(-128);
-    end else begin
-      llr_ext = llr_shifted[EXT_W-1:0];
+    for (int unsigned p = 0; p < PAIR; p++) begin
+      logic signed [ LRAW_W-1:0] llr_raw;
+      logic signed [ LRAW_W-1:0] llr_app;
+      logic signed [SCALE_W-1:0] llr_scaled;
+      logic signed [SCALE_W-1:0] llr_shifted;
+      logic        [  EXT_W-1:0] llr_ext;
+      logic                      llr_decision;
+      llr_raw      = LRAW_W'(q_s7[p][0]) - LRAW_W'(q_s7[p][1]);
+      llr_app      = LRAW_W'($signed(lsa_s7[p])) + llr_raw;
+      llr_decision = llr_app[LRAW_W-1];
+      llr_scaled   = SCALE_W'(llr_raw) + (SCALE_W'(llr_raw) <<< 1) + SCALE_W'(2);
+      llr_shifted  = llr_scaled >>> 2;
+      if (llr_shifted > 127) begin
+        llr_ext = EXT_W'(127);
+      end else if (llr_shifted < -128) begin
+        llr_ext = EXT_W'(-128);
+      end else begin
+        llr_ext = llr_shifted[EXT_W-1:0];
+      end
+      out_next[p] = '{
+          half: pos_s7[p].half,
+          offset: pos_s7[p].offset,
+          ext: llr_ext,
+          decision: llr_decision,
+          changed: llr_decision ^ pos_s7[p].ref_bit
+      };
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (valid_s7) begin
-      out_s8 <= '{
-          bank: pos_s7.bank,
-          offset: pos_s7.offset,
-          hd_index: hd_index_s7,
-          ext: llr_ext,
-          decision: llr_decision,
-          changed: llr_decision ^ pos_s7.ref_bit
-      };
+      out_s8 <= out_next;
     end
   end
 

@@ -14,6 +14,8 @@ package kfec_turbo_pkg;
   localparam int unsigned LSA_W = 8;  // sat(Ls + La) in [-95, +95]
   localparam int signed LSA_LIMIT = 95;
   localparam int unsigned GAMMA_W = 8;  // Lsa + Lp in [-127, +126]
+  localparam int unsigned BRANCH_KINDS = 4;  // branch metric index {u, p}
+  localparam int unsigned PATH_W = GAMMA_W + 1;  // branch metrics of two steps
   localparam int unsigned NII_ELEM_W = 8;  // stored vector element in [-64, +64]
   localparam int signed NII_LIMIT = 64;
   localparam logic signed [METRIC_W-1:0] NII_HIGH = METRIC_W'(NII_LIMIT);
@@ -25,9 +27,11 @@ package kfec_turbo_pkg;
   localparam int unsigned SPAN_MAX = 384;
 
   // WINDOWS
-  localparam int unsigned WIN_W = 5;  // step within a window of WINDOW
+  localparam int unsigned WIN_PAIRS = WINDOW / 2;  // step pairs in a full window
+  localparam int unsigned WIN_W = 4;  // pair within a window
+  localparam int unsigned PAIR_W = M_W - 1;  // pair within a segment
   localparam int unsigned LIFO_ADDR_W = WIN_W + 1;  // two windows
-  localparam int unsigned LIFO_DEPTH = 2 * WINDOW;
+  localparam int unsigned LIFO_DEPTH = 2 * WIN_PAIRS;
   localparam int unsigned NW_W = 7;  // window index within a segment
   localparam int unsigned NII_ADDR_W = NW_W + 1;  // {window, code}
 
@@ -65,15 +69,23 @@ package kfec_turbo_pkg;
 
   typedef kfec_siso_step_t [PAIR-1:0] kfec_siso_pair_t;
 
-  // Window LIFO entry.
+  // Window LIFO entry, one per pair. Alpha is kept relative to its state 0, which the span
+  // bound makes exact in METRIC_W bits, so that the entry stays under the flop limit of the
+  // RAM wrapper. Alpha of the odd step is formed again behind the LIFO.
+  typedef logic [NUM_STATES-1:1][METRIC_W-1:0] kfec_metric_rel_t;  // state 0 is zero
+
   typedef struct packed {
-    kfec_metric_vec_t alpha;
-    logic [LSA_W-1:0] lsa;
-    logic [LLR_W-1:0] lp;
-    kfec_siso_pos_t   pos;
+    kfec_metric_rel_t           alpha;  // alpha[2k]
+    logic [PAIR-1:0][LSA_W-1:0] lsa;
+    logic [PAIR-1:0][LLR_W-1:0] lp;
+    kfec_siso_pos_t [PAIR-1:0]  pos;
   } kfec_siso_entry_t;
 
   localparam int unsigned LIFO_W = $bits(kfec_siso_entry_t);
+
+  // Branch metrics of one step by {u, p}, and their sums over two steps by the two indices.
+  typedef logic [BRANCH_KINDS-1:0][GAMMA_W-1:0] kfec_branch_t;
+  typedef logic [BRANCH_KINDS-1:0][BRANCH_KINDS-1:0][PATH_W-1:0] kfec_branch_pair_t;
 
   // Extrinsic and decision of one step.
   typedef struct packed {
@@ -130,25 +142,42 @@ package kfec_turbo_pkg;
     return diff[METRIC_W-1] ? b : a;
   endfunction
 
-  // Sign extension of a branch metric to the metric width.
+  // Branch metrics of one step: gamma(u, p) = (u == 0 ? Lsa : 0) + (p == 0 ? Lp : 0).
+  function automatic kfec_branch_t branch_metrics(input logic [LSA_W-1:0] lsa,
+                                                  input logic [LLR_W-1:0] lp);
+    kfec_branch_t               g;
+    logic         [GAMMA_W-1:0] lp_ext;
+    lp_ext   = {{(GAMMA_W - LLR_W) {lp[LLR_W-1]}}, lp};
+    g[2'b00] = lsa + lp_ext;
+    g[2'b01] = lsa;
+    g[2'b10] = lp_ext;
+    g[2'b11] = '0;
+    return g;
+  endfunction
+
+  // Branch metrics of every path over two steps, first step index first.
+  function automatic kfec_branch_pair_t branch_pair(input kfec_branch_t first,
+                                                    input kfec_branch_t second);
+    kfec_branch_pair_t sums;
+    for (int unsigned a = 0; a < BRANCH_KINDS; a++) begin
+      for (int unsigned b = 0; b < BRANCH_KINDS; b++) begin
+        sums[a][b] = PATH_W'($signed(first[a])) + PATH_W'($signed(second[b]));
+      end
+    end
+    return sums;
+  endfunction
+
+  // Index of the branch metric of a transition.
+  function automatic logic [1:0] branch_kind(input logic [STATE_W-1:0] s, input logic u);
+    return {u, trellis_parity(s, u)};
+  endfunction
+
   function automatic logic [METRIC_W-1:0] gamma_ext(input logic [GAMMA_W-1:0] g);
     return {{(METRIC_W - GAMMA_W) {g[GAMMA_W-1]}}, g};
   endfunction
 
-  // Branch metric of input u and parity p.
-  function automatic logic [GAMMA_W-1:0] gamma_sel(
-      input logic u, input logic p, input logic [GAMMA_W-1:0] g_sys_par,
-      input logic [LSA_W-1:0] lsa, input logic [LLR_W-1:0] lp);
-    logic [GAMMA_W-1:0] g;
-    unique case ({
-      u, p
-    })
-      2'b00:   g = g_sys_par;
-      2'b01:   g = lsa;
-      2'b10:   g = {{(GAMMA_W - LLR_W) {lp[LLR_W-1]}}, lp};
-      default: g = '0;
-    endcase
-    return g;
+  function automatic logic [METRIC_W-1:0] path_ext(input logic [PATH_W-1:0] g);
+    return {{(METRIC_W - PATH_W) {g[PATH_W-1]}}, g};
   endfunction
 
   // Stored NII vector: metrics relative to state 0, saturated.

@@ -1,0 +1,501 @@
+// Unit testbench of one radix-4 SISO engine against a one-step-at-a-time model.
+module tb_siso;
+  import kfec_pkg::*;
+  import kfec_turbo_pkg::*;
+  import kfec_ref_pkg::*;
+  import tb_siso_pkg::*;
+
+  localparam realtime CLOCK_PERIOD = 10ns;
+  localparam int DRAIN_LIMIT = 200;  // cycles from the last pair to an idle engine
+  localparam int EXTREME_LLRS[6] = '{-32, 31, -128, 127, -31, 0};
+
+  typedef enum int {
+    INPUT_UNIFORM,
+    INPUT_EXTREME,
+    INPUT_CODEWORD
+  } input_mode_e;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #(CLOCK_PERIOD / 2) clk = ~clk;
+
+  // DESIGN
+  logic                                 start;
+  logic                                 clear;
+  logic                [       M_W-1:0] segment_m;
+  logic                                 code;
+  logic                                 nii_valid;
+  kfec_metric_vec_t                     alpha_init;
+  kfec_metric_vec_t                     beta_last;
+  logic                                 pair_valid;
+  kfec_siso_pair_t                      pair;
+  logic                                 out_valid;
+  kfec_siso_out_pair_t                  out_pair;
+  logic                                 nii_rd_en;
+  logic                [NII_ADDR_W-1:0] nii_rd_addr;
+  kfec_nii_vec_t                        nii_rd_data;
+  logic                                 nii_wr_en;
+  logic                [NII_ADDR_W-1:0] nii_wr_addr;
+  kfec_nii_vec_t                        nii_wr_data;
+  logic                                 alpha_end_valid;
+  kfec_nii_vec_t                        alpha_end;
+  logic                                 beta_start_valid;
+  kfec_nii_vec_t                        beta_start;
+  logic                                 busy;
+
+  kfec_siso u_siso (
+      .clk_i                      (clk),
+      .rst_ni                     (rst_n),
+      .ctrl_siso_start_i          (start),
+      .ctrl_siso_clear_i          (clear),
+      .ctrl_siso_m_i              (segment_m),
+      .ctrl_siso_code_i           (code),
+      .ctrl_siso_nii_valid_i      (nii_valid),
+      .ctrl_siso_alpha_init_i     (alpha_init),
+      .ctrl_siso_beta_last_i      (beta_last),
+      .fetch_siso_pair_valid_i    (pair_valid),
+      .fetch_siso_pair_i          (pair),
+      .siso_mem_out_valid_o       (out_valid),
+      .siso_mem_out_o             (out_pair),
+      .siso_mem_nii_rd_en_o       (nii_rd_en),
+      .siso_mem_nii_rd_addr_o     (nii_rd_addr),
+      .mem_siso_nii_rd_data_i     (nii_rd_data),
+      .siso_mem_nii_wr_en_o       (nii_wr_en),
+      .siso_mem_nii_wr_addr_o     (nii_wr_addr),
+      .siso_mem_nii_wr_data_o     (nii_wr_data),
+      .siso_mem_alpha_end_valid_o (alpha_end_valid),
+      .siso_mem_alpha_end_o       (alpha_end),
+      .siso_mem_beta_start_valid_o(beta_start_valid),
+      .siso_mem_beta_start_o      (beta_start),
+      .siso_ctrl_busy_o           (busy)
+  );
+
+  // TEST STATE
+  tb_siso_model      model;
+  kfec_ref_turbo_dec ref_dec;
+  int unsigned       errors = 0;
+  int unsigned       segments_done = 0;
+  int unsigned       steps_checked = 0;
+  int unsigned       nii_reads = 0;
+  int unsigned       largest_span = 0;
+
+  bit                run_active = 1'b0;  // outputs belong to the model's segment
+  bit                run_aborted = 1'b0;  // cleared, so no output may follow
+  bit                step_seen                                                   [];
+  bit                step_half                                                   [];
+  bit                step_ref                                                    [];
+  int                nii_writes_seen;
+  int                nii_writes_expected;
+  int                alpha_end_seen;
+  int                beta_start_seen;
+
+  // NII MEMORY
+  // Read data is valid only in the cycle after a read, and is random in every other cycle.
+  kfec_nii_vec_t     nii_memory                                                  [2**NII_ADDR_W];
+
+  always @(posedge clk) begin
+    if (nii_rd_en) begin
+      nii_rd_data <= nii_memory[nii_rd_addr];
+      nii_reads++;
+    end else begin
+      nii_rd_data <= kfec_nii_vec_t'({$urandom(), $urandom()});
+    end
+    if (nii_wr_en) nii_memory[nii_wr_addr] <= nii_wr_data;
+  end
+
+  function automatic void error(string text);
+    errors++;
+    if (errors <= 20) $display("ERROR %0t: %s", $time, text);
+  endfunction
+
+  function automatic bit nii_matches(kfec_nii_vec_t seen, const ref vector_t expected);
+    if (expected[0] != 0) return 1'b0;
+    for (int s = 1; s < STATES; s++) begin
+      if (int'($signed(seen[s])) != expected[s]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic string nii_text(const ref vector_t v);
+    string text = "";
+    foreach (v[s]) text = {text, $sformatf(" %0d", v[s])};
+    return text;
+  endfunction
+
+  // MONITOR
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (out_valid) begin
+        if (!run_active || run_aborted) begin
+          error("output pair outside a segment");
+        end else begin
+          for (int p = 0; p < PAIR; p++) begin
+            int t;
+            t = 2 * int'(out_pair[p].offset) + p;
+            if (t >= model.m) begin
+              error($sformatf("output of step %0d beyond M = %0d", t, model.m));
+            end else if (step_seen[t]) begin
+              error($sformatf("step %0d output twice", t));
+            end else begin
+              step_seen[t] = 1'b1;
+              steps_checked++;
+              if (out_pair[p].half != step_half[t] || int'($signed(
+                      out_pair[p].ext
+                  )) != model.ext[t] || out_pair[p].decision != model.decision[t] ||
+                      out_pair[p].changed != (model.decision[t] ^ step_ref[t])) begin
+                error($sformatf(
+                      "M %0d step %0d: half %0d ext %0d d %0d changed %0d, expected %0d %0d %0d %0d",
+                      model.m,
+                      t,
+                      out_pair[p].half,
+                      $signed(
+                          out_pair[p].ext
+                      ),
+                      out_pair[p].decision,
+                      out_pair[p].changed,
+                      step_half[t],
+                      model.ext[t],
+                      model.decision[t],
+                      model.decision[t] ^ step_ref[t]
+                      ));
+              end
+            end
+          end
+        end
+      end
+
+      if (nii_wr_en) begin
+        if (!run_active || run_aborted) begin
+          error("NII write outside a segment");
+        end else if (!model.nii_write_valid[nii_wr_addr]) begin
+          error($sformatf("unexpected NII write to %0d", nii_wr_addr));
+        end else begin
+          if (!nii_matches(nii_wr_data, model.nii_write[nii_wr_addr])) begin
+            error($sformatf(
+                  "NII write %0d differs, expected%s",
+                  nii_wr_addr,
+                  nii_text(
+                      model.nii_write[nii_wr_addr]
+                  )
+                  ));
+          end
+          model.nii_write_valid[nii_wr_addr] = 1'b0;
+          model.nii_ram[nii_wr_addr] = model.nii_write[nii_wr_addr];
+          nii_writes_seen++;
+        end
+      end
+
+      if (alpha_end_valid) begin
+        if (!run_active || run_aborted) error("alpha end outside a segment");
+        else if (!nii_matches(alpha_end, model.alpha_end)) begin
+          error($sformatf("alpha at M differs, expected%s", nii_text(model.alpha_end)));
+        end
+        alpha_end_seen++;
+      end
+
+      if (beta_start_valid) begin
+        if (!run_active || run_aborted) error("beta start outside a segment");
+        else if (!nii_matches(beta_start, model.beta_start)) begin
+          error($sformatf("beta at 0 differs, expected%s", nii_text(model.beta_start)));
+        end
+        beta_start_seen++;
+      end
+    end
+  end
+
+  // INPUT VECTORS
+  function automatic kfec_metric_vec_t metric_vec(const ref vector_t v);
+    kfec_metric_vec_t x;
+    foreach (v[s]) x[s] = METRIC_W'(v[s]);
+    return x;
+  endfunction
+
+  // A start vector as the decoder forms it: KNOWN, EQUAL or an expanded NII vector.
+  function automatic void start_vector(output vector_t v);
+    int kind = $urandom_range(2);
+    foreach (v[s]) begin
+      if (s == 0) v[s] = 0;
+      else if (kind == 0) v[s] = -128;
+      else if (kind == 1) v[s] = 0;
+      else v[s] = $urandom_range(2 * NII_CLAMP) - NII_CLAMP;
+    end
+  endfunction
+
+  // Beta at the segment end: a tail vector of random tail LLRs, or a start vector.
+  function automatic void end_vector(output vector_t v);
+    if ($urandom_range(1)) begin
+      foreach (ref_dec.tail[i]) ref_dec.tail[i] = $urandom_range(63) - 32;
+      ref_dec.tail_vector(code + 1, v);
+    end else begin
+      start_vector(v);
+    end
+  endfunction
+
+  function automatic int random_llr(input_mode_e mode, int bit_value, int scale, int limit);
+    int value;
+    case (mode)
+      INPUT_EXTREME: begin
+        value = EXTREME_LLRS[$urandom_range(5)];
+        if (value < -limit) value = -limit;
+        if (value >= limit) value = limit - 1;
+        return value;
+      end
+      INPUT_CODEWORD:
+      value = (bit_value ? -scale : scale) + int'($urandom_range(2 * scale)) - scale;
+      default: value = int'($urandom_range(2 * limit - 1)) - limit;
+    endcase
+    return kfec_ref_util::sat(value, -limit, limit - 1);
+  endfunction
+
+  // Step inputs of one segment, along a random code path for INPUT_CODEWORD.
+  function automatic void make_inputs(input_mode_e mode, bit first_half);
+    int state = $urandom_range(STATES - 1);
+    int scale = 4 + $urandom_range(24);
+    for (int t = 0; t < model.m; t++) begin
+      int u = $urandom_range(1);
+      int s1 = (state >> 2) & 1;
+      int s2 = (state >> 1) & 1;
+      int s3 = state & 1;
+      int a = u ^ s2 ^ s3;
+      int parity_bit = a ^ s1 ^ s3;
+      state = 4 * a + 2 * s1 + s2;
+      model.ls[t] = random_llr(mode, u, scale, 32);
+      model.la[t] = first_half ? 0 : random_llr(mode, u, 4 * scale, 128);
+      model.lp[t] = random_llr(mode, parity_bit, scale, 32);
+    end
+  endfunction
+
+  task automatic drive_pairs(int pairs, int gap_pct);
+    for (int k = 0; k < pairs; k++) begin
+      while ($urandom_range(
+          99
+      ) < gap_pct) begin
+        pair_valid <= 1'b0;
+        pair <= kfec_siso_pair_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+        @(posedge clk);
+      end
+      pair_valid <= 1'b1;
+      for (int p = 0; p < PAIR; p++) begin
+        int t = 2 * k + p;
+        pair[p].ls  <= LLR_W'(model.ls[t]);
+        pair[p].la  <= EXT_W'(model.la[t]);
+        pair[p].lp  <= LLR_W'(model.lp[t]);
+        pair[p].pos <= '{ref_bit: step_ref[t], half: step_half[t], offset: LLR_OFFSET_W'(k)};
+      end
+      @(posedge clk);
+    end
+    pair_valid <= 1'b0;
+    pair <= kfec_siso_pair_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+  endtask
+
+  // ONE SEGMENT
+  // clear_after >= 0 clears the engine that many cycles after the start and abandons the
+  // segment. Every output before the clear is still checked.
+  task automatic run_segment(int m, bit code_value, bit nii_valid_value, input_mode_e mode,
+                             int gap_pct, int clear_after);
+    vector_t init;
+    vector_t last;
+    int pairs = m / 2;
+    int drain;
+    bit cleared = 1'b0;
+
+    model.set_segment(m, int'(code_value), nii_valid_value);
+    code = code_value;
+    start_vector(init);
+    end_vector(last);
+    model.alpha_init = init;
+    model.beta_last  = last;
+    make_inputs(mode, $urandom_range(3) == 0);
+    model.run();
+    if (model.max_span > largest_span) largest_span = model.max_span;
+
+    step_seen = new[m];
+    step_half = new[m];
+    step_ref  = new[m];
+    foreach (step_half[t]) begin
+      step_half[t] = $urandom_range(1);
+      step_ref[t]  = $urandom_range(1);
+    end
+    nii_writes_seen = 0;
+    nii_writes_expected = 0;
+    foreach (model.nii_write_valid[address]) nii_writes_expected += model.nii_write_valid[address];
+    alpha_end_seen  = 0;
+    beta_start_seen = 0;
+
+    // START
+    @(posedge clk);
+    segment_m <= M_W'(m);
+    nii_valid <= nii_valid_value;
+    beta_last <= metric_vec(last);
+    start <= 1'b1;
+    alpha_init <= metric_vec(init);
+    run_active  = 1'b1;
+    run_aborted = 1'b0;
+    @(posedge clk);
+    start <= 1'b0;
+    alpha_init <= kfec_metric_vec_t'({$urandom(), $urandom(), $urandom()});
+
+    // PAIRS
+    if (clear_after < 0) begin
+      drive_pairs(pairs, gap_pct);
+    end else begin
+      fork
+        begin
+          drive_pairs(pairs, gap_pct);
+          wait (0);
+        end
+        begin
+          repeat (clear_after) @(posedge clk);
+          clear <= 1'b1;
+          cleared = 1'b1;
+        end
+      join_any
+      disable fork;
+    end
+
+    // CLEAR
+    if (cleared) begin
+      @(posedge clk);
+      pair_valid <= 1'b0;
+      clear <= 1'b0;
+      #1;
+      run_aborted = 1'b1;
+      if (busy) error("busy in the cycle after a clear");
+      repeat ($urandom_range(8)) @(posedge clk);
+      run_active = 1'b0;
+      return;
+    end
+
+    // DRAIN
+    drain = 0;
+    while (busy && drain < DRAIN_LIMIT) begin
+      @(posedge clk);
+      drain++;
+    end
+    if (busy) error($sformatf("still busy %0d cycles after the last pair", DRAIN_LIMIT));
+    @(posedge clk);
+    foreach (step_seen[t]) begin
+      if (!step_seen[t]) begin
+        error($sformatf("M %0d: no output for step %0d", m, t));
+        break;
+      end
+    end
+    if (nii_writes_seen != nii_writes_expected) begin
+      error($sformatf("M %0d: %0d NII writes, expected %0d", m, nii_writes_seen, nii_writes_expected
+            ));
+    end
+    if (alpha_end_seen != 1) error($sformatf("alpha at M given %0d times", alpha_end_seen));
+    if (beta_start_seen != 1) error($sformatf("beta at 0 given %0d times", beta_start_seen));
+    repeat ($urandom_range(3)) @(posedge clk);
+    run_active = 1'b0;
+    segments_done++;
+  endtask
+
+  // A segment with every output of each window checked, then one reading its NII back.
+  task automatic two_passes(int m, input_mode_e mode, int gap_pct);
+    bit code_value = $urandom_range(1);
+    run_segment(m, code_value, 1'b0, mode, gap_pct, -1);
+    run_segment(m, code_value, 1'b1, mode, gap_pct, -1);
+  endtask
+
+  function automatic int random_k();
+    int index = $urandom_range(187);
+    if (index < 60) return 40 + 8 * index;
+    if (index < 92) return 512 + 16 * (index - 59);
+    if (index < 124) return 1024 + 32 * (index - 91);
+    return 2048 + 64 * (index - 123);
+  endfunction
+
+  function automatic input_mode_e random_mode();
+    return input_mode_e'($urandom_range(2));
+  endfunction
+
+  // TESTS
+  initial begin
+    string test;
+    int seed;
+    int count;
+    int gap_pct;
+
+    if (!$value$plusargs("test=%s", test)) test = "small_k";
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    if (!$value$plusargs("count=%d", count)) count = 20;
+    if (!$value$plusargs("gap_pct=%d", gap_pct)) gap_pct = 10;
+
+    model   = new();
+    ref_dec = new();
+    foreach (nii_memory[address]) nii_memory[address] = '0;
+    start      = 1'b0;
+    clear      = 1'b0;
+    segment_m  = '0;
+    code       = 1'b0;
+    nii_valid  = 1'b0;
+    alpha_init = '0;
+    beta_last  = '0;
+    pair_valid = 1'b0;
+    pair       = '0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    case (test)
+      "small_k": begin
+        for (int round = 0; round < count; round++) begin
+          for (int k = 40; k <= 56; k += 8) begin
+            two_passes(k / 2, random_mode(), (round % 2 == 0) ? 0 : gap_pct);
+          end
+        end
+      end
+      "k6144": begin
+        for (int round = 0; round < count; round++) begin
+          two_passes(3072, random_mode(), (round % 2 == 0) ? 0 : gap_pct);
+        end
+      end
+      "random_k": begin
+        for (int round = 0; round < count; round++) begin
+          two_passes(random_k() / 2, random_mode(), gap_pct);
+        end
+      end
+      "codes": begin
+        // NII of both codes kept apart across interleaved segments
+        for (int round = 0; round < count; round++) begin
+          int m = random_k() / 2;
+          for (int pass = 0; pass < 4; pass++) begin
+            run_segment(m, pass[0], pass >= 2, random_mode(), gap_pct, -1);
+          end
+        end
+      end
+      "extreme": begin
+        for (int round = 0; round < count; round++) begin
+          two_passes(random_k() / 2, INPUT_EXTREME, 0);
+        end
+      end
+      "clear": begin
+        for (int round = 0; round < count; round++) begin
+          int m = random_k() / 2;
+          run_segment(m, 1'b0, 1'b0, random_mode(), gap_pct, $urandom_range(m / 2 + 60));
+          two_passes(m, random_mode(), gap_pct);
+        end
+      end
+      default: error($sformatf("unknown test %s", test));
+    endcase
+
+    $display("%0d segments, %0d steps checked, %0d NII reads, largest metric span %0d",
+             segments_done, steps_checked, nii_reads, largest_span);
+    if (segments_done == 0 || steps_checked == 0) error("nothing was checked");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin
+    int unsigned limit;
+    if (!$value$plusargs("watchdog=%d", limit)) limit = 2000000;
+    repeat (limit) @(posedge clk);
+    $display("TEST FAILED: watchdog after %0d cycles", limit);
+    $fatal(1, "watchdog");
+  end
+
+endmodule
