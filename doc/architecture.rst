@@ -60,7 +60,9 @@ The LLR buffer has two halves, so the next block loads while the current one dec
 Turbo decoder
 ~~~~~~~~~~~~~
 
-Two engines split the block into two segments of ``M = K/2`` steps and run in lock-step, one trellis step per cycle each. For QPP with ``f1`` odd and ``f2`` even, ``pi(j + M) = (pi(j) + M) mod K``, so in the interleaved half-iteration the two engines always address opposite banks at the same offset. One address generator serves both, and a bank-swap bit steers the crossbar.
+Two engines split the block into two segments of ``M = K/2`` steps and run in lock-step, two trellis steps (``2k`` and ``2k + 1`` of the segment) per cycle each. Every memory that the engines address per step is split in four banks: position ``x`` lies in bank ``(h, b)`` with segment half ``h = [x >= M]`` and parity ``b = x mod 2``, at offset ``(x mod M) >> 1``. For QPP with ``f1`` odd and ``f2`` even, ``pi(x)`` has the parity of ``x`` and ``pi(x + M) = (pi(x) + M) mod K``. The four reads of a cycle therefore hit the four banks, and per parity the two engines use one offset in opposite halves. This holds for every pair that the descriptor check accepts, whether or not it permutes.
+
+One address generator serves both engines. It runs two recursions, for ``pi(2k)`` and ``pi(2k + 1)``, each stepping by two positions, with increments reduced once per block in four setup cycles, and it is started with every natural half-iteration so that it is ready for the interleaved one. One swap bit per parity steers the crossbar. The encoder uses the same module at one address per cycle. The extrinsic memory (extrinsic and the last decision of each code) and the two hard-decision copies use the four banks. A hard-decision bank keeps eight pair indices ``x >> 1`` to a word, with half 1 shifted so that each pair index stays at its natural bit, so the natural-order read of a 16-bit word takes one word from each bank of at most two halves and keeps its latency of three cycles.
 
 Each engine runs a forward unit over window ``w`` while its backward unit works on window ``w - 1`` from a window LIFO. The LIFO carries the branch inputs, the forward metrics and the write position with its swap bit, so the backward unit has the address of every extrinsic it writes. The recursions are single-cycle loops of add, modulo compare and select. Everything else (input saturation, branch metrics, the eight-state maximum trees and the 0.75 scaling) is pipelined around them. The half-iteration drains before the next one reads, so every extrinsic is read once and written once per half-iteration, and no bank sees two reads or two writes in one cycle.
 
@@ -123,6 +125,6 @@ Budgets
 target                                    how it is met
 ========================================  ===========================================================================
 64 MHz at the slow corner                 RAM outputs registered (the LLR buffer's after its bank select, in the loader); single-cycle ACS; pipelined LLR trees; CRC 8 bits per cycle
-K = 6,144, 8 iterations, 52,000 cycles    16 half-iterations of 3,072 steps plus window latency and drain, each within 3,180 cycles
+K = 6,144, 8 iterations, 52,000 cycles    16 half-iterations of 1,536 step pairs plus window latency and drain, each within 1,620 cycles
 loader hidden behind decoding             gather, clear or HARQ gather, walk and write-back of one block within one block's decode
 ========================================  ===========================================================================

@@ -74,7 +74,7 @@ Each figure below was measured by the make target beside it, on the design as co
 | frame error rate, 2,000 K = 512 blocks, rate 1/3, at 1.25 dB (0.25 dB above the floating-point 1 % point) | 1 % | 0.05 % (1 block; 95 % interval 0.01 to 0.28 %) | `make test TB=top TEST=fig_fer` |
 | mean full iterations with CRC early termination, 2,000 blocks at 2.00 dB | 2.5 | 1.816, no block passing its CRC with wrong data | `make test TB=top TEST=fig_et` |
 | floating-point max-log-MAP 1 % frame error point, K = 512, R = 1/3, eight iterations | reference | 0.998 dB (95 % interval 0.988 to 1.008 dB) | `python3 dv/perf/float_turbo.py --seed 2024 threshold` |
-| turbo half-iteration at K = 6,144, drain included | 3,180 cycles | 3,118 cycles | `make test TB=turbo_dec TEST=throughput` |
+| turbo half-iteration at K = 6,144, drain included | 1,620 cycles | 1,567 cycles | `make test TB=turbo_dec TEST=throughput` |
 | line and branch coverage of the RTL, whole suite | 90 % each, every cover point hit | 99.9 % of lines (3,987 of 3,990), 99.8 % of branches (2,049 of 2,054), every cover point hit | `make coverage` |
 | mutants | 30 rows, each killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent with eqy, 1 waived | `make mutants` |
 | formal | every task proved or bounded at its stated depth | 5 full proofs, 5 bounded tasks (depths 12 to 40), 6 cover tasks reached | `make formal` |
