@@ -17,7 +17,7 @@ Testbenches
 testbench           what it checks
 ==================  ===================================================================================
 ``tb_top``          the whole block at its ports: AXI4 memory model with random latency, backpressure, reordering between IDs and error injection; register driver; software ring manager; scoreboard of completion entries, output bytes and untouched guard bytes; per-queue statistics predicted from the model's completion entries; protocol checkers on both ports and on the Q-channel; a hook that stops the clock
-``tb_turbo_dec``    the turbo decoder core against the model, decision by decision and half-iteration count
+``tb_turbo_dec``    the turbo decoder core against the model, decision by decision and half-iteration count, fed by a model of the LLR buffer's decoder side; the QPP generators at one and two addresses per cycle; interleaver pairs outside the table, with and without a permutation
 ``tb_viterbi``      the Viterbi decoder against the model, bit by bit
 ``tb_dma``          gather and scatter at any byte address and length, bus errors, kill, descriptor fetch and validation
 ``tb_plat``         registers, queue states, dispatch, completion order, interrupts
