@@ -188,6 +188,19 @@ module tb_turbo_dec;
 
   assign tb_if.collision_waived = u_dec.u_mem.g_ext_bank[0].u_ext_ram.u_ram_checker.collision_waived;
 
+  // CONFLICT INJECTION
+  // For a block whose output is undefined anyway, a write of extrinsic bank 0 that meets a
+  // read is moved to the address being read, so that the RAM checker sees the conflict.
+  always @(negedge clk) begin
+    if (tb_if.inject_conflict && u_dec.u_mem.g_ext_bank[0].u_ext_ram.rd_en_i
+        && u_dec.u_mem.g_ext_bank[0].u_ext_ram.wr_en_i) begin
+      force u_dec.u_mem.g_ext_bank[0].u_ext_ram.wr_addr_i =
+          u_dec.u_mem.g_ext_bank[0].u_ext_ram.rd_addr_i;
+    end else begin
+      release u_dec.u_mem.g_ext_bank[0].u_ext_ram.wr_addr_i;
+    end
+  end
+
   always @(posedge clk) begin
     if (tb_if.rst_ni === 1'b1) begin
       if (ext_collision != '0) tb_if.ext_collisions++;

@@ -743,8 +743,10 @@ class tb_env;
   // failure, and the blocks after it decode bit-exactly with the conflict check on again.
   // A conflict needs two steps x and y of one position with y - x twice a pair's read-to-
   // write latency, and pi(x) - pi(y) = (x - y)(f1 + f2 (x + y)) with an odd second factor,
-  // so whether any arises depends on the engine's latencies; the count is reported. The
-  // waiver is checked on the RAM checker's own flag.
+  // so whether any arises depends on the engine's latencies. The testbench therefore moves
+  // writes of one bank onto the address read in the same cycle while such a block runs,
+  // and the conflicts must pass the RAM checker. The waiver is also checked on the RAM
+  // checker's own flag.
   function void bad_pair(int unsigned k, output int unsigned f1, output int unsigned f2);
     for (int tries = 0; tries < 10_000; tries++) begin
       f1 = 2 * stimulus.rng.range(0, k / 2 - 1) + 1;
@@ -777,14 +779,35 @@ class tb_env;
       tb_block bad;
       tb_block good;
       bad_pair(k, f1, f2);
-      bad = stimulus.make(k, 0, CRC_SEL_NONE, ET_OFF, (k > 2000) ? 2 : 4, 1'b0, 1.0,
-                          "pair without a permutation", KFEC_REF_CRC24A, f1, f2);
+      bad = stimulus.make(
+          k,
+          0,
+          CRC_SEL_NONE,
+          ET_OFF,
+          (k > 2000) ? 2 : 4,
+          1'b0,
+          1.0,
+          "pair without a permutation",
+          KFEC_REF_CRC24A,
+          f1,
+          f2
+      );
       bad.undefined_output = 1'b1;
       queue(bad);
+      while (driver.sent < count + 1) @(posedge vif.clk_i);
+      vif.inject_conflict = (k > 100);
       drain(count + 1);
+      vif.inject_conflict = 1'b0;
       if (vif.ext_collisions != collisions_before) conflict_blocks++;
-      kfec_tb_log::info($sformatf("K=%0d f1=%0d f2=%0d: %0d cycles with an extrinsic conflict", k,
-                                  f1, f2, vif.ext_collisions - collisions_before));
+      kfec_tb_log::check(k <= 100 || vif.ext_collisions != collisions_before, $sformatf(
+                         "K=%0d: no extrinsic conflict injected", k));
+      kfec_tb_log::info($sformatf(
+                        "K=%0d f1=%0d f2=%0d: %0d cycles with an extrinsic conflict",
+                        k,
+                        f1,
+                        f2,
+                        vif.ext_collisions - collisions_before
+                        ));
       kfec_tb_log::check(vif.collision_waived === 1'b1, $sformatf(
                          "K=%0d: conflict check not waived for a pair without a permutation", k));
       good_pair(k, f1, f2);

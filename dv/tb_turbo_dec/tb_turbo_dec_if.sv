@@ -9,6 +9,7 @@ interface tb_turbo_dec_if
   int unsigned ext_collisions = 0;  // cycles with an extrinsic read and write of one address
   int unsigned mid_half_clears = 0;  // half-iterations abandoned while pairs were issued
   logic collision_waived;
+  logic inject_conflict = 1'b0;  // move extrinsic writes onto reads, for undefined output
 
   // LOADER SIDE OF THE LLR BUFFER
   logic [1:0] llr_ldr_free;
