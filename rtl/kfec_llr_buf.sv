@@ -1,72 +1,82 @@
-// Double-buffered LLR input buffer between the loader and the decoder.
+// Double-buffered LLR input buffer between the loader and the decoder, four banks per memory.
 module kfec_llr_buf
   import kfec_pkg::*;
+  import kfec_turbo_pkg::PAIR;
 #(
-    parameter int unsigned MAX_K = K_MAX
+    parameter  int unsigned MAX_K        = K_MAX,
+    localparam int unsigned TAIL_INDEX_W = $clog2(TAIL_LLRS)
 ) (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
     // loader side
-    output logic          [          1:0]              llr_ldr_free_o,
-    input  logic                                       ldr_llr_wr_en_i,
-    input  logic                                       ldr_llr_wr_half_i,
-    input  kfec_llr_sel_e                              ldr_llr_wr_sel_i,
-    input  logic                                       ldr_llr_wr_bank_i,
-    input  logic          [      M_W-1:0]              ldr_llr_wr_offset_i,
-    input  logic          [  2*LLR_W-1:0]              ldr_llr_wr_data_i,
-    input  logic          [          1:0]              ldr_llr_wr_mask_i,
-    input  logic                                       ldr_llr_rd_en_i,
-    input  logic                                       ldr_llr_rd_half_i,
-    input  kfec_llr_sel_e                              ldr_llr_rd_sel_i,
-    input  logic                                       ldr_llr_rd_bank_i,
-    input  logic          [      M_W-1:0]              ldr_llr_rd_offset_i,
-    output logic          [  2*LLR_W-1:0]              llr_ldr_rd_data_o,
+    output logic [             1:0]                   llr_ldr_free_o,
+    input  logic                                      ldr_llr_half_i,
+    input  logic [   LLR_BANKS-1:0]                   ldr_llr_sys_wr_en_i,
+    input  logic [   LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_sys_wr_offset_i,
+    input  logic [   LLR_BANKS-1:0][       LLR_W-1:0] ldr_llr_sys_wr_data_i,
+    input  logic [   LLR_BANKS-1:0]                   ldr_llr_sys_rd_en_i,
+    input  logic [   LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_sys_rd_offset_i,
+    output logic [   LLR_BANKS-1:0][       LLR_W-1:0] llr_ldr_sys_rd_data_o,
+    input  logic [   LLR_BANKS-1:0]                   ldr_llr_par_wr_en_i,
+    input  logic [   LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_par_wr_offset_i,
+    input  logic [   LLR_BANKS-1:0][     2*LLR_W-1:0] ldr_llr_par_wr_data_i,
+    input  logic [   LLR_BANKS-1:0][             1:0] ldr_llr_par_wr_mask_i,
+    input  logic [   LLR_BANKS-1:0]                   ldr_llr_par_rd_en_i,
+    input  logic [   LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_par_rd_offset_i,
+    output logic [   LLR_BANKS-1:0][     2*LLR_W-1:0] llr_ldr_par_rd_data_o,
+    input  logic [        PAIR-1:0]                   ldr_llr_tail_wr_en_i,
+    input  logic [        PAIR-1:0][TAIL_INDEX_W-1:0] ldr_llr_tail_wr_index_i,
+    input  logic [        PAIR-1:0][       LLR_W-1:0] ldr_llr_tail_wr_data_i,
+    output logic [   TAIL_LLRS-1:0][       LLR_W-1:0] llr_ldr_tail_o,
     // decoder side
-    input  logic                                       dec_llr_claim_i,
-    input  logic                                       dec_llr_claim_half_i,
-    input  logic                                       dec_llr_release_i,
-    input  logic                                       dec_llr_release_half_i,
-    input  logic                                       dec_llr_rd_en_i,
-    input  logic                                       dec_llr_rd_half_i,
-    input  logic          [      M_W-1:0]              dec_llr_rd_sys_offset_i,
-    input  logic          [      M_W-1:0]              dec_llr_rd_par_offset_i,
-    output logic          [          1:0][  LLR_W-1:0] llr_dec_rd_sys_data_o,
-    output logic          [          1:0][2*LLR_W-1:0] llr_dec_rd_par_data_o,
-    output logic          [TAIL_LLRS-1:0][  LLR_W-1:0] llr_dec_tail_o
+    input  logic                                      dec_llr_claim_i,
+    input  logic                                      dec_llr_claim_half_i,
+    input  logic                                      dec_llr_release_i,
+    input  logic                                      dec_llr_release_half_i,
+    input  logic                                      dec_llr_rd_en_i,
+    input  logic                                      dec_llr_rd_half_i,
+    input  logic [        PAIR-1:0][LLR_OFFSET_W-1:0] dec_llr_rd_sys_offset_i,
+    input  logic [LLR_OFFSET_W-1:0]                   dec_llr_rd_par_offset_i,
+    output logic [   LLR_BANKS-1:0][       LLR_W-1:0] llr_dec_rd_sys_data_o,
+    output logic [   LLR_BANKS-1:0][     2*LLR_W-1:0] llr_dec_rd_par_data_o,
+    output logic [   TAIL_LLRS-1:0][       LLR_W-1:0] llr_dec_tail_o
 );
 
-  localparam int unsigned BANK_DEPTH = (MAX_K + 1) / 2;
+  // Banks hold a quarter of the larger of the turbo and the convolutional maximum K, so a
+  // reduced turbo build still takes every convolutional block.
+  localparam int unsigned HELD_K = (MAX_K > CC_K_MAX) ? MAX_K : CC_K_MAX;
+  localparam int unsigned BANK_DEPTH = (HELD_K + LLR_BANKS - 1) / LLR_BANKS;
   localparam int unsigned BANK_AW = $clog2(BANK_DEPTH);
-  localparam int unsigned TAIL_AW = $clog2(TAIL_LLRS);
 
   // OWNERSHIP
   logic [1:0] dec_owned_q;
 
   // RAM PORTS, [half][bank]
-  logic [1:0][1:0] sys_rd_en;
-  logic [1:0][1:0][BANK_AW-1:0] sys_rd_addr;
-  logic [1:0][1:0][LLR_W-1:0] sys_rd_data;
-  logic [1:0][1:0] sys_wr_en;
-  logic [1:0][1:0] par_rd_en;
-  logic [1:0][1:0][BANK_AW-1:0] par_rd_addr;
-  logic [1:0][1:0][2*LLR_W-1:0] par_rd_data;
-  logic [1:0][1:0] par_wr_en;
-  logic [2*LLR_W-1:0] par_wr_mask;
+  logic [1:0][LLR_BANKS-1:0] sys_rd_en;
+  logic [1:0][LLR_BANKS-1:0][BANK_AW-1:0] sys_rd_addr;
+  logic [1:0][LLR_BANKS-1:0][LLR_W-1:0] sys_rd_data;
+  logic [1:0][LLR_BANKS-1:0] sys_wr_en;
+  logic [1:0][LLR_BANKS-1:0] par_rd_en;
+  logic [1:0][LLR_BANKS-1:0][BANK_AW-1:0] par_rd_addr;
+  logic [1:0][LLR_BANKS-1:0][2*LLR_W-1:0] par_rd_data;
+  logic [1:0][LLR_BANKS-1:0] par_wr_en;
+  logic [LLR_BANKS-1:0][2*LLR_W-1:0] par_wr_mask;
 
   // TAIL
   logic [1:0][TAIL_LLRS-1:0][LLR_W-1:0] tail_q;
 
   // LOADER READ
   logic ldr_rd_half_q;
-  kfec_llr_sel_e ldr_rd_sel_q;
-  logic ldr_rd_bank_q;
-  logic [LLR_W-1:0] ldr_rd_tail_q;
+  logic [LLR_BANKS-1:0] ldr_sys_rd_valid_q;
+  logic [LLR_BANKS-1:0] ldr_par_rd_valid_q;
+  logic [LLR_BANKS-1:0][LLR_W-1:0] ldr_sys_data_q;
+  logic [LLR_BANKS-1:0][2*LLR_W-1:0] ldr_par_data_q;
 
   // DECODER READ
   logic dec_rd_valid_q;
   logic dec_rd_half_q;
-  logic [1:0][LLR_W-1:0] dec_sys_data_q;
-  logic [1:0][2*LLR_W-1:0] dec_par_data_q;
+  logic [LLR_BANKS-1:0][LLR_W-1:0] dec_sys_data_q;
+  logic [LLR_BANKS-1:0][2*LLR_W-1:0] dec_par_data_q;
 
   // OWNERSHIP
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -87,46 +97,50 @@ module kfec_llr_buf
 
   // PORT STEERING
   // Each half is read by its owner only, so the owner flag selects the read port.
-  assign par_wr_mask = {{LLR_W{ldr_llr_wr_mask_i[1]}}, {LLR_W{ldr_llr_wr_mask_i[0]}}};
+  always_comb begin
+    for (int unsigned j = 0; j < LLR_BANKS; j++) begin
+      par_wr_mask[j] = {{LLR_W{ldr_llr_par_wr_mask_i[j][1]}}, {LLR_W{ldr_llr_par_wr_mask_i[j][0]}}};
+    end
+  end
 
   always_comb begin
     for (int unsigned h = 0; h < 2; h++) begin
-      for (int unsigned b = 0; b < 2; b++) begin
-        logic ldr_rd_here;
-        logic ldr_wr_here;
-        ldr_rd_here = ldr_llr_rd_en_i && (ldr_llr_rd_half_i == h[0]) && (ldr_llr_rd_bank_i == b[0]);
-        ldr_wr_here = ldr_llr_wr_en_i && (ldr_llr_wr_half_i == h[0]) && (ldr_llr_wr_bank_i == b[0]);
+      logic ldr_here;
+      logic dec_here;
+      ldr_here = (ldr_llr_half_i == h[0]);
+      dec_here = dec_llr_rd_en_i && (dec_llr_rd_half_i == h[0]);
+      for (int unsigned j = 0; j < LLR_BANKS; j++) begin
         if (dec_owned_q[h]) begin
-          sys_rd_en[h][b]   = dec_llr_rd_en_i && (dec_llr_rd_half_i == h[0]);
-          par_rd_en[h][b]   = dec_llr_rd_en_i && (dec_llr_rd_half_i == h[0]);
-          sys_rd_addr[h][b] = dec_llr_rd_sys_offset_i[BANK_AW-1:0];
-          par_rd_addr[h][b] = dec_llr_rd_par_offset_i[BANK_AW-1:0];
+          sys_rd_en[h][j]   = dec_here;
+          par_rd_en[h][j]   = dec_here;
+          sys_rd_addr[h][j] = dec_llr_rd_sys_offset_i[j%PAIR][BANK_AW-1:0];
+          par_rd_addr[h][j] = dec_llr_rd_par_offset_i[BANK_AW-1:0];
         end else begin
-          sys_rd_en[h][b]   = ldr_rd_here && (ldr_llr_rd_sel_i == LLR_SEL_SYS);
-          par_rd_en[h][b]   = ldr_rd_here && (ldr_llr_rd_sel_i == LLR_SEL_PAR);
-          sys_rd_addr[h][b] = ldr_llr_rd_offset_i[BANK_AW-1:0];
-          par_rd_addr[h][b] = ldr_llr_rd_offset_i[BANK_AW-1:0];
+          sys_rd_en[h][j]   = ldr_here && ldr_llr_sys_rd_en_i[j];
+          par_rd_en[h][j]   = ldr_here && ldr_llr_par_rd_en_i[j];
+          sys_rd_addr[h][j] = ldr_llr_sys_rd_offset_i[j][BANK_AW-1:0];
+          par_rd_addr[h][j] = ldr_llr_par_rd_offset_i[j][BANK_AW-1:0];
         end
-        sys_wr_en[h][b] = ldr_wr_here && (ldr_llr_wr_sel_i == LLR_SEL_SYS);
-        par_wr_en[h][b] = ldr_wr_here && (ldr_llr_wr_sel_i == LLR_SEL_PAR);
+        sys_wr_en[h][j] = ldr_here && ldr_llr_sys_wr_en_i[j];
+        par_wr_en[h][j] = ldr_here && ldr_llr_par_wr_en_i[j];
       end
     end
   end
 
   // MEMORIES
   for (genvar h = 0; h < 2; h++) begin : g_half
-    for (genvar b = 0; b < 2; b++) begin : g_bank
+    for (genvar j = 0; j < LLR_BANKS; j++) begin : g_bank
       kfec_ram_2p #(
           .DEPTH(BANK_DEPTH),
           .WIDTH(LLR_W)
       ) u_sys_ram (
           .clk_i    (clk_i),
-          .rd_en_i  (sys_rd_en[h][b]),
-          .rd_addr_i(sys_rd_addr[h][b]),
-          .rd_data_o(sys_rd_data[h][b]),
-          .wr_en_i  (sys_wr_en[h][b]),
-          .wr_addr_i(ldr_llr_wr_offset_i[BANK_AW-1:0]),
-          .wr_data_i(ldr_llr_wr_data_i[LLR_W-1:0]),
+          .rd_en_i  (sys_rd_en[h][j]),
+          .rd_addr_i(sys_rd_addr[h][j]),
+          .rd_data_o(sys_rd_data[h][j]),
+          .wr_en_i  (sys_wr_en[h][j]),
+          .wr_addr_i(ldr_llr_sys_wr_offset_i[j][BANK_AW-1:0]),
+          .wr_data_i(ldr_llr_sys_wr_data_i[j]),
           .wr_mask_i({LLR_W{1'b1}})
       );
 
@@ -135,13 +149,13 @@ module kfec_llr_buf
           .WIDTH(2 * LLR_W)
       ) u_par_ram (
           .clk_i    (clk_i),
-          .rd_en_i  (par_rd_en[h][b]),
-          .rd_addr_i(par_rd_addr[h][b]),
-          .rd_data_o(par_rd_data[h][b]),
-          .wr_en_i  (par_wr_en[h][b]),
-          .wr_addr_i(ldr_llr_wr_offset_i[BANK_AW-1:0]),
-          .wr_data_i(ldr_llr_wr_data_i),
-          .wr_mask_i(par_wr_mask)
+          .rd_en_i  (par_rd_en[h][j]),
+          .rd_addr_i(par_rd_addr[h][j]),
+          .rd_data_o(par_rd_data[h][j]),
+          .wr_en_i  (par_wr_en[h][j]),
+          .wr_addr_i(ldr_llr_par_wr_offset_i[j][BANK_AW-1:0]),
+          .wr_data_i(ldr_llr_par_wr_data_i[j]),
+          .wr_mask_i(par_wr_mask[j])
       );
     end
   end
@@ -150,47 +164,48 @@ module kfec_llr_buf
   always_ff @(posedge clk_i) begin
     for (int unsigned h = 0; h < 2; h++) begin
       for (int unsigned i = 0; i < TAIL_LLRS; i++) begin
-        if (ldr_llr_wr_en_i && (ldr_llr_wr_sel_i == LLR_SEL_TAIL) && (ldr_llr_wr_half_i == h[0])
-            && (ldr_llr_wr_offset_i[TAIL_AW-1:0] == TAIL_AW'(i))) begin
-          tail_q[h][i] <= ldr_llr_wr_data_i[LLR_W-1:0];
+        for (int unsigned p = 0; p < PAIR; p++) begin
+          if (ldr_llr_tail_wr_en_i[p] && (ldr_llr_half_i == h[0])
+              && (ldr_llr_tail_wr_index_i[p] == TAIL_INDEX_W'(i))) begin
+            tail_q[h][i] <= ldr_llr_tail_wr_data_i[p];
+          end
         end
       end
     end
   end
 
+  assign llr_ldr_tail_o = tail_q[ldr_llr_half_i];
   assign llr_dec_tail_o = tail_q[dec_llr_rd_half_i];
 
   // LOADER READ DATA
-  always_ff @(posedge clk_i) begin
-    if (ldr_llr_rd_en_i) begin
-      ldr_rd_half_q <= ldr_llr_rd_half_i;
-      ldr_rd_sel_q  <= ldr_llr_rd_sel_i;
-      ldr_rd_bank_q <= ldr_llr_rd_bank_i;
+  // A 2:1 half select sits between the RAM outputs and the register, as on the decoder side.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ldr_sys_rd_valid_q <= '0;
+      ldr_par_rd_valid_q <= '0;
+    end else begin
+      ldr_sys_rd_valid_q <= ldr_llr_sys_rd_en_i;
+      ldr_par_rd_valid_q <= ldr_llr_par_rd_en_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (ldr_llr_rd_en_i && (ldr_llr_rd_sel_i == LLR_SEL_TAIL)) begin
-      ldr_rd_tail_q <= tail_q[ldr_llr_rd_half_i][ldr_llr_rd_offset_i[TAIL_AW-1:0]];
+    if ((|ldr_llr_sys_rd_en_i) || (|ldr_llr_par_rd_en_i)) begin
+      ldr_rd_half_q <= ldr_llr_half_i;
     end
   end
 
-  always_comb begin
-    unique case (ldr_rd_sel_q)
-      LLR_SEL_SYS: begin
-        llr_ldr_rd_data_o = (2 * LLR_W)'(sys_rd_data[ldr_rd_half_q][ldr_rd_bank_q]);
-      end
-      LLR_SEL_PAR: begin
-        llr_ldr_rd_data_o = par_rd_data[ldr_rd_half_q][ldr_rd_bank_q];
-      end
-      default: begin
-        llr_ldr_rd_data_o = (2 * LLR_W)'(ldr_rd_tail_q);
-      end
-    endcase
+  always_ff @(posedge clk_i) begin
+    for (int unsigned j = 0; j < LLR_BANKS; j++) begin
+      if (ldr_sys_rd_valid_q[j]) ldr_sys_data_q[j] <= sys_rd_data[ldr_rd_half_q][j];
+      if (ldr_par_rd_valid_q[j]) ldr_par_data_q[j] <= par_rd_data[ldr_rd_half_q][j];
+    end
   end
+
+  assign llr_ldr_sys_rd_data_o = ldr_sys_data_q;
+  assign llr_ldr_par_rd_data_o = ldr_par_data_q;
 
   // DECODER READ DATA
-  // One 2:1 half select sits between the RAM outputs and the register; its select is a flop.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dec_rd_valid_q <= 1'b0;

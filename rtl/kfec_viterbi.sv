@@ -3,40 +3,42 @@ module kfec_viterbi
   import kfec_pkg::*;
   import kfec_viterbi_pkg::*;
 #(
-    parameter int unsigned MAX_K = CC_K_MAX
+    parameter  int unsigned MAX_K       = CC_K_MAX,
+    localparam int unsigned SYS_OFFSETS = 2          // one per parity bank
 ) (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
-    input  logic          [ NUM_TAGS-1:0]              job_kill_i,
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  logic          [    NUM_TAGS-1:0]                   job_kill_i,
     // code blocks from the loader
-    input  logic                                       ldr_vit_cb_valid_i,
-    output logic                                       vit_ldr_cb_ready_o,
-    input  kfec_cb_t                                   ldr_vit_cb_i,
+    input  logic                                               ldr_vit_cb_valid_i,
+    output logic                                               vit_ldr_cb_ready_o,
+    input  kfec_cb_t                                           ldr_vit_cb_i,
     // LLR input buffer
-    output logic                                       vit_llr_claim_o,
-    output logic                                       vit_llr_claim_half_o,
-    output logic                                       vit_llr_release_o,
-    output logic                                       vit_llr_release_half_o,
-    output logic                                       vit_llr_rd_en_o,
-    output logic                                       vit_llr_rd_half_o,
-    output logic          [      M_W-1:0]              vit_llr_rd_sys_offset_o,
-    output logic          [      M_W-1:0]              vit_llr_rd_par_offset_o,
-    input  logic          [          1:0][  LLR_W-1:0] llr_vit_rd_sys_data_i,
-    input  logic          [          1:0][2*LLR_W-1:0] llr_vit_rd_par_data_i,
+    output logic                                               vit_llr_claim_o,
+    output logic                                               vit_llr_claim_half_o,
+    output logic                                               vit_llr_release_o,
+    output logic                                               vit_llr_release_half_o,
+    output logic                                               vit_llr_rd_en_o,
+    output logic                                               vit_llr_rd_half_o,
+    output logic          [ SYS_OFFSETS-1:0][LLR_OFFSET_W-1:0] vit_llr_rd_sys_offset_o,
+    output logic          [LLR_OFFSET_W-1:0]                   vit_llr_rd_par_offset_o,
+    input  logic          [   LLR_BANKS-1:0][       LLR_W-1:0] llr_vit_rd_sys_data_i,
+    input  logic          [   LLR_BANKS-1:0][     2*LLR_W-1:0] llr_vit_rd_par_data_i,
     // decoded blocks to the output unit
-    output logic                                       vit_out_valid_o,
-    input  logic                                       out_vit_ready_i,
-    output kfec_dec_out_t                              vit_out_block_o,
-    input  logic                                       out_vit_hd_rd_en_i,
-    input  logic          [HD_ADDR_W-1:0]              out_vit_hd_rd_addr_i,
-    output logic                                       vit_out_hd_rd_valid_o,
-    output logic          [HD_WORD_W-1:0]              vit_out_hd_rd_data_o,
-    input  logic                                       out_vit_hd_release_i,
-    output logic                                       vit_busy_o
+    output logic                                               vit_out_valid_o,
+    input  logic                                               out_vit_ready_i,
+    output kfec_dec_out_t                                      vit_out_block_o,
+    input  logic                                               out_vit_hd_rd_en_i,
+    input  logic          [   HD_ADDR_W-1:0]                   out_vit_hd_rd_addr_i,
+    output logic                                               vit_out_hd_rd_valid_o,
+    output logic          [   HD_WORD_W-1:0]                   vit_out_hd_rd_data_o,
+    input  logic                                               out_vit_hd_release_i,
+    output logic                                               vit_busy_o
 );
 
   localparam int unsigned POS_W = $clog2(MAX_K);
   localparam int unsigned OFFSET_W = $clog2((MAX_K + 1) / 2);
+  localparam int unsigned LLR_BANK_W = $clog2(LLR_BANKS);
   localparam int unsigned SURV_DEPTH = MAX_K + VIT_TRACEBACK;
   localparam int unsigned SURV_ADDR_W = $clog2(SURV_DEPTH);
   localparam int unsigned HD_BIT_W = $clog2(HD_WORD_W);
@@ -84,8 +86,9 @@ module kfec_viterbi
   logic issue_last;
   vit_pass_e pass_q;
   logic [POS_W-1:0] pos_q;
-  logic [OFFSET_W-1:0] offset_q;
-  logic bank_q;
+  logic [OFFSET_W-1:0] index_q;  // index within the segment half
+  logic bank_q;  // segment half
+  logic [LLR_BANK_W-1:0] read_bank;
   logic [SURV_ADDR_W-1:0] surv_addr_q;
   logic llr_owned_q;
   logic release_d;
@@ -93,12 +96,12 @@ module kfec_viterbi
 
   // STEP PIPELINE
   logic step_valid_s1;
-  logic step_bank_s1;
+  logic [LLR_BANK_W-1:0] step_bank_s1;
   logic step_store_s1;
   logic step_last_s1;
   logic [SURV_ADDR_W-1:0] step_addr_s1;
   logic step_valid_s2;
-  logic step_bank_s2;
+  logic [LLR_BANK_W-1:0] step_bank_s2;
   logic step_store_s2;
   logic step_last_s2;
   logic [SURV_ADDR_W-1:0] step_addr_s2;
@@ -251,7 +254,8 @@ module kfec_viterbi
   end
 
   // LLR READ ISSUE
-  // Step n of the three passes reads trellis position n mod K, at offset k - bank M.
+  // Step n of the three passes reads trellis position n mod K. Position k lies in segment
+  // half h = k >= M at index i = k - h M, in bank 2 h + i mod 2 at offset i >> 1.
   assign issue       = (state_q == VIT_RUN) && !abandon;
   assign issue_store = (pass_q != PASS_1);
   assign issue_last  = (pass_q == PASS_3) && (pos_q == pass3_last_q);
@@ -260,28 +264,28 @@ module kfec_viterbi
     if (!rst_ni) begin
       pass_q      <= PASS_1;
       pos_q       <= '0;
-      offset_q    <= '0;
+      index_q     <= '0;
       bank_q      <= 1'b0;
       surv_addr_q <= '0;
     end else if (cb_accept) begin
       pass_q      <= PASS_1;
       pos_q       <= '0;
-      offset_q    <= '0;
+      index_q     <= '0;
       bank_q      <= 1'b0;
       surv_addr_q <= '0;
     end else if (issue) begin
       if (pos_q == k_last_q) begin
-        pass_q   <= (pass_q == PASS_1) ? PASS_2 : PASS_3;
-        pos_q    <= '0;
-        offset_q <= '0;
-        bank_q   <= 1'b0;
+        pass_q  <= (pass_q == PASS_1) ? PASS_2 : PASS_3;
+        pos_q   <= '0;
+        index_q <= '0;
+        bank_q  <= 1'b0;
       end else begin
         pos_q <= pos_q + POS_W'(1);
-        if (!bank_q && (offset_q == m_last_q)) begin
-          offset_q <= '0;
-          bank_q   <= 1'b1;
+        if (!bank_q && (index_q == m_last_q)) begin
+          index_q <= '0;
+          bank_q  <= 1'b1;
         end else begin
-          offset_q <= offset_q + OFFSET_W'(1);
+          index_q <= index_q + OFFSET_W'(1);
         end
       end
       // Left at the last stored step, which is where the traceback starts.
@@ -291,8 +295,9 @@ module kfec_viterbi
 
   assign vit_llr_rd_en_o         = issue;
   assign vit_llr_rd_half_o       = block_half_q;
-  assign vit_llr_rd_sys_offset_o = M_W'(offset_q);
-  assign vit_llr_rd_par_offset_o = M_W'(offset_q);
+  assign vit_llr_rd_sys_offset_o = {SYS_OFFSETS{LLR_OFFSET_W'(index_q >> 1)}};
+  assign vit_llr_rd_par_offset_o = LLR_OFFSET_W'(index_q >> 1);
+  assign read_bank               = {bank_q, index_q[0]};
 
   // LLR HALF OWNERSHIP
   // The half goes back once the last read has returned, or at once on a kill.
@@ -332,7 +337,7 @@ module kfec_viterbi
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      step_bank_s1  <= bank_q;
+      step_bank_s1  <= read_bank;
       step_store_s1 <= issue_store;
       step_last_s1  <= issue_last;
       step_addr_s1  <= surv_addr_q;

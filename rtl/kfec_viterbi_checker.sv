@@ -7,36 +7,36 @@ module kfec_viterbi_checker
     localparam int unsigned POS_W       = $clog2(MAX_K),
     localparam int unsigned SURV_ADDR_W = $clog2(MAX_K + VIT_TRACEBACK)
 ) (
-    input logic                                   clk_i,
-    input logic                                   rst_ni,
-    input logic                                   ldr_vit_cb_valid_i,
-    input logic                                   vit_ldr_cb_ready_o,
-    input kfec_cb_t                               ldr_vit_cb_i,
-    input logic                                   vit_llr_claim_o,
-    input logic                                   vit_llr_claim_half_o,
-    input logic                                   vit_llr_release_o,
-    input logic                                   vit_llr_release_half_o,
-    input logic                                   vit_llr_rd_en_o,
-    input logic                                   vit_llr_rd_half_o,
-    input logic                 [        M_W-1:0] vit_llr_rd_sys_offset_o,
-    input logic                 [        M_W-1:0] vit_llr_rd_par_offset_o,
-    input logic                                   vit_out_valid_o,
-    input logic                                   out_vit_ready_i,
-    input kfec_dec_out_t                          vit_out_block_o,
-    input logic                                   out_vit_hd_rd_en_i,
-    input logic                                   vit_out_hd_rd_valid_o,
-    input logic                                   out_vit_hd_release_i,
-    input logic                                   held_q,
-    input logic                                   abandon,
-    input logic                                   step_valid_s3,
-    input logic                                   ctrl_trace_best_q,
-    input kfec_vit_metric_vec_t                   acs_trace_metric,
-    input logic                                   surv_wr_en,
-    input logic                 [SURV_ADDR_W-1:0] step_addr_s4,
-    input logic                                   trace_surv_rd_en,
-    input logic                 [SURV_ADDR_W-1:0] trace_surv_rd_addr,
-    input logic                                   trace_bits_wr_en,
-    input logic                 [      POS_W-1:0] trace_bits_wr_pos
+    input logic                                                      clk_i,
+    input logic                                                      rst_ni,
+    input logic                                                      ldr_vit_cb_valid_i,
+    input logic                                                      vit_ldr_cb_ready_o,
+    input kfec_cb_t                                                  ldr_vit_cb_i,
+    input logic                                                      vit_llr_claim_o,
+    input logic                                                      vit_llr_claim_half_o,
+    input logic                                                      vit_llr_release_o,
+    input logic                                                      vit_llr_release_half_o,
+    input logic                                                      vit_llr_rd_en_o,
+    input logic                                                      vit_llr_rd_half_o,
+    input logic                 [             1:0][LLR_OFFSET_W-1:0] vit_llr_rd_sys_offset_o,
+    input logic                 [LLR_OFFSET_W-1:0]                   vit_llr_rd_par_offset_o,
+    input logic                                                      vit_out_valid_o,
+    input logic                                                      out_vit_ready_i,
+    input kfec_dec_out_t                                             vit_out_block_o,
+    input logic                                                      out_vit_hd_rd_en_i,
+    input logic                                                      vit_out_hd_rd_valid_o,
+    input logic                                                      out_vit_hd_release_i,
+    input logic                                                      held_q,
+    input logic                                                      abandon,
+    input logic                                                      step_valid_s3,
+    input logic                                                      ctrl_trace_best_q,
+    input kfec_vit_metric_vec_t                                      acs_trace_metric,
+    input logic                                                      surv_wr_en,
+    input logic                 [ SURV_ADDR_W-1:0]                   step_addr_s4,
+    input logic                                                      trace_surv_rd_en,
+    input logic                 [ SURV_ADDR_W-1:0]                   trace_surv_rd_addr,
+    input logic                                                      trace_bits_wr_en,
+    input logic                 [       POS_W-1:0]                   trace_bits_wr_pos
 );
 
   localparam int unsigned HD_LATENCY = 3;
@@ -166,9 +166,10 @@ module kfec_viterbi_checker
 
   a_read_offset :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    vit_llr_rd_en_o |-> (vit_llr_rd_sys_offset_o == vit_llr_rd_par_offset_o)
-      && (K_W'(vit_llr_rd_sys_offset_o) <= ((block_k - K_W'(1)) >> 1)))
-  else $error("LLR read offset %0d out of range", vit_llr_rd_sys_offset_o);
+    vit_llr_rd_en_o |-> (vit_llr_rd_sys_offset_o[0] == vit_llr_rd_par_offset_o)
+      && (vit_llr_rd_sys_offset_o[1] == vit_llr_rd_par_offset_o)
+      && (K_W'(vit_llr_rd_par_offset_o) <= ((block_k - K_W'(1)) >> 2)))
+  else $error("LLR read offset %0d out of range", vit_llr_rd_par_offset_o);
 
   a_release_owned :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)

@@ -144,7 +144,7 @@ class tb_vit_scoreboard;
 endclass
 
 // LLR BUFFER MODEL
-// Two halves of two banks each. Data is valid two cycles after a read and held until the next.
+// Two halves of four banks each. Data is valid two cycles after a read and held until the next.
 // A half is scrambled when it is released, so a read after the release returns garbage.
 class tb_vit_llr_buf;
   typedef enum int {
@@ -153,20 +153,20 @@ class tb_vit_llr_buf;
     HALF_CLAIMED
   } half_state_e;
 
-  localparam int unsigned SLOTS = 1 << M_W;
-  localparam int unsigned SCRAMBLED_SLOTS = CC_K_MAX;
+  localparam int unsigned SLOTS = 1 << LLR_OFFSET_W;
+  localparam int unsigned SCRAMBLED_SLOTS = CC_K_MAX / LLR_BANKS;
 
   virtual tb_viterbi_if vif;
   kfec_tb_rng rng;
-  logic [LLR_W-1:0] sys[2][2][SLOTS];
-  logic [2*LLR_W-1:0] par[2][2][SLOTS];
+  logic [LLR_W-1:0] sys[2][LLR_BANKS][SLOTS];
+  logic [2*LLR_W-1:0] par[2][LLR_BANKS][SLOTS];
   half_state_e state[2];
   tb_vit_block owner[2];
   longint unsigned free_since[2];
 
   bit stage_valid;
-  logic [1:0][LLR_W-1:0] stage_sys;
-  logic [1:0][2*LLR_W-1:0] stage_par;
+  logic [LLR_BANKS-1:0][LLR_W-1:0] stage_sys;
+  logic [LLR_BANKS-1:0][2*LLR_W-1:0] stage_par;
 
   int unsigned claims[2];
   int unsigned releases[2];
@@ -176,7 +176,7 @@ class tb_vit_llr_buf;
     this.vif = vif;
     rng = new(seed);
     for (int h = 0; h < 2; h++) begin
-      for (int b = 0; b < 2; b++) begin
+      for (int b = 0; b < int'(LLR_BANKS); b++) begin
         for (int i = 0; i < int'(SLOTS); i++) begin
           sys[h][b][i] = LLR_W'(rng.next());
           par[h][b][i] = (2 * LLR_W)'(rng.next());
@@ -187,7 +187,7 @@ class tb_vit_llr_buf;
   endfunction
 
   function void scramble(bit half);
-    for (int b = 0; b < 2; b++) begin
+    for (int b = 0; b < int'(LLR_BANKS); b++) begin
       for (int i = 0; i < int'(SCRAMBLED_SLOTS); i++) begin
         bit [63:0] word = rng.next();
         sys[half][b][i] = word[LLR_W-1:0];
@@ -209,15 +209,18 @@ class tb_vit_llr_buf;
     return state[half] == HALF_FREE && cycle >= free_since[half] + delay;
   endfunction
 
-  // Position k sits in bank (k >= M) at offset k - bank M, M = ceil(K/2).
+  // Position k lies in segment half h = (k >= M), M = ceil(K/2), at index i = k - h M, which is
+  // bank 2 h + i mod 2 at offset i / 2.
   function void load(bit half, tb_vit_block blk);
     int unsigned m = (blk.k + 1) / 2;
     scramble(half);
-    for (int i = 0; i < int'(blk.k); i++) begin
-      bit bank = (i >= int'(m));
-      int offset = i - (bank ? int'(m) : 0);
-      sys[half][bank][offset] = LLR_W'(blk.ls[i]);
-      par[half][bank][offset] = {LLR_W'(blk.lp2[i]), LLR_W'(blk.lp1[i])};
+    for (int k = 0; k < int'(blk.k); k++) begin
+      int segment = (k >= int'(m)) ? 1 : 0;
+      int index = k - segment * int'(m);
+      int bank = 2 * segment + index % 2;
+      int offset = index / 2;
+      sys[half][bank][offset] = LLR_W'(blk.ls[k]);
+      par[half][bank][offset] = {LLR_W'(blk.lp2[k]), LLR_W'(blk.lp1[k])};
     end
     state[half] = HALF_LOADED;
     owner[half] = blk;
@@ -260,16 +263,18 @@ class tb_vit_llr_buf;
     stage_valid = vif.vit_llr_rd_en;
     if (vif.vit_llr_rd_en) begin
       bit half = vif.vit_llr_rd_half;
-      int unsigned sys_offset = vif.vit_llr_rd_sys_offset;
+      int unsigned sys_offset[2];
       int unsigned par_offset = vif.vit_llr_rd_par_offset;
+      sys_offset[0] = vif.vit_llr_rd_sys_offset[0];
+      sys_offset[1] = vif.vit_llr_rd_sys_offset[1];
       reads++;
       if (state[half] != HALF_CLAIMED) begin
         kfec_tb_log::error(
             $sformatf(
-            "read of half %0d (sys offset %0d) in state %s", half, sys_offset, state[half].name()));
+            "read of half %0d (offset %0d) in state %s", half, par_offset, state[half].name()));
       end
-      for (int b = 0; b < 2; b++) begin
-        stage_sys[b] = sys[half][b][sys_offset];
+      for (int b = 0; b < int'(LLR_BANKS); b++) begin
+        stage_sys[b] = sys[half][b][sys_offset[b%2]];
         stage_par[b] = par[half][b][par_offset];
       end
     end

@@ -19,10 +19,10 @@ interface tb_viterbi_if
   logic vit_llr_release_half;
   logic vit_llr_rd_en;
   logic vit_llr_rd_half;
-  logic [M_W-1:0] vit_llr_rd_sys_offset;
-  logic [M_W-1:0] vit_llr_rd_par_offset;
-  logic [1:0][LLR_W-1:0] llr_vit_rd_sys_data;
-  logic [1:0][2*LLR_W-1:0] llr_vit_rd_par_data;
+  logic [1:0][LLR_OFFSET_W-1:0] vit_llr_rd_sys_offset;
+  logic [LLR_OFFSET_W-1:0] vit_llr_rd_par_offset;
+  logic [LLR_BANKS-1:0][LLR_W-1:0] llr_vit_rd_sys_data;
+  logic [LLR_BANKS-1:0][2*LLR_W-1:0] llr_vit_rd_par_data;
 
   // DECODED BLOCKS
   logic vit_out_valid;
