@@ -5,39 +5,47 @@ module kfec_rr_walk
 #(
     parameter  int unsigned MAX_E       = E_MAX,
     localparam int unsigned STAGE_DEPTH = (MAX_E + STAGE_LLRS - 1) / STAGE_LLRS,
-    localparam int unsigned STAGE_AW    = $clog2(STAGE_DEPTH)
+    localparam int unsigned STAGE_AW    = $clog2(STAGE_DEPTH),
+    localparam int unsigned WALK_LANES  = 2
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          walk_start_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic walk_start_i,
     // The walk uses the code-block fields of the record only.
     // verilator lint_off UNUSEDSIGNAL
-    input  kfec_rx_block_t                block_i,               // held while the walk runs
+    input kfec_rx_block_t block_i,  // held while the walk runs
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                          drop_i,
-    output logic                          walk_done_o,
-    output logic                          walk_busy_o,
+    input logic drop_i,
+    output logic walk_done_o,
+    output logic walk_busy_o,
     // staging RAM read
-    output logic                          walk_stage_rd_en_o,
-    output logic           [STAGE_AW-1:0] walk_stage_rd_addr_o,
-    input  logic           [ STAGE_W-1:0] stage_walk_rd_data_i,
-    // LLR buffer
-    output logic                          walk_llr_rd_en_o,
-    output kfec_llr_sel_e                 walk_llr_rd_sel_o,
-    output logic                          walk_llr_rd_bank_o,
-    output logic           [     M_W-1:0] walk_llr_rd_offset_o,
-    input  logic           [ 2*LLR_W-1:0] llr_walk_rd_data_i,
-    output logic                          walk_llr_wr_en_o,
-    output kfec_llr_sel_e                 walk_llr_wr_sel_o,
-    output logic                          walk_llr_wr_bank_o,
-    output logic           [     M_W-1:0] walk_llr_wr_offset_o,
-    output logic           [ 2*LLR_W-1:0] walk_llr_wr_data_o,
-    output logic           [         1:0] walk_llr_wr_mask_o
+    output logic walk_stage_rd_en_o,
+    output logic [STAGE_AW-1:0] walk_stage_rd_addr_o,
+    input logic [STAGE_W-1:0] stage_walk_rd_data_i,
+    // LLR buffer, loader side
+    output logic [LLR_BANKS-1:0] walk_llr_sys_rd_en_o,
+    output logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] walk_llr_sys_rd_offset_o,
+    input logic [LLR_BANKS-1:0][LLR_W-1:0] llr_walk_sys_rd_data_i,
+    output logic [LLR_BANKS-1:0] walk_llr_par_rd_en_o,
+    output logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] walk_llr_par_rd_offset_o,
+    input logic [LLR_BANKS-1:0][2*LLR_W-1:0] llr_walk_par_rd_data_i,
+    output logic [LLR_BANKS-1:0] walk_llr_sys_wr_en_o,
+    output logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] walk_llr_sys_wr_offset_o,
+    output logic [LLR_BANKS-1:0][LLR_W-1:0] walk_llr_sys_wr_data_o,
+    output logic [LLR_BANKS-1:0] walk_llr_par_wr_en_o,
+    output logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] walk_llr_par_wr_offset_o,
+    output logic [LLR_BANKS-1:0][2*LLR_W-1:0] walk_llr_par_wr_data_o,
+    output logic [LLR_BANKS-1:0][1:0] walk_llr_par_wr_mask_o,
+    output logic [WALK_LANES-1:0] walk_llr_tail_wr_en_o,
+    output logic [WALK_LANES-1:0][TAIL_INDEX_W-1:0] walk_llr_tail_wr_index_o,
+    output logic [WALK_LANES-1:0][LLR_W-1:0] walk_llr_tail_wr_data_o,
+    input logic [TAIL_LLRS-1:0][LLR_W-1:0] llr_walk_tail_i
 );
 
   localparam int unsigned DIV_STEPS = E_W;
   localparam int unsigned DIV_COUNT_W = $clog2(DIV_STEPS + 1);
   localparam int unsigned BYTE_SEL_W = $clog2(STAGE_LLRS);
+  localparam int unsigned BANK_W = $clog2(LLR_BANKS);
 
   typedef enum logic [2:0] {
     WALK_IDLE,
@@ -63,21 +71,21 @@ module kfec_rr_walk
 
   // One read-modify-write of the LLR buffer, addressed by word and lane.
   typedef struct packed {
-    kfec_llr_sel_e         sel;
-    logic                  bank;
-    logic [M_W-1:0]        offset;
-    logic                  lane;      // parity 2 in the upper half of a parity word
-    logic [STAGE_AW-1:0]   word;
-    logic [BYTE_SEL_W-1:0] byte_sel;
+    kfec_llr_sel_e           sel;
+    logic [BANK_W-1:0]       bank;
+    logic [LLR_OFFSET_W-1:0] offset;    // tail index for the tail
+    logic                    lane;      // parity 2 in the upper half of a parity word
+    logic [STAGE_AW-1:0]     word;
+    logic [BYTE_SEL_W-1:0]   byte_sel;
   } access_t;
 
   // The same access once its reads are issued.
   typedef struct packed {
-    kfec_llr_sel_e         sel;
-    logic                  bank;
-    logic [M_W-1:0]        offset;
-    logic                  lane;
-    logic [BYTE_SEL_W-1:0] byte_sel;
+    kfec_llr_sel_e           sel;
+    logic [BANK_W-1:0]       bank;
+    logic [LLR_OFFSET_W-1:0] offset;
+    logic                    lane;
+    logic [BYTE_SEL_W-1:0]   byte_sel;
   } rmw_t;
 
   // Sub-block interleaver column permutation.
@@ -173,6 +181,8 @@ module kfec_rr_walk
   stream_e                        g1_stream_q;
   logic        [         K_W-1:0] g1_index_q;
   logic        [         E_W-1:0] g1_chan_q;
+  logic                           g1_upper;
+  logic        [         K_W-1:0] g1_local;
   access_t                        g2_d;
   logic                           g2_valid_q;
   access_t                        g2_q;
@@ -183,7 +193,6 @@ module kfec_rr_walk
   logic                           x_valid_q;
   rmw_t                           x_q;
   logic        [     STAGE_W-1:0] x_stage_q;
-  logic        [     2*LLR_W-1:0] x_llr_q;
   logic        [       LLR_W-1:0] x_old;
   logic        [       LLR_W-1:0] x_new;
   logic        [       LLR_W-1:0] x_sum;
@@ -427,6 +436,10 @@ module kfec_rr_walk
   end
 
   // STAGE G2, BUFFER WORD
+  // Position k lies in half h = (k >= M), bank 2 h + (k - h M) mod 2.
+  assign g1_local = g1_upper ? g1_index_q - half_k_q : g1_index_q;
+  assign g1_upper = (g1_index_q >= half_k_q);
+
   always_comb begin
     g2_d          = '0;
     g2_d.word     = STAGE_AW'(g1_chan_q >> BYTE_SEL_W);
@@ -434,12 +447,11 @@ module kfec_rr_walk
     g2_d.lane     = (g1_stream_q == STREAM_PAR2) && (g1_index_q < k_q);
     if (g1_index_q >= k_q) begin
       g2_d.sel    = LLR_SEL_TAIL;
-      g2_d.bank   = 1'b0;
-      g2_d.offset = M_W'({g1_stream_q, 2'(g1_index_q - k_q)});
+      g2_d.offset = LLR_OFFSET_W'({g1_stream_q, 2'(g1_index_q - k_q)});
     end else begin
       g2_d.sel    = (g1_stream_q == STREAM_SYS) ? LLR_SEL_SYS : LLR_SEL_PAR;
-      g2_d.bank   = (g1_index_q >= half_k_q);
-      g2_d.offset = M_W'(g2_d.bank ? g1_index_q - half_k_q : g1_index_q);
+      g2_d.bank   = {g1_upper, g1_local[0]};
+      g2_d.offset = LLR_OFFSET_W'(g1_local >> 1);
     end
   end
 
@@ -477,12 +489,17 @@ module kfec_rr_walk
 
   assign walk_stage_rd_en_o   = a_valid_q;
   assign walk_stage_rd_addr_o = a_q.word;
-  assign walk_llr_rd_en_o     = a_valid_q;
-  assign walk_llr_rd_sel_o    = a_q.sel;
-  assign walk_llr_rd_bank_o   = a_q.bank;
-  assign walk_llr_rd_offset_o = a_q.offset;
 
-  // STAGE D, RAM OUTPUTS REGISTERED
+  always_comb begin
+    for (int unsigned b = 0; b < LLR_BANKS; b++) begin
+      walk_llr_sys_rd_en_o[b] = a_valid_q && (a_q.sel == LLR_SEL_SYS) && (a_q.bank == BANK_W'(b));
+      walk_llr_par_rd_en_o[b] = a_valid_q && (a_q.sel == LLR_SEL_PAR) && (a_q.bank == BANK_W'(b));
+      walk_llr_sys_rd_offset_o[b] = a_q.offset;
+      walk_llr_par_rd_offset_o[b] = a_q.offset;
+    end
+  end
+
+  // STAGE D, STAGING WORD REGISTERED
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       d_valid_q <= 1'b0;
@@ -507,20 +524,43 @@ module kfec_rr_walk
     if (d_valid_q) begin
       x_q       <= d_q;
       x_stage_q <= stage_walk_rd_data_i;
-      x_llr_q   <= llr_walk_rd_data_i;
     end
   end
 
   // STAGE X, SATURATING ADD AND WRITE
-  assign x_new                = x_stage_q[x_q.byte_sel*LLR_W+:LLR_W];
-  assign x_old                = x_q.lane ? x_llr_q[2*LLR_W-1:LLR_W] : x_llr_q[LLR_W-1:0];
-  assign x_sum                = llr_add(x_old, x_new);
+  // The buffer's read data comes from its own flops in this cycle; a tail
+  // value is read from the tail flops here.
+  always_comb begin
+    unique case (x_q.sel)
+      LLR_SEL_SYS: x_old = llr_walk_sys_rd_data_i[x_q.bank];
+      LLR_SEL_PAR: begin
+        x_old = x_q.lane ? llr_walk_par_rd_data_i[x_q.bank][2*LLR_W-1:LLR_W]
+            : llr_walk_par_rd_data_i[x_q.bank][LLR_W-1:0];
+      end
+      default: x_old = llr_walk_tail_i[x_q.offset[TAIL_INDEX_W-1:0]];
+    endcase
+  end
 
-  assign walk_llr_wr_en_o     = x_valid_q;
-  assign walk_llr_wr_sel_o    = x_q.sel;
-  assign walk_llr_wr_bank_o   = x_q.bank;
-  assign walk_llr_wr_offset_o = x_q.offset;
-  assign walk_llr_wr_data_o   = {x_sum, x_sum};
-  assign walk_llr_wr_mask_o   = x_q.lane ? 2'b10 : 2'b01;
+  assign x_new = x_stage_q[x_q.byte_sel*LLR_W+:LLR_W];
+  assign x_sum = llr_add(x_old, x_new);
+
+  always_comb begin
+    for (int unsigned b = 0; b < LLR_BANKS; b++) begin
+      walk_llr_sys_wr_en_o[b] = x_valid_q && (x_q.sel == LLR_SEL_SYS) && (x_q.bank == BANK_W'(b));
+      walk_llr_par_wr_en_o[b] = x_valid_q && (x_q.sel == LLR_SEL_PAR) && (x_q.bank == BANK_W'(b));
+      walk_llr_sys_wr_offset_o[b] = x_q.offset;
+      walk_llr_par_wr_offset_o[b] = x_q.offset;
+      walk_llr_sys_wr_data_o[b] = x_sum;
+      walk_llr_par_wr_data_o[b] = {x_sum, x_sum};
+      walk_llr_par_wr_mask_o[b] = x_q.lane ? 2'b10 : 2'b01;
+    end
+  end
+
+  assign walk_llr_tail_wr_en_o[0] = x_valid_q && (x_q.sel == LLR_SEL_TAIL);
+  assign walk_llr_tail_wr_index_o[0] = x_q.offset[TAIL_INDEX_W-1:0];
+  assign walk_llr_tail_wr_data_o[0] = x_sum;
+  assign walk_llr_tail_wr_en_o[1] = 1'b0;
+  assign walk_llr_tail_wr_index_o[1] = '0;
+  assign walk_llr_tail_wr_data_o[1] = '0;
 
 endmodule

@@ -4,27 +4,27 @@ module kfec_rr_walk_checker
   import kfec_pkg::*;
   import kfec_rx_pkg::*;
 (
-    input logic                       clk_i,
-    input logic                       rst_ni,
-    input logic                       a_valid_q,
-    input kfec_llr_sel_e              a_sel,
-    input logic                       a_bank,
-    input logic          [   M_W-1:0] a_offset,
-    input logic                       d_valid_q,
-    input kfec_llr_sel_e              d_sel,
-    input logic                       d_bank,
-    input logic          [   M_W-1:0] d_offset,
-    input logic                       x_valid_q,
-    input kfec_llr_sel_e              x_sel,
-    input logic                       x_bank,
-    input logic          [   M_W-1:0] x_offset,
-    input logic          [   K_W-1:0] half_k_q,
-    input logic                       gen_q,
-    input logic          [   E_W-1:0] e_count_q,
-    input logic          [   E_W-1:0] e_q,
-    input logic          [COLS_W-1:0] chan_col_q,
-    input logic          [   E_W-1:0] chan_base_q,
-    input logic          [   E_W-1:0] chan_row_q
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic                             a_valid_q,
+    input kfec_llr_sel_e                    a_sel,
+    input logic          [             1:0] a_bank,
+    input logic          [LLR_OFFSET_W-1:0] a_offset,
+    input logic                             d_valid_q,
+    input kfec_llr_sel_e                    d_sel,
+    input logic          [             1:0] d_bank,
+    input logic          [LLR_OFFSET_W-1:0] d_offset,
+    input logic                             x_valid_q,
+    input kfec_llr_sel_e                    x_sel,
+    input logic          [             1:0] x_bank,
+    input logic          [LLR_OFFSET_W-1:0] x_offset,
+    input logic          [         K_W-1:0] half_k_q,
+    input logic                             gen_q,
+    input logic          [         E_W-1:0] e_count_q,
+    input logic          [         E_W-1:0] e_q,
+    input logic          [      COLS_W-1:0] chan_col_q,
+    input logic          [         E_W-1:0] chan_base_q,
+    input logic          [         E_W-1:0] chan_row_q
 );
 
   logic check_q;
@@ -60,8 +60,8 @@ module kfec_rr_walk_checker
 
   a_offset_range :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
-    a_valid_q |-> (a_sel == LLR_SEL_TAIL) ? (a_offset < M_W'(TAIL_LLRS))
-      : (a_offset < M_W'(half_k_q)))
+    a_valid_q |-> (a_sel == LLR_SEL_TAIL) ? (a_offset < LLR_OFFSET_W'(TAIL_LLRS))
+      : (K_W'(a_offset) < ((half_k_q + K_W'(1)) >> 1)))
   else $error("walk offset %0d out of the block", a_offset);
 
   // OUTPUT COUNT

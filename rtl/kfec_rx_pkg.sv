@@ -7,6 +7,9 @@ package kfec_rx_pkg;
   localparam int unsigned STAGE_LLRS = AXI_DATA_W / 8;  // LLRs per word, one read beat
   localparam int unsigned STAGE_W = STAGE_LLRS * LLR_W;
 
+  // TAIL LLRS
+  localparam int unsigned TAIL_INDEX_W = $clog2(TAIL_LLRS);
+
   // SUB-BLOCK INTERLEAVER
   localparam int unsigned SUB_COLS = 32;
   localparam int unsigned SUB_COL_W = 5;
