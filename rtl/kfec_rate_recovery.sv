@@ -2,6 +2,7 @@
 module kfec_rate_recovery
   import kfec_pkg::*;
   import kfec_rx_pkg::*;
+  import kfec_turbo_pkg::PAIR;
 #(
     parameter  int unsigned MAX_E       = E_MAX,
     localparam int unsigned STAGE_DEPTH = (MAX_E + STAGE_LLRS - 1) / STAGE_LLRS,
@@ -42,19 +43,24 @@ module kfec_rate_recovery
     // verilator lint_on UNUSEDSIGNAL
     // LLR buffer, loader side
     input logic [1:0] llr_ldr_free_i,
-    output logic ldr_llr_wr_en_o,
-    output logic ldr_llr_wr_half_o,
-    output kfec_llr_sel_e ldr_llr_wr_sel_o,
-    output logic ldr_llr_wr_bank_o,
-    output logic [M_W-1:0] ldr_llr_wr_offset_o,
-    output logic [2*LLR_W-1:0] ldr_llr_wr_data_o,
-    output logic [1:0] ldr_llr_wr_mask_o,
-    output logic ldr_llr_rd_en_o,
-    output logic ldr_llr_rd_half_o,
-    output kfec_llr_sel_e ldr_llr_rd_sel_o,
-    output logic ldr_llr_rd_bank_o,
-    output logic [M_W-1:0] ldr_llr_rd_offset_o,
-    input logic [2*LLR_W-1:0] llr_ldr_rd_data_i,
+    output logic ldr_llr_half_o,
+    output logic [LLR_BANKS-1:0] ldr_llr_sys_wr_en_o,
+    output logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_sys_wr_offset_o,
+    output logic [LLR_BANKS-1:0][LLR_W-1:0] ldr_llr_sys_wr_data_o,
+    output logic [LLR_BANKS-1:0] ldr_llr_sys_rd_en_o,
+    output logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_sys_rd_offset_o,
+    input logic [LLR_BANKS-1:0][LLR_W-1:0] llr_ldr_sys_rd_data_i,
+    output logic [LLR_BANKS-1:0] ldr_llr_par_wr_en_o,
+    output logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_par_wr_offset_o,
+    output logic [LLR_BANKS-1:0][2*LLR_W-1:0] ldr_llr_par_wr_data_o,
+    output logic [LLR_BANKS-1:0][1:0] ldr_llr_par_wr_mask_o,
+    output logic [LLR_BANKS-1:0] ldr_llr_par_rd_en_o,
+    output logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_par_rd_offset_o,
+    input logic [LLR_BANKS-1:0][2*LLR_W-1:0] llr_ldr_par_rd_data_i,
+    output logic [PAIR-1:0] ldr_llr_tail_wr_en_o,
+    output logic [PAIR-1:0][TAIL_INDEX_W-1:0] ldr_llr_tail_wr_index_o,
+    output logic [PAIR-1:0][LLR_W-1:0] ldr_llr_tail_wr_data_o,
+    input logic [TAIL_LLRS-1:0][LLR_W-1:0] llr_ldr_tail_i,
     // code blocks to the decoder
     output logic ldr_dec_cb_valid_o,
     input logic dec_ldr_cb_ready_i,
@@ -85,111 +91,119 @@ module kfec_rate_recovery
   } blk_state_e;
 
   // DROPPED TAGS
-  logic              [  NUM_TAGS-1:0]                 drop_q;
+  logic              [  NUM_TAGS-1:0]                   drop_q;
 
   // JOB INTAKE
-  logic                                               job_ready_q;
-  logic                                               job_accept;
-  kfec_rx_job_info_t [ JOB_DEPTH-1:0]                 job_fifo_q;
-  logic              [ JOB_PTR_W-1:0]                 job_wr_ptr_q;
-  logic              [ JOB_PTR_W-1:0]                 job_rd_ptr_q;
-  logic              [ JOB_PTR_W-1:0]                 job_count_d;
-  logic                                               job_pop;
+  logic                                                 job_ready_q;
+  logic                                                 job_accept;
+  kfec_rx_job_info_t [ JOB_DEPTH-1:0]                   job_fifo_q;
+  logic              [ JOB_PTR_W-1:0]                   job_wr_ptr_q;
+  logic              [ JOB_PTR_W-1:0]                   job_rd_ptr_q;
+  logic              [ JOB_PTR_W-1:0]                   job_count_d;
+  logic                                                 job_pop;
 
   // GATHER CONTEXT
-  kfec_job_t                                          gth_job_q;
-  logic                                               gth_valid_q;
-  logic                                               gth_valid_d;
-  logic                                               gth_taken_q;
-  logic                                               gth_all_q;  // every block gathered
-  logic                                               gth_wait_q;  // a gather runs
-  logic              [       C_W-1:0]                 gth_index_q;
-  logic              [    ADDR_W-1:0]                 gth_offset_q;
-  logic              [       E_W-1:0]                 gth_e;
-  logic                                               gth_drop;
-  logic                                               gth_release;
-  logic                                               gth_cmd_valid;
-  logic                                               gth_cmd_ready;
-  kfec_rx_gather_t                                    gth_cmd;
-  logic                                               gather_done;
-  logic                                               gather_done_err;
-  logic                                               gather_busy;
-  logic                                               staging_full_q;
-  logic                                               staging_release;
+  kfec_job_t                                            gth_job_q;
+  logic                                                 gth_valid_q;
+  logic                                                 gth_valid_d;
+  logic                                                 gth_taken_q;
+  logic                                                 gth_all_q;  // every block gathered
+  logic                                                 gth_wait_q;  // a gather runs
+  logic              [       C_W-1:0]                   gth_index_q;
+  logic              [    ADDR_W-1:0]                   gth_offset_q;
+  logic              [       E_W-1:0]                   gth_e;
+  logic                                                 gth_drop;
+  logic                                                 gth_release;
+  logic                                                 gth_cmd_valid;
+  logic                                                 gth_cmd_ready;
+  kfec_rx_gather_t                                      gth_cmd;
+  logic                                                 gather_done;
+  logic                                                 gather_done_err;
+  logic                                                 gather_busy;
+  logic                                                 staging_full_q;
+  logic                                                 staging_release;
 
   // STAGING RAM
-  logic                                               gather_stage_wr_en;
-  logic              [  STAGE_AW-1:0]                 gather_stage_wr_addr;
-  logic              [   STAGE_W-1:0]                 gather_stage_wr_data;
-  logic                                               walk_stage_rd_en;
-  logic              [  STAGE_AW-1:0]                 walk_stage_rd_addr;
-  logic              [   STAGE_W-1:0]                 stage_walk_rd_data;
+  logic                                                 gather_stage_wr_en;
+  logic              [  STAGE_AW-1:0]                   gather_stage_wr_addr;
+  logic              [   STAGE_W-1:0]                   gather_stage_wr_data;
+  logic                                                 walk_stage_rd_en;
+  logic              [  STAGE_AW-1:0]                   walk_stage_rd_addr;
+  logic              [   STAGE_W-1:0]                   stage_walk_rd_data;
 
   // BLOCK SEQUENCE
-  blk_state_e                                         blk_state_q;
-  blk_state_e                                         blk_state_d;
+  blk_state_e                                           blk_state_q;
+  blk_state_e                                           blk_state_d;
   // The block sequence copies the job whole and uses its decode fields.
   // verilator lint_off UNUSEDSIGNAL
-  kfec_job_t                                          blk_job_q;
+  kfec_job_t                                            blk_job_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic              [       C_W-1:0]                 blk_index_q;
-  logic              [    ADDR_W-1:0]                 blk_harq_off_q;
-  logic                                               blk_half_q;
-  logic                                               blk_empty_q;
-  kfec_rx_block_t                                     blk_q;
-  logic              [       K_W-1:0]                 blk_f1_q;
-  logic              [       K_W-1:0]                 blk_f2_q;
-  logic                                               blk_take;
-  logic                                               blk_drop;
-  logic                                               blk_last;
-  logic                                               half_ready;
-  logic                                               use_empty;
-  kfec_rx_block_t                                     empty_block;
-  kfec_rx_block_t                                     harq_block;
-  logic              [HARQ_LEN_W-1:0]                 blk_harq_len;
-  logic                                               record_push;
+  logic              [       C_W-1:0]                   blk_index_q;
+  logic              [    ADDR_W-1:0]                   blk_harq_off_q;
+  logic                                                 blk_half_q;
+  logic                                                 blk_empty_q;
+  kfec_rx_block_t                                       blk_q;
+  logic              [       K_W-1:0]                   blk_f1_q;
+  logic              [       K_W-1:0]                   blk_f2_q;
+  logic                                                 blk_take;
+  logic                                                 blk_drop;
+  logic                                                 blk_last;
+  logic                                                 half_ready;
+  logic                                                 use_empty;
+  kfec_rx_block_t                                       empty_block;
+  kfec_rx_block_t                                       harq_block;
+  logic              [HARQ_LEN_W-1:0]                   blk_harq_len;
+  logic                                                 record_push;
 
   // UNIT HANDSHAKES
-  logic                                               init_start;
-  logic                                               init_done;
-  logic                                               init_err;
-  logic                                               wb_start;
-  logic                                               wb_done;
-  logic                                               harq_busy;
-  logic                                               walk_start;
-  logic                                               walk_done;
-  logic                                               walk_busy;
+  logic                                                 init_start;
+  logic                                                 init_done;
+  logic                                                 init_err;
+  logic                                                 wb_start;
+  logic                                                 wb_done;
+  logic                                                 harq_busy;
+  logic                                                 walk_start;
+  logic                                                 walk_done;
+  logic                                                 walk_busy;
 
   // LLR BUFFER PORTS OF THE UNITS
-  logic                                               walk_llr_rd_en;
-  kfec_llr_sel_e                                      walk_llr_rd_sel;
-  logic                                               walk_llr_rd_bank;
-  logic              [       M_W-1:0]                 walk_llr_rd_offset;
-  logic                                               walk_llr_wr_en;
-  kfec_llr_sel_e                                      walk_llr_wr_sel;
-  logic                                               walk_llr_wr_bank;
-  logic              [       M_W-1:0]                 walk_llr_wr_offset;
-  logic              [   2*LLR_W-1:0]                 walk_llr_wr_data;
-  logic              [           1:0]                 walk_llr_wr_mask;
-  logic                                               harq_llr_rd_en;
-  kfec_llr_sel_e                                      harq_llr_rd_sel;
-  logic                                               harq_llr_rd_bank;
-  logic              [       M_W-1:0]                 harq_llr_rd_offset;
-  logic                                               harq_llr_wr_en;
-  kfec_llr_sel_e                                      harq_llr_wr_sel;
-  logic                                               harq_llr_wr_bank;
-  logic              [       M_W-1:0]                 harq_llr_wr_offset;
-  logic              [   2*LLR_W-1:0]                 harq_llr_wr_data;
-  logic              [           1:0]                 harq_llr_wr_mask;
+  logic              [ LLR_BANKS-1:0]                   walk_llr_sys_wr_en;
+  logic              [ LLR_BANKS-1:0][LLR_OFFSET_W-1:0] walk_llr_sys_wr_offset;
+  logic              [ LLR_BANKS-1:0][       LLR_W-1:0] walk_llr_sys_wr_data;
+  logic              [ LLR_BANKS-1:0]                   walk_llr_sys_rd_en;
+  logic              [ LLR_BANKS-1:0][LLR_OFFSET_W-1:0] walk_llr_sys_rd_offset;
+  logic              [ LLR_BANKS-1:0]                   walk_llr_par_wr_en;
+  logic              [ LLR_BANKS-1:0][LLR_OFFSET_W-1:0] walk_llr_par_wr_offset;
+  logic              [ LLR_BANKS-1:0][     2*LLR_W-1:0] walk_llr_par_wr_data;
+  logic              [ LLR_BANKS-1:0][             1:0] walk_llr_par_wr_mask;
+  logic              [ LLR_BANKS-1:0]                   walk_llr_par_rd_en;
+  logic              [ LLR_BANKS-1:0][LLR_OFFSET_W-1:0] walk_llr_par_rd_offset;
+  logic              [      PAIR-1:0]                   walk_llr_tail_wr_en;
+  logic              [      PAIR-1:0][TAIL_INDEX_W-1:0] walk_llr_tail_wr_index;
+  logic              [      PAIR-1:0][       LLR_W-1:0] walk_llr_tail_wr_data;
+  logic              [ LLR_BANKS-1:0]                   harq_llr_sys_wr_en;
+  logic              [ LLR_BANKS-1:0][LLR_OFFSET_W-1:0] harq_llr_sys_wr_offset;
+  logic              [ LLR_BANKS-1:0][       LLR_W-1:0] harq_llr_sys_wr_data;
+  logic              [ LLR_BANKS-1:0]                   harq_llr_sys_rd_en;
+  logic              [ LLR_BANKS-1:0][LLR_OFFSET_W-1:0] harq_llr_sys_rd_offset;
+  logic              [ LLR_BANKS-1:0]                   harq_llr_par_wr_en;
+  logic              [ LLR_BANKS-1:0][LLR_OFFSET_W-1:0] harq_llr_par_wr_offset;
+  logic              [ LLR_BANKS-1:0][     2*LLR_W-1:0] harq_llr_par_wr_data;
+  logic              [ LLR_BANKS-1:0][             1:0] harq_llr_par_wr_mask;
+  logic              [ LLR_BANKS-1:0]                   harq_llr_par_rd_en;
+  logic              [ LLR_BANKS-1:0][LLR_OFFSET_W-1:0] harq_llr_par_rd_offset;
+  logic              [      PAIR-1:0]                   harq_llr_tail_wr_en;
+  logic              [      PAIR-1:0][TAIL_INDEX_W-1:0] harq_llr_tail_wr_index;
+  logic              [      PAIR-1:0][       LLR_W-1:0] harq_llr_tail_wr_data;
 
   // RECORD
-  logic                                               cb_valid_q;
-  kfec_cb_t                                           cb_q;
+  logic                                                 cb_valid_q;
+  kfec_cb_t                                             cb_q;
 
   // WRITE-BACKS IN FLIGHT
-  logic                                               wb_req_accept;
-  logic              [WB_COUNT_W-1:0]                 wb_pending_q;
-  logic              [  NUM_TAGS-1:0][WB_COUNT_W-1:0] tag_wb_pending_q;
+  logic                                                 wb_req_accept;
+  logic              [WB_COUNT_W-1:0]                   wb_pending_q;
+  logic              [  NUM_TAGS-1:0][  WB_COUNT_W-1:0] tag_wb_pending_q;
 
   // JOB INTAKE
   assign job_accept  = fetch_rx_job_valid_i && rx_fetch_job_ready_o;
@@ -537,59 +551,90 @@ module kfec_rate_recovery
       .rx_dma_harq_wr_beat_valid_o(rx_dma_harq_wr_beat_valid_o),
       .dma_rx_harq_wr_beat_ready_i(dma_rx_harq_wr_beat_ready_i),
       .rx_dma_harq_wr_beat_o      (rx_dma_harq_wr_beat_o),
-      .harq_llr_rd_en_o           (harq_llr_rd_en),
-      .harq_llr_rd_sel_o          (harq_llr_rd_sel),
-      .harq_llr_rd_bank_o         (harq_llr_rd_bank),
-      .harq_llr_rd_offset_o       (harq_llr_rd_offset),
-      .llr_harq_rd_data_i         (llr_ldr_rd_data_i),
-      .harq_llr_wr_en_o           (harq_llr_wr_en),
-      .harq_llr_wr_sel_o          (harq_llr_wr_sel),
-      .harq_llr_wr_bank_o         (harq_llr_wr_bank),
-      .harq_llr_wr_offset_o       (harq_llr_wr_offset),
-      .harq_llr_wr_data_o         (harq_llr_wr_data),
-      .harq_llr_wr_mask_o         (harq_llr_wr_mask)
+      .harq_llr_sys_wr_en_o       (harq_llr_sys_wr_en),
+      .harq_llr_sys_wr_offset_o   (harq_llr_sys_wr_offset),
+      .harq_llr_sys_wr_data_o     (harq_llr_sys_wr_data),
+      .harq_llr_sys_rd_en_o       (harq_llr_sys_rd_en),
+      .harq_llr_sys_rd_offset_o   (harq_llr_sys_rd_offset),
+      .llr_harq_sys_rd_data_i     (llr_ldr_sys_rd_data_i),
+      .harq_llr_par_wr_en_o       (harq_llr_par_wr_en),
+      .harq_llr_par_wr_offset_o   (harq_llr_par_wr_offset),
+      .harq_llr_par_wr_data_o     (harq_llr_par_wr_data),
+      .harq_llr_par_wr_mask_o     (harq_llr_par_wr_mask),
+      .harq_llr_par_rd_en_o       (harq_llr_par_rd_en),
+      .harq_llr_par_rd_offset_o   (harq_llr_par_rd_offset),
+      .llr_harq_par_rd_data_i     (llr_ldr_par_rd_data_i),
+      .harq_llr_tail_wr_en_o      (harq_llr_tail_wr_en),
+      .harq_llr_tail_wr_index_o   (harq_llr_tail_wr_index),
+      .harq_llr_tail_wr_data_o    (harq_llr_tail_wr_data),
+      .llr_harq_tail_i            (llr_ldr_tail_i)
   );
 
   kfec_rr_walk #(
       .MAX_E(MAX_E)
   ) u_walk (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .walk_start_i        (walk_start),
-      .block_i             (blk_q),
-      .drop_i              (blk_drop),
-      .walk_done_o         (walk_done),
-      .walk_busy_o         (walk_busy),
-      .walk_stage_rd_en_o  (walk_stage_rd_en),
-      .walk_stage_rd_addr_o(walk_stage_rd_addr),
-      .stage_walk_rd_data_i(stage_walk_rd_data),
-      .walk_llr_rd_en_o    (walk_llr_rd_en),
-      .walk_llr_rd_sel_o   (walk_llr_rd_sel),
-      .walk_llr_rd_bank_o  (walk_llr_rd_bank),
-      .walk_llr_rd_offset_o(walk_llr_rd_offset),
-      .llr_walk_rd_data_i  (llr_ldr_rd_data_i),
-      .walk_llr_wr_en_o    (walk_llr_wr_en),
-      .walk_llr_wr_sel_o   (walk_llr_wr_sel),
-      .walk_llr_wr_bank_o  (walk_llr_wr_bank),
-      .walk_llr_wr_offset_o(walk_llr_wr_offset),
-      .walk_llr_wr_data_o  (walk_llr_wr_data),
-      .walk_llr_wr_mask_o  (walk_llr_wr_mask)
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .walk_start_i            (walk_start),
+      .block_i                 (blk_q),
+      .drop_i                  (blk_drop),
+      .walk_done_o             (walk_done),
+      .walk_busy_o             (walk_busy),
+      .walk_stage_rd_en_o      (walk_stage_rd_en),
+      .walk_stage_rd_addr_o    (walk_stage_rd_addr),
+      .stage_walk_rd_data_i    (stage_walk_rd_data),
+      .walk_llr_sys_rd_en_o    (walk_llr_sys_rd_en),
+      .walk_llr_sys_rd_offset_o(walk_llr_sys_rd_offset),
+      .llr_walk_sys_rd_data_i  (llr_ldr_sys_rd_data_i),
+      .walk_llr_par_rd_en_o    (walk_llr_par_rd_en),
+      .walk_llr_par_rd_offset_o(walk_llr_par_rd_offset),
+      .llr_walk_par_rd_data_i  (llr_ldr_par_rd_data_i),
+      .walk_llr_sys_wr_en_o    (walk_llr_sys_wr_en),
+      .walk_llr_sys_wr_offset_o(walk_llr_sys_wr_offset),
+      .walk_llr_sys_wr_data_o  (walk_llr_sys_wr_data),
+      .walk_llr_par_wr_en_o    (walk_llr_par_wr_en),
+      .walk_llr_par_wr_offset_o(walk_llr_par_wr_offset),
+      .walk_llr_par_wr_data_o  (walk_llr_par_wr_data),
+      .walk_llr_par_wr_mask_o  (walk_llr_par_wr_mask),
+      .walk_llr_tail_wr_en_o   (walk_llr_tail_wr_en),
+      .walk_llr_tail_wr_index_o(walk_llr_tail_wr_index),
+      .walk_llr_tail_wr_data_o (walk_llr_tail_wr_data),
+      .llr_walk_tail_i         (llr_ldr_tail_i)
   );
 
   // LLR BUFFER PORTS
-  // The walk and the HARQ unit never run at once, so the enables select.
-  assign ldr_llr_wr_en_o     = walk_llr_wr_en || harq_llr_wr_en;
-  assign ldr_llr_wr_half_o   = blk_half_q;
-  assign ldr_llr_wr_sel_o    = walk_llr_wr_en ? walk_llr_wr_sel : harq_llr_wr_sel;
-  assign ldr_llr_wr_bank_o   = walk_llr_wr_en ? walk_llr_wr_bank : harq_llr_wr_bank;
-  assign ldr_llr_wr_offset_o = walk_llr_wr_en ? walk_llr_wr_offset : harq_llr_wr_offset;
-  assign ldr_llr_wr_data_o   = walk_llr_wr_en ? walk_llr_wr_data : harq_llr_wr_data;
-  assign ldr_llr_wr_mask_o   = walk_llr_wr_en ? walk_llr_wr_mask : harq_llr_wr_mask;
-  assign ldr_llr_rd_en_o     = walk_llr_rd_en || harq_llr_rd_en;
-  assign ldr_llr_rd_half_o   = blk_half_q;
-  assign ldr_llr_rd_sel_o    = walk_llr_rd_en ? walk_llr_rd_sel : harq_llr_rd_sel;
-  assign ldr_llr_rd_bank_o   = walk_llr_rd_en ? walk_llr_rd_bank : harq_llr_rd_bank;
-  assign ldr_llr_rd_offset_o = walk_llr_rd_en ? walk_llr_rd_offset : harq_llr_rd_offset;
+  // The walk and the HARQ unit never run at once, so each bank's enables select.
+  assign ldr_llr_half_o = blk_half_q;
+
+  always_comb begin
+    for (int unsigned j = 0; j < LLR_BANKS; j++) begin
+      ldr_llr_sys_wr_en_o[j] = walk_llr_sys_wr_en[j] || harq_llr_sys_wr_en[j];
+      ldr_llr_sys_wr_offset_o[j] = walk_llr_sys_wr_en[j] ? walk_llr_sys_wr_offset[j]
+          : harq_llr_sys_wr_offset[j];
+      ldr_llr_sys_wr_data_o[j] = walk_llr_sys_wr_en[j] ? walk_llr_sys_wr_data[j]
+          : harq_llr_sys_wr_data[j];
+      ldr_llr_sys_rd_en_o[j] = walk_llr_sys_rd_en[j] || harq_llr_sys_rd_en[j];
+      ldr_llr_sys_rd_offset_o[j] = walk_llr_sys_rd_en[j] ? walk_llr_sys_rd_offset[j]
+          : harq_llr_sys_rd_offset[j];
+      ldr_llr_par_wr_en_o[j] = walk_llr_par_wr_en[j] || harq_llr_par_wr_en[j];
+      ldr_llr_par_wr_offset_o[j] = walk_llr_par_wr_en[j] ? walk_llr_par_wr_offset[j]
+          : harq_llr_par_wr_offset[j];
+      ldr_llr_par_wr_data_o[j] = walk_llr_par_wr_en[j] ? walk_llr_par_wr_data[j]
+          : harq_llr_par_wr_data[j];
+      ldr_llr_par_wr_mask_o[j] = walk_llr_par_wr_en[j] ? walk_llr_par_wr_mask[j]
+          : harq_llr_par_wr_mask[j];
+      ldr_llr_par_rd_en_o[j] = walk_llr_par_rd_en[j] || harq_llr_par_rd_en[j];
+      ldr_llr_par_rd_offset_o[j] = walk_llr_par_rd_en[j] ? walk_llr_par_rd_offset[j]
+          : harq_llr_par_rd_offset[j];
+    end
+    for (int unsigned p = 0; p < PAIR; p++) begin
+      ldr_llr_tail_wr_en_o[p] = walk_llr_tail_wr_en[p] || harq_llr_tail_wr_en[p];
+      ldr_llr_tail_wr_index_o[p] = walk_llr_tail_wr_en[p] ? walk_llr_tail_wr_index[p]
+          : harq_llr_tail_wr_index[p];
+      ldr_llr_tail_wr_data_o[p] = walk_llr_tail_wr_en[p] ? walk_llr_tail_wr_data[p]
+          : harq_llr_tail_wr_data[p];
+    end
+  end
 
   // CODE-BLOCK RECORD
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -4,56 +4,76 @@
 module kfec_rate_recovery_checker
   import kfec_pkg::*;
   import kfec_rx_pkg::*;
+  import kfec_turbo_pkg::PAIR;
 #(
     parameter  int unsigned STAGE_DEPTH = 64,
     localparam int unsigned STAGE_AW    = $clog2(STAGE_DEPTH),
     localparam int unsigned WB_COUNT_W  = 5
 ) (
-    input logic                            clk_i,
-    input logic                            rst_ni,
-    input logic           [           1:0] llr_ldr_free_i,
-    input logic                            ldr_llr_wr_en_o,
-    input logic                            ldr_llr_wr_half_o,
-    input kfec_llr_sel_e                   ldr_llr_wr_sel_o,
-    input logic                            ldr_llr_wr_bank_o,
-    input logic           [       M_W-1:0] ldr_llr_wr_offset_o,
-    input logic                            ldr_llr_rd_en_o,
-    input logic                            ldr_llr_rd_half_o,
-    input kfec_llr_sel_e                   ldr_llr_rd_sel_o,
-    input logic                            ldr_llr_rd_bank_o,
-    input logic           [       M_W-1:0] ldr_llr_rd_offset_o,
-    input logic                            ldr_dec_cb_valid_o,
-    input logic                            dec_ldr_cb_ready_i,
-    input kfec_cb_t                        ldr_dec_cb_o,
-    input logic                            rx_dma_harq_rd_req_valid_o,
-    input logic                            rx_dma_harq_wr_req_valid_o,
-    input logic                            dma_rx_harq_wr_req_ready_i,
-    input logic                            dma_rx_harq_wr_done_valid_i,
-    input logic                            ldr_out_job_valid_o,
-    input logic                            out_ldr_job_pop_i,
-    input logic           [WB_COUNT_W-1:0] wb_pending_q,
-    input kfec_rx_block_t                  blk_q,
-    input logic                            blk_empty_q,
-    input logic                            walk_busy,
-    input logic                            harq_busy,
-    input logic                            walk_llr_rd_en,
-    input logic                            walk_llr_wr_en,
-    input logic                            harq_llr_rd_en,
-    input logic                            harq_llr_wr_en,
-    input logic                            gather_stage_wr_en,
-    input logic           [  STAGE_AW-1:0] gather_stage_wr_addr,
-    input logic                            walk_stage_rd_en,
-    input logic           [  STAGE_AW-1:0] walk_stage_rd_addr,
-    input logic                            staging_full_q,
-    input logic                            gather_busy
+    input logic                                              clk_i,
+    input logic                                              rst_ni,
+    input logic           [           1:0]                   llr_ldr_free_i,
+    input logic                                              ldr_llr_half_o,
+    input logic           [ LLR_BANKS-1:0]                   ldr_llr_sys_wr_en_o,
+    input logic           [ LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_sys_wr_offset_o,
+    input logic           [ LLR_BANKS-1:0]                   ldr_llr_sys_rd_en_o,
+    input logic           [ LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_sys_rd_offset_o,
+    input logic           [ LLR_BANKS-1:0]                   ldr_llr_par_wr_en_o,
+    input logic           [ LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_par_wr_offset_o,
+    input logic           [ LLR_BANKS-1:0]                   ldr_llr_par_rd_en_o,
+    input logic           [ LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_par_rd_offset_o,
+    input logic           [      PAIR-1:0]                   ldr_llr_tail_wr_en_o,
+    input logic                                              ldr_dec_cb_valid_o,
+    input logic                                              dec_ldr_cb_ready_i,
+    input kfec_cb_t                                          ldr_dec_cb_o,
+    input logic                                              rx_dma_harq_rd_req_valid_o,
+    input logic                                              rx_dma_harq_wr_req_valid_o,
+    input logic                                              dma_rx_harq_wr_req_ready_i,
+    input logic                                              dma_rx_harq_wr_done_valid_i,
+    input logic                                              ldr_out_job_valid_o,
+    input logic                                              out_ldr_job_pop_i,
+    input logic           [WB_COUNT_W-1:0]                   wb_pending_q,
+    input kfec_rx_block_t                                    blk_q,
+    input logic                                              blk_empty_q,
+    input logic                                              walk_busy,
+    input logic                                              harq_busy,
+    input logic           [ LLR_BANKS-1:0]                   walk_llr_sys_wr_en,
+    input logic           [ LLR_BANKS-1:0]                   walk_llr_sys_rd_en,
+    input logic           [ LLR_BANKS-1:0]                   walk_llr_par_wr_en,
+    input logic           [ LLR_BANKS-1:0]                   walk_llr_par_rd_en,
+    input logic           [      PAIR-1:0]                   walk_llr_tail_wr_en,
+    input logic           [ LLR_BANKS-1:0]                   harq_llr_sys_wr_en,
+    input logic           [ LLR_BANKS-1:0]                   harq_llr_sys_rd_en,
+    input logic           [ LLR_BANKS-1:0]                   harq_llr_par_wr_en,
+    input logic           [ LLR_BANKS-1:0]                   harq_llr_par_rd_en,
+    input logic           [      PAIR-1:0]                   harq_llr_tail_wr_en,
+    input logic                                              gather_stage_wr_en,
+    input logic           [  STAGE_AW-1:0]                   gather_stage_wr_addr,
+    input logic                                              walk_stage_rd_en,
+    input logic           [  STAGE_AW-1:0]                   walk_stage_rd_addr,
+    input logic                                              staging_full_q,
+    input logic                                              gather_busy
 );
 
   logic check_q;
-  logic [K_W-1:0] blk_half_k;  // M = ceil(K/2) of the block in the buffer
-  logic [K_W-1:0] empty_half_k;
+  logic [K_W-1:0] blk_offsets;  // ceil(M/2), M = ceil(K/2) of the block in the buffer
+  logic [K_W-1:0] empty_offsets;
+  logic [K_W-1:0] wr_offsets;
+  logic ldr_llr_wr_any;
+  logic ldr_llr_rd_any;
+  logic walk_llr_any;
+  logic harq_llr_any;
 
-  assign blk_half_k   = (blk_q.k + K_W'(1)) >> 1;
-  assign empty_half_k = K_W'(EMPTY_K / 2);
+  assign blk_offsets = (((blk_q.k + K_W'(1)) >> 1) + K_W'(1)) >> 1;
+  assign empty_offsets = K_W'(EMPTY_K / 4);
+  assign wr_offsets = blk_empty_q ? empty_offsets : blk_offsets;
+  assign ldr_llr_wr_any = (|ldr_llr_sys_wr_en_o) || (|ldr_llr_par_wr_en_o)
+      || (|ldr_llr_tail_wr_en_o);
+  assign ldr_llr_rd_any = (|ldr_llr_sys_rd_en_o) || (|ldr_llr_par_rd_en_o);
+  assign walk_llr_any = (|walk_llr_sys_wr_en) || (|walk_llr_sys_rd_en) || (|walk_llr_par_wr_en)
+      || (|walk_llr_par_rd_en) || (|walk_llr_tail_wr_en);
+  assign harq_llr_any = (|harq_llr_sys_wr_en) || (|harq_llr_sys_rd_en) || (|harq_llr_par_wr_en)
+      || (|harq_llr_par_rd_en) || (|harq_llr_tail_wr_en);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -79,15 +99,15 @@ module kfec_rate_recovery_checker
   // been offered.
   a_write_own_half :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
-    ldr_llr_wr_en_o |-> llr_ldr_free_i[ldr_llr_wr_half_o]
-      && !(ldr_dec_cb_valid_o && (ldr_dec_cb_o.half == ldr_llr_wr_half_o)))
-  else $error("loader writes LLR half %0d that it does not own", ldr_llr_wr_half_o);
+    ldr_llr_wr_any |-> llr_ldr_free_i[ldr_llr_half_o]
+      && !(ldr_dec_cb_valid_o && (ldr_dec_cb_o.half == ldr_llr_half_o)))
+  else $error("loader writes LLR half %0d that it does not own", ldr_llr_half_o);
 
   a_read_own_half :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
-    ldr_llr_rd_en_o |-> llr_ldr_free_i[ldr_llr_rd_half_o]
-      && !(ldr_dec_cb_valid_o && (ldr_dec_cb_o.half == ldr_llr_rd_half_o)))
-  else $error("loader reads LLR half %0d that it does not own", ldr_llr_rd_half_o);
+    ldr_llr_rd_any |-> llr_ldr_free_i[ldr_llr_half_o]
+      && !(ldr_dec_cb_valid_o && (ldr_dec_cb_o.half == ldr_llr_half_o)))
+  else $error("loader reads LLR half %0d that it does not own", ldr_llr_half_o);
 
   a_offer_own_half :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
@@ -96,22 +116,24 @@ module kfec_rate_recovery_checker
 
   a_one_user :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
-    !(walk_busy && harq_busy) && !(walk_llr_wr_en && harq_llr_wr_en)
-      && !(walk_llr_rd_en && harq_llr_rd_en))
+    !(walk_busy && harq_busy) && !(walk_llr_any && harq_llr_any))
   else $error("walk and HARQ unit use the LLR buffer at once");
 
   // BUFFER ADDRESSES
-  a_write_offset :
-  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
-    ldr_llr_wr_en_o |-> (ldr_llr_wr_sel_o == LLR_SEL_TAIL) ? (ldr_llr_wr_offset_o < M_W'(TAIL_LLRS))
-      : (ldr_llr_wr_offset_o < M_W'(blk_empty_q ? empty_half_k : blk_half_k)))
-  else $error("loader write offset %0d out of the block", ldr_llr_wr_offset_o);
+  // Each bank holds ceil(M/2) offsets of the block; a dropped block is cleared as K = 40.
+  for (genvar j = 0; j < LLR_BANKS; j++) begin : g_bank
+    a_write_offset :
+    assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
+      (!ldr_llr_sys_wr_en_o[j] || K_W'(ldr_llr_sys_wr_offset_o[j]) < wr_offsets)
+        && (!ldr_llr_par_wr_en_o[j] || K_W'(ldr_llr_par_wr_offset_o[j]) < wr_offsets))
+    else $error("loader write of bank %0d out of the block", j);
 
-  a_read_offset :
-  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
-    ldr_llr_rd_en_o |-> (ldr_llr_rd_sel_o == LLR_SEL_TAIL) ? (ldr_llr_rd_offset_o < M_W'(TAIL_LLRS))
-      : (ldr_llr_rd_offset_o < M_W'(blk_half_k)))
-  else $error("loader read offset %0d out of the block", ldr_llr_rd_offset_o);
+    a_read_offset :
+    assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
+      (!ldr_llr_sys_rd_en_o[j] || K_W'(ldr_llr_sys_rd_offset_o[j]) < blk_offsets)
+        && (!ldr_llr_par_rd_en_o[j] || K_W'(ldr_llr_par_rd_offset_o[j]) < blk_offsets))
+    else $error("loader read of bank %0d out of the block", j);
+  end
 
   // HARQ ORDER
   // AXI4 does not order a read behind a write, so a HARQ gather waits until
@@ -211,16 +233,16 @@ bind kfec_rate_recovery kfec_rate_recovery_checker #(
     .clk_i                      (clk_i),
     .rst_ni                     (rst_ni),
     .llr_ldr_free_i             (llr_ldr_free_i),
-    .ldr_llr_wr_en_o            (ldr_llr_wr_en_o),
-    .ldr_llr_wr_half_o          (ldr_llr_wr_half_o),
-    .ldr_llr_wr_sel_o           (ldr_llr_wr_sel_o),
-    .ldr_llr_wr_bank_o          (ldr_llr_wr_bank_o),
-    .ldr_llr_wr_offset_o        (ldr_llr_wr_offset_o),
-    .ldr_llr_rd_en_o            (ldr_llr_rd_en_o),
-    .ldr_llr_rd_half_o          (ldr_llr_rd_half_o),
-    .ldr_llr_rd_sel_o           (ldr_llr_rd_sel_o),
-    .ldr_llr_rd_bank_o          (ldr_llr_rd_bank_o),
-    .ldr_llr_rd_offset_o        (ldr_llr_rd_offset_o),
+    .ldr_llr_half_o             (ldr_llr_half_o),
+    .ldr_llr_sys_wr_en_o        (ldr_llr_sys_wr_en_o),
+    .ldr_llr_sys_wr_offset_o    (ldr_llr_sys_wr_offset_o),
+    .ldr_llr_sys_rd_en_o        (ldr_llr_sys_rd_en_o),
+    .ldr_llr_sys_rd_offset_o    (ldr_llr_sys_rd_offset_o),
+    .ldr_llr_par_wr_en_o        (ldr_llr_par_wr_en_o),
+    .ldr_llr_par_wr_offset_o    (ldr_llr_par_wr_offset_o),
+    .ldr_llr_par_rd_en_o        (ldr_llr_par_rd_en_o),
+    .ldr_llr_par_rd_offset_o    (ldr_llr_par_rd_offset_o),
+    .ldr_llr_tail_wr_en_o       (ldr_llr_tail_wr_en_o),
     .ldr_dec_cb_valid_o         (ldr_dec_cb_valid_o),
     .dec_ldr_cb_ready_i         (dec_ldr_cb_ready_i),
     .ldr_dec_cb_o               (ldr_dec_cb_o),
@@ -235,10 +257,16 @@ bind kfec_rate_recovery kfec_rate_recovery_checker #(
     .blk_empty_q                (blk_empty_q),
     .walk_busy                  (walk_busy),
     .harq_busy                  (harq_busy),
-    .walk_llr_rd_en             (walk_llr_rd_en),
-    .walk_llr_wr_en             (walk_llr_wr_en),
-    .harq_llr_rd_en             (harq_llr_rd_en),
-    .harq_llr_wr_en             (harq_llr_wr_en),
+    .walk_llr_sys_wr_en         (walk_llr_sys_wr_en),
+    .walk_llr_sys_rd_en         (walk_llr_sys_rd_en),
+    .walk_llr_par_wr_en         (walk_llr_par_wr_en),
+    .walk_llr_par_rd_en         (walk_llr_par_rd_en),
+    .walk_llr_tail_wr_en        (walk_llr_tail_wr_en),
+    .harq_llr_sys_wr_en         (harq_llr_sys_wr_en),
+    .harq_llr_sys_rd_en         (harq_llr_sys_rd_en),
+    .harq_llr_par_wr_en         (harq_llr_par_wr_en),
+    .harq_llr_par_rd_en         (harq_llr_par_rd_en),
+    .harq_llr_tail_wr_en        (harq_llr_tail_wr_en),
     .gather_stage_wr_en         (gather_stage_wr_en),
     .gather_stage_wr_addr       (gather_stage_wr_addr),
     .walk_stage_rd_en           (walk_stage_rd_en),

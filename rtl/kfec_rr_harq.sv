@@ -2,6 +2,7 @@
 module kfec_rr_harq
   import kfec_pkg::*;
   import kfec_rx_pkg::*;
+  import kfec_turbo_pkg::PAIR;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -31,31 +32,41 @@ module kfec_rr_harq
     output logic rx_dma_harq_wr_beat_valid_o,
     input logic dma_rx_harq_wr_beat_ready_i,
     output kfec_dma_wr_beat_t rx_dma_harq_wr_beat_o,
-    // LLR buffer
-    output logic harq_llr_rd_en_o,
-    output kfec_llr_sel_e harq_llr_rd_sel_o,
-    output logic harq_llr_rd_bank_o,
-    output logic [M_W-1:0] harq_llr_rd_offset_o,
-    input logic [2*LLR_W-1:0] llr_harq_rd_data_i,
-    output logic harq_llr_wr_en_o,
-    output kfec_llr_sel_e harq_llr_wr_sel_o,
-    output logic harq_llr_wr_bank_o,
-    output logic [M_W-1:0] harq_llr_wr_offset_o,
-    output logic [2*LLR_W-1:0] harq_llr_wr_data_o,
-    output logic [1:0] harq_llr_wr_mask_o
+    // LLR buffer, systematic banks
+    output logic [LLR_BANKS-1:0] harq_llr_sys_wr_en_o,
+    output logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] harq_llr_sys_wr_offset_o,
+    output logic [LLR_BANKS-1:0][LLR_W-1:0] harq_llr_sys_wr_data_o,
+    output logic [LLR_BANKS-1:0] harq_llr_sys_rd_en_o,
+    output logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] harq_llr_sys_rd_offset_o,
+    input logic [LLR_BANKS-1:0][LLR_W-1:0] llr_harq_sys_rd_data_i,
+    // LLR buffer, parity banks
+    output logic [LLR_BANKS-1:0] harq_llr_par_wr_en_o,
+    output logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] harq_llr_par_wr_offset_o,
+    output logic [LLR_BANKS-1:0][2*LLR_W-1:0] harq_llr_par_wr_data_o,
+    output logic [LLR_BANKS-1:0][1:0] harq_llr_par_wr_mask_o,
+    output logic [LLR_BANKS-1:0] harq_llr_par_rd_en_o,
+    output logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] harq_llr_par_rd_offset_o,
+    input logic [LLR_BANKS-1:0][2*LLR_W-1:0] llr_harq_par_rd_data_i,
+    // LLR buffer, tail flops
+    output logic [PAIR-1:0] harq_llr_tail_wr_en_o,
+    output logic [PAIR-1:0][TAIL_INDEX_W-1:0] harq_llr_tail_wr_index_o,
+    output logic [PAIR-1:0][LLR_W-1:0] harq_llr_tail_wr_data_o,
+    input logic [TAIL_LLRS-1:0][LLR_W-1:0] llr_harq_tail_i
 );
 
-  localparam int unsigned BUF_BYTES = 16;
-  localparam int unsigned BUF_W = 8 * BUF_BYTES;
-  localparam int unsigned COUNT_W = $clog2(BUF_BYTES + 1);
+  localparam int unsigned GATHER_BYTES = 16;
+  localparam int unsigned GATHER_W = 8 * GATHER_BYTES;
+  localparam int unsigned GATHER_COUNT_W = $clog2(GATHER_BYTES + 1);
+  localparam int unsigned WB_BYTES = 32;
+  localparam int unsigned WB_W = 8 * WB_BYTES;
+  localparam int unsigned WB_COUNT_W = $clog2(WB_BYTES + 1);
   localparam int unsigned BEAT_BYTES = AXI_DATA_W / 8;
+  localparam int unsigned PAIR_BYTES = 3 * PAIR;  // Ls, Lp1, Lp2 of two positions
   localparam int unsigned TAIL_W = $clog2(TAIL_LLRS + 1);
 
   typedef enum logic [3:0] {
     HARQ_IDLE,
-    HARQ_CLEAR_SYS,
-    HARQ_CLEAR_PAR,
-    HARQ_CLEAR_TAIL,
+    HARQ_CLEAR,
     HARQ_GATHER_WAIT,
     HARQ_GATHER_REQUEST,
     HARQ_GATHER,
@@ -67,91 +78,103 @@ module kfec_rr_harq
 
   typedef enum logic [1:0] {
     READ_NONE,
-    READ_SYS,
-    READ_PAR,
+    READ_PAIR,
     READ_TAIL
   } read_kind_e;
 
   // CONTROL
-  harq_state_e                          state_q;
-  harq_state_e                          state_d;
-  logic                                 block_start;
+  harq_state_e                                       state_q;
+  harq_state_e                                       state_d;
+  logic                                              block_start;
 
-  // POSITION
-  logic              [         K_W-1:0] pos_k_q;
-  logic                                 pos_bank_q;
-  logic              [         M_W-1:0] pos_offset_q;
-  logic                                 pos_phase_q;  // 0: systematic word, 1: parity word
-  logic                                 pos_tail_q;  // positions done, tail LLRs next
-  logic              [      TAIL_W-1:0] tail_q;
-  logic                                 pos_last;
-  logic                                 pos_filler;
-  logic                                 pos_step;
-  logic                                 tail_step;
-  logic                                 tails_done;
-  logic              [         K_W-1:0] half_k;
+  // BLOCK SIZES
+  logic              [           K_W-1:0]            half_m;  // M = ceil(K/2)
+  logic              [  LLR_OFFSET_W-1:0]            clear_last;  // ceil(M/2) - 1
+  logic              [  LLR_OFFSET_W-1:0]            half_pair_last;  // M/2 - 1, turbo only
+
+  // POSITION PAIR
+  // Positions k = 2j and 2j + 1 lie in banks 2h and 2h + 1 at one offset, because the
+  // turbo M is even.
+  logic              [  LLR_OFFSET_W-1:0]            pair_offset_q;
+  logic                                              pair_half_q;
+  logic              [           K_W-1:0]            pair_k_q;  // k of the even position
+  logic                                              pair_tail_q;  // positions done, tail next
+  logic                                              rows_done_q;  // clear of the banks done
+  logic              [        TAIL_W-1:0]            tail_q;
+  logic                                              pair_last;
+  logic                                              pair_step;
+  logic                                              tail_step;
+  logic                                              tail_last;
+  logic                                              tails_done;
+  logic              [          PAIR-1:0]            pair_filler;
+
+  // CLEAR
+  logic                                              clear_rows;
+  logic                                              clear_end;
+  logic              [     LLR_BANKS-1:0]            clear_filler;
 
   // REGION LENGTH
-  logic              [  HARQ_LEN_W-1:0] region_bytes;  // 3 K + 12
-  logic              [  HARQ_LEN_W-1:0] region_padded;
-  kfec_dma_req_t                        rd_req_q;
-  kfec_dma_req_t                        wr_req_q;
+  logic              [    HARQ_LEN_W-1:0]            region_bytes;  // 3 K + 12
+  logic              [    HARQ_LEN_W-1:0]            region_padded;
+  kfec_dma_req_t                                     rd_req_q;
+  kfec_dma_req_t                                     wr_req_q;
 
   // HARQ GATHER
-  logic              [       BUF_W-1:0] gbuf_q;
-  logic              [     COUNT_W-1:0] gcount_q;
-  logic                                 glast_q;
-  logic                                 gerr_q;
-  logic                                 gbeat_accept;
-  logic              [     COUNT_W-1:0] gpop;
-  logic              [     COUNT_W-1:0] gcount_mid;
-  logic                                 gop_ready;
-  logic                                 gop;
-  logic                                 gather_end;
+  logic              [      GATHER_W-1:0]            gbuf_q;
+  logic              [GATHER_COUNT_W-1:0]            gcount_q;
+  logic                                              glast_q;
+  logic                                              gerr_q;
+  logic                                              gbeat_accept;
+  logic              [GATHER_COUNT_W-1:0]            gpop;
+  logic              [GATHER_COUNT_W-1:0]            gcount_mid;
+  logic                                              gop_ready;
+  logic                                              gop;
+  logic                                              gather_end;
+  logic              [          PAIR-1:0][LLR_W-1:0] gather_ls;
+  logic              [          PAIR-1:0][LLR_W-1:0] gather_lp1;
+  logic              [          PAIR-1:0][LLR_W-1:0] gather_lp2;
 
   // WRITE-BACK
-  logic                                 rd_issue;
-  read_kind_e                           rd_kind;
-  read_kind_e                           rd_kind_s1_q;
-  read_kind_e                           rd_kind_s2_q;
-  logic              [     2*LLR_W-1:0] rd_data_s2_q;
-  logic              [       LLR_W-1:0] ls_q;
-  logic              [       BUF_W-1:0] wbuf_q;
-  logic              [     COUNT_W-1:0] wcount_q;
-  logic              [     COUNT_W-1:0] winflight_q;
-  logic              [             1:0] wpush_n;
-  logic              [            23:0] wpush_bytes;
-  logic              [     COUNT_W-1:0] wpop;
-  logic              [     COUNT_W-1:0] wcount_mid;
-  logic                                 wreads_done;
-  logic                                 wspace;
-  logic                                 wslot_valid_q;
-  kfec_dma_wr_beat_t                    wslot_q;
-  logic                                 wslot_free;
-  logic                                 wslot_load;
-  logic              [HARQ_BEATS_W-1:0] wbeats_left_q;
+  logic                                              rd_issue;
+  read_kind_e                                        rd_kind;
+  read_kind_e                                        rd_kind_s1_q;
+  read_kind_e                                        rd_kind_s2_q;
+  logic                                              rd_half_s1_q;
+  logic                                              rd_half_s2_q;
+  logic              [        TAIL_W-1:0]            rd_tail_s1_q;
+  logic              [        TAIL_W-1:0]            rd_tail_s2_q;
+  logic              [          PAIR-1:0][LLR_W-1:0] wb_ls;
+  logic              [          PAIR-1:0][LLR_W-1:0] wb_lp1;
+  logic              [          PAIR-1:0][LLR_W-1:0] wb_lp2;
+  logic              [          PAIR-1:0][LLR_W-1:0] wb_tail;
+  logic              [          WB_W-1:0]            wbuf_q;
+  logic              [    WB_COUNT_W-1:0]            wcount_q;
+  logic              [    WB_COUNT_W-1:0]            winflight_q;
+  logic              [    WB_COUNT_W-1:0]            wissue_n;
+  logic              [    WB_COUNT_W-1:0]            wpush_n;
+  logic              [  8*PAIR_BYTES-1:0]            wpush_bytes;
+  logic              [    WB_COUNT_W-1:0]            wpop;
+  logic              [    WB_COUNT_W-1:0]            wcount_mid;
+  logic                                              wreads_done;
+  logic                                              wspace;
+  logic                                              wslot_valid_q;
+  kfec_dma_wr_beat_t                                 wslot_q;
+  logic                                              wslot_free;
+  logic                                              wslot_load;
+  logic              [  HARQ_BEATS_W-1:0]            wbeats_left_q;
 
   // SEQUENCE
   assign block_start = init_start_i || wb_start_i;
-  assign tails_done  = (tail_q == TAIL_W'(TAIL_LLRS));
 
   always_comb begin
     state_d = state_q;
     unique case (state_q)
       HARQ_IDLE: begin
-        if (init_start_i) state_d = block_i.combine ? HARQ_GATHER_WAIT : HARQ_CLEAR_SYS;
+        if (init_start_i) state_d = block_i.combine ? HARQ_GATHER_WAIT : HARQ_CLEAR;
         else if (wb_start_i) state_d = HARQ_WB_REQUEST;
       end
-      HARQ_CLEAR_SYS: begin
-        if (drop_i) state_d = HARQ_INIT_DONE;
-        else if (pos_last) state_d = HARQ_CLEAR_PAR;
-      end
-      HARQ_CLEAR_PAR: begin
-        if (drop_i) state_d = HARQ_INIT_DONE;
-        else if (pos_last) state_d = HARQ_CLEAR_TAIL;
-      end
-      HARQ_CLEAR_TAIL: begin
-        if (drop_i || (tail_q == TAIL_W'(TAIL_LLRS - 1))) state_d = HARQ_INIT_DONE;
+      HARQ_CLEAR: begin
+        if (drop_i || clear_end) state_d = HARQ_INIT_DONE;
       end
       HARQ_GATHER_WAIT: begin
         if (drop_i) state_d = HARQ_INIT_DONE;
@@ -184,30 +207,34 @@ module kfec_rr_harq
   end
 
   assign init_done_o = (state_q == HARQ_INIT_DONE);
-  assign init_err_o  = gerr_q;
-  assign wb_done_o   = (state_q == HARQ_WB_DONE);
+  assign init_err_o = gerr_q;
+  assign wb_done_o = (state_q == HARQ_WB_DONE);
   assign harq_busy_o = (state_q != HARQ_IDLE);
 
-  // POSITION
-  // Positions run in decoder order, k = 0 to K - 1, with bank = k >= M and
-  // M = ceil(K/2), as an odd convolutional K needs.
-  assign half_k      = (block_i.k + K_W'(1)) >> 1;
-  assign pos_last    = (pos_k_q == block_i.k - K_W'(1));
-  assign pos_filler  = (pos_k_q < K_W'(block_i.filler));
+  // BLOCK SIZES
+  assign half_m = (block_i.k + K_W'(1)) >> 1;
+  assign clear_last = LLR_OFFSET_W'(((half_m + K_W'(1)) >> 1) - K_W'(1));
+  assign half_pair_last = LLR_OFFSET_W'((half_m >> 1) - K_W'(1));
+
+  // POSITION PAIR
+  assign pair_last = (pair_k_q == block_i.k - K_W'(PAIR));
+  assign tail_last = (tail_q == TAIL_W'(TAIL_LLRS - PAIR));
+  assign tails_done = (tail_q == TAIL_W'(TAIL_LLRS));
+  assign pair_filler[0] = (pair_k_q < K_W'(block_i.filler));
+  assign pair_filler[1] = (pair_k_q + K_W'(1) < K_W'(block_i.filler));
 
   always_comb begin
-    pos_step  = 1'b0;
+    pair_step = 1'b0;
     tail_step = 1'b0;
     unique case (state_q)
-      HARQ_CLEAR_SYS, HARQ_CLEAR_PAR: pos_step = 1'b1;
-      HARQ_CLEAR_TAIL: tail_step = 1'b1;
+      HARQ_CLEAR: tail_step = !tails_done;
       HARQ_GATHER: begin
-        pos_step  = gop && !pos_tail_q && pos_phase_q;
-        tail_step = gop && pos_tail_q;
+        pair_step = gop && !pair_tail_q;
+        tail_step = gop && pair_tail_q;
       end
       HARQ_WB: begin
-        pos_step  = rd_issue && !pos_tail_q && pos_phase_q;
-        tail_step = rd_issue && pos_tail_q;
+        pair_step = rd_issue && !pair_tail_q;
+        tail_step = rd_issue && pair_tail_q;
       end
       default: ;
     endcase
@@ -215,36 +242,27 @@ module kfec_rr_harq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pos_k_q      <= '0;
-      pos_bank_q   <= 1'b0;
-      pos_offset_q <= '0;
-      pos_tail_q   <= 1'b0;
-    end else if (block_start || (pos_step && pos_last)) begin
-      pos_k_q      <= '0;
-      pos_bank_q   <= 1'b0;
-      pos_offset_q <= '0;
-      pos_tail_q   <= !block_start && (state_q != HARQ_CLEAR_SYS);
-    end else if (pos_step) begin
-      pos_k_q <= pos_k_q + K_W'(1);
-      if (pos_offset_q == M_W'(half_k - K_W'(1))) begin
-        pos_bank_q   <= 1'b1;
-        pos_offset_q <= '0;
-      end else begin
-        pos_offset_q <= pos_offset_q + M_W'(1);
-      end
-    end
-  end
-
-  // The systematic and the parity word of a position alternate in the HARQ
-  // gather and the write-back.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pos_phase_q <= 1'b0;
+      pair_offset_q <= '0;
+      pair_half_q   <= 1'b0;
+      pair_k_q      <= '0;
+      pair_tail_q   <= 1'b0;
     end else if (block_start) begin
-      pos_phase_q <= 1'b0;
-    end else if (((state_q == HARQ_GATHER) && gop && !pos_tail_q)
-        || ((state_q == HARQ_WB) && rd_issue && !pos_tail_q)) begin
-      pos_phase_q <= !pos_phase_q;
+      pair_offset_q <= '0;
+      pair_half_q   <= 1'b0;
+      pair_k_q      <= '0;
+      pair_tail_q   <= 1'b0;
+    end else if (clear_rows) begin
+      pair_offset_q <= pair_offset_q + LLR_OFFSET_W'(1);
+    end else if (pair_step) begin
+      pair_k_q <= pair_k_q + K_W'(PAIR);
+      if (pair_last) begin
+        pair_tail_q <= 1'b1;
+      end else if (!pair_half_q && (pair_offset_q == half_pair_last)) begin
+        pair_half_q   <= 1'b1;
+        pair_offset_q <= '0;
+      end else begin
+        pair_offset_q <= pair_offset_q + LLR_OFFSET_W'(1);
+      end
     end
   end
 
@@ -254,7 +272,33 @@ module kfec_rr_harq
     end else if (block_start) begin
       tail_q <= '0;
     end else if (tail_step) begin
-      tail_q <= tail_q + TAIL_W'(1);
+      tail_q <= tail_q + TAIL_W'(PAIR);
+    end
+  end
+
+  // CLEAR
+  // Every bank clears one offset per cycle, ceil(M/2) offsets in all, and the tail flops
+  // two per cycle alongside. A convolutional M may be odd, so the last offset holds one
+  // position of the segment half in bank 0 of that half only.
+  assign clear_rows = (state_q == HARQ_CLEAR) && !drop_i && !rows_done_q;
+  assign clear_end  = (rows_done_q || (pair_offset_q == clear_last)) && (tails_done || tail_last);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rows_done_q <= 1'b0;
+    end else if (block_start) begin
+      rows_done_q <= 1'b0;
+    end else if (clear_rows && (pair_offset_q == clear_last)) begin
+      rows_done_q <= 1'b1;
+    end
+  end
+
+  // Filler positions of the first block start as Ls = +31.
+  always_comb begin
+    for (int unsigned j = 0; j < LLR_BANKS; j++) begin
+      logic [K_W-1:0] position;
+      position = ((j >= PAIR) ? half_m : '0) + K_W'({pair_offset_q, 1'b0}) + K_W'(j % PAIR);
+      clear_filler[j] = (position < K_W'(block_i.filler));
     end
   end
 
@@ -284,24 +328,23 @@ module kfec_rr_harq
   assign rx_dma_harq_wr_req_o = wr_req_q;
 
   // HARQ GATHER
-  // Beats land in a byte queue; each position takes three bytes over two
-  // cycles (systematic word, then parity word) and each tail LLR one byte.
-  // After a kill or a failed read the remaining beats are only counted off.
-  assign rx_dma_harq_rd_beat_ready_o = (state_q == HARQ_GATHER) && !glast_q
-      && (drop_i || gerr_q || (gcount_q <= COUNT_W'(BUF_BYTES - BEAT_BYTES)));
-  assign gbeat_accept = rx_dma_harq_rd_beat_ready_o && dma_rx_harq_rd_beat_valid_i;
-
-  assign gop_ready = pos_tail_q ? (gcount_q >= COUNT_W'(1)) : (gcount_q >= COUNT_W'(3));
+  // Beats land in a byte queue; a position pair takes six bytes per cycle and the tail LLRs
+  // two. A beat is taken when it fits behind this cycle's pop. After a kill or a failed read
+  // the remaining beats are only counted off.
+  assign gop_ready = (gcount_q >= (pair_tail_q ? GATHER_COUNT_W'(PAIR)
+                                               : GATHER_COUNT_W'(PAIR_BYTES)));
   assign gop = (state_q == HARQ_GATHER) && !drop_i && !gerr_q && !tails_done && gop_ready;
   assign gather_end = glast_q && (tails_done || drop_i || gerr_q || !gop_ready);
 
   always_comb begin
     gpop = '0;
-    if (gop && pos_tail_q) gpop = COUNT_W'(1);
-    else if (gop && pos_phase_q) gpop = COUNT_W'(3);
+    if (gop) gpop = pair_tail_q ? GATHER_COUNT_W'(PAIR) : GATHER_COUNT_W'(PAIR_BYTES);
   end
 
   assign gcount_mid = gcount_q - gpop;
+  assign rx_dma_harq_rd_beat_ready_o = (state_q == HARQ_GATHER) && !glast_q
+      && (drop_i || gerr_q || (gcount_mid <= GATHER_COUNT_W'(GATHER_BYTES - BEAT_BYTES)));
+  assign gbeat_accept = rx_dma_harq_rd_beat_ready_o && dma_rx_harq_rd_beat_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -316,8 +359,9 @@ module kfec_rr_harq
       gerr_q   <= 1'b0;
     end else if ((state_q == HARQ_GATHER) && (gop || gbeat_accept)) begin
       if (gbeat_accept && !drop_i && !gerr_q) begin
-        gbuf_q <= (gbuf_q >> (8 * gpop)) | (BUF_W'(dma_rx_harq_rd_beat_i.data) << (8 * gcount_mid));
-        gcount_q <= gcount_mid + COUNT_W'(BEAT_BYTES);
+        gbuf_q <= (gbuf_q >> (8 * gpop))
+            | (GATHER_W'(dma_rx_harq_rd_beat_i.data) << (8 * gcount_mid));
+        gcount_q <= gcount_mid + GATHER_COUNT_W'(BEAT_BYTES);
       end else begin
         gbuf_q   <= gbuf_q >> (8 * gpop);
         gcount_q <= gcount_mid;
@@ -329,16 +373,28 @@ module kfec_rr_harq
     end
   end
 
+  // Filler positions are forced after the load: systematic +31, parity 1 zero.
+  always_comb begin
+    for (int unsigned p = 0; p < PAIR; p++) begin
+      gather_ls[p]  = pair_filler[p] ? LLR_POS_MAX : llr_from_byte(gbuf_q[8*(3*p)+:8]);
+      gather_lp1[p] = pair_filler[p] ? LLR_W'(0) : llr_from_byte(gbuf_q[8*(3*p+1)+:8]);
+      gather_lp2[p] = llr_from_byte(gbuf_q[8*(3*p+2)+:8]);
+    end
+  end
+
   // WRITE-BACK READS
-  assign wreads_done = pos_tail_q && tails_done;
-  assign wspace = (wcount_q + winflight_q) <= COUNT_W'(BUF_BYTES - 3);
-  assign rd_issue = (state_q == HARQ_WB) && !drop_i && !wreads_done && (pos_phase_q || wspace);
+  // Each read of a pair pushes six bytes two cycles later, so a read waits for room for
+  // the bytes of every read still on its way.
+  assign wreads_done = pair_tail_q && tails_done;
+  assign wspace = (wcount_q + winflight_q) <= WB_COUNT_W'(WB_BYTES - PAIR_BYTES);
+  assign rd_issue = (state_q == HARQ_WB) && !drop_i && !wreads_done && wspace;
 
   always_comb begin
-    rd_kind = READ_NONE;
+    rd_kind  = READ_NONE;
+    wissue_n = '0;
     if (rd_issue) begin
-      if (pos_tail_q) rd_kind = READ_TAIL;
-      else rd_kind = pos_phase_q ? READ_PAR : READ_SYS;
+      rd_kind  = pair_tail_q ? READ_TAIL : READ_PAIR;
+      wissue_n = pair_tail_q ? WB_COUNT_W'(PAIR) : WB_COUNT_W'(PAIR_BYTES);
     end
   end
 
@@ -353,39 +409,53 @@ module kfec_rr_harq
   end
 
   always_ff @(posedge clk_i) begin
-    if (rd_kind_s1_q != READ_NONE) rd_data_s2_q <= llr_harq_rd_data_i;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rd_kind_s2_q == READ_SYS) ls_q <= rd_data_s2_q[LLR_W-1:0];
+    if (rd_kind != READ_NONE) begin
+      rd_half_s1_q <= pair_half_q;
+      rd_tail_s1_q <= tail_q;
+    end
+    if (rd_kind_s1_q != READ_NONE) begin
+      rd_half_s2_q <= rd_half_s1_q;
+      rd_tail_s2_q <= rd_tail_s1_q;
+    end
   end
 
   // WRITE-BACK BYTES
-  // A position gives its three bytes when its parity word arrives.
+  // The tail flops do not change during the write-back, so they are read in the push cycle.
   always_comb begin
-    wpush_n     = 2'd0;
+    for (int unsigned p = 0; p < PAIR; p++) begin
+      wb_ls[p]   = llr_harq_sys_rd_data_i[PAIR*rd_half_s2_q+p];
+      wb_lp1[p]  = llr_harq_par_rd_data_i[PAIR*rd_half_s2_q+p][LLR_W-1:0];
+      wb_lp2[p]  = llr_harq_par_rd_data_i[PAIR*rd_half_s2_q+p][2*LLR_W-1:LLR_W];
+      wb_tail[p] = llr_harq_tail_i[TAIL_INDEX_W'(rd_tail_s2_q)+TAIL_INDEX_W'(p)];
+    end
+  end
+
+  always_comb begin
+    wpush_n     = '0;
     wpush_bytes = '0;
     if (!drop_i) begin
-      if (rd_kind_s2_q == READ_PAR) begin
-        wpush_n = 2'd3;
-        wpush_bytes = {
-          byte_from_llr(rd_data_s2_q[2*LLR_W-1:LLR_W]),
-          byte_from_llr(rd_data_s2_q[LLR_W-1:0]),
-          byte_from_llr(ls_q)
-        };
+      if (rd_kind_s2_q == READ_PAIR) begin
+        wpush_n = WB_COUNT_W'(PAIR_BYTES);
+        for (int unsigned p = 0; p < PAIR; p++) begin
+          wpush_bytes[8*(3*p)+:8]   = byte_from_llr(wb_ls[p]);
+          wpush_bytes[8*(3*p+1)+:8] = byte_from_llr(wb_lp1[p]);
+          wpush_bytes[8*(3*p+2)+:8] = byte_from_llr(wb_lp2[p]);
+        end
       end else if (rd_kind_s2_q == READ_TAIL) begin
-        wpush_n     = 2'd1;
-        wpush_bytes = 24'(byte_from_llr(rd_data_s2_q[LLR_W-1:0]));
+        wpush_n = WB_COUNT_W'(PAIR);
+        for (int unsigned p = 0; p < PAIR; p++) begin
+          wpush_bytes[8*p+:8] = byte_from_llr(wb_tail[p]);
+        end
       end
     end
   end
 
   assign wslot_free = !wslot_valid_q || dma_rx_harq_wr_beat_ready_i;
   assign wslot_load = (state_q == HARQ_WB) && wslot_free && (wbeats_left_q != '0)
-      && (drop_i || (wcount_q >= COUNT_W'(BEAT_BYTES))
+      && (drop_i || (wcount_q >= WB_COUNT_W'(BEAT_BYTES))
       || (wreads_done && (winflight_q == '0) && (wcount_q != '0)));
   assign wpop = (wslot_load && !drop_i)
-      ? ((wcount_q >= COUNT_W'(BEAT_BYTES)) ? COUNT_W'(BEAT_BYTES) : wcount_q) : '0;
+      ? ((wcount_q >= WB_COUNT_W'(BEAT_BYTES)) ? WB_COUNT_W'(BEAT_BYTES) : wcount_q) : '0;
   assign wcount_mid = wcount_q - wpop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -398,12 +468,11 @@ module kfec_rr_harq
       wcount_q    <= '0;
       winflight_q <= '0;
     end else if (state_q == HARQ_WB) begin
-      wbuf_q <= (wbuf_q >> (8 * wpop)) | (BUF_W'(wpush_bytes) << (8 * wcount_mid));
-      wcount_q <= wcount_mid + COUNT_W'(wpush_n);
-      winflight_q <= winflight_q
-          + ((rd_kind == READ_SYS) ? COUNT_W'(3) : (rd_kind == READ_TAIL) ? COUNT_W'(1) : '0)
-          - ((rd_kind_s2_q == READ_PAR) ? COUNT_W'(3)
-          : (rd_kind_s2_q == READ_TAIL) ? COUNT_W'(1) : '0);
+      wbuf_q <= (wbuf_q >> (8 * wpop)) | (WB_W'(wpush_bytes) << (8 * wcount_mid));
+      wcount_q <= wcount_mid + wpush_n;
+      winflight_q <= winflight_q + wissue_n
+          - ((rd_kind_s2_q == READ_PAIR) ? WB_COUNT_W'(PAIR_BYTES)
+          : (rd_kind_s2_q == READ_TAIL) ? WB_COUNT_W'(PAIR) : '0);
     end
   end
 
@@ -433,52 +502,58 @@ module kfec_rr_harq
 
   // LLR BUFFER WRITES
   always_comb begin
-    harq_llr_wr_en_o     = 1'b0;
-    harq_llr_wr_sel_o    = LLR_SEL_SYS;
-    harq_llr_wr_bank_o   = pos_bank_q;
-    harq_llr_wr_offset_o = pos_offset_q;
-    harq_llr_wr_data_o   = '0;
-    harq_llr_wr_mask_o   = 2'b11;
+    harq_llr_sys_wr_en_o     = '0;
+    harq_llr_sys_wr_offset_o = '0;
+    harq_llr_sys_wr_data_o   = '0;
+    harq_llr_par_wr_en_o     = '0;
+    harq_llr_par_wr_offset_o = '0;
+    harq_llr_par_wr_data_o   = '0;
+    harq_llr_par_wr_mask_o   = '1;
+    harq_llr_tail_wr_en_o    = '0;
+    harq_llr_tail_wr_index_o = '0;
+    harq_llr_tail_wr_data_o  = '0;
+    for (int unsigned p = 0; p < PAIR; p++) begin
+      harq_llr_tail_wr_index_o[p] = TAIL_INDEX_W'(tail_q) + TAIL_INDEX_W'(p);
+    end
     unique case (state_q)
-      HARQ_CLEAR_SYS: begin
-        harq_llr_wr_en_o   = 1'b1;
-        harq_llr_wr_data_o = pos_filler ? (2 * LLR_W)'(LLR_POS_MAX) : '0;
-      end
-      HARQ_CLEAR_PAR: begin
-        harq_llr_wr_en_o  = 1'b1;
-        harq_llr_wr_sel_o = LLR_SEL_PAR;
-      end
-      HARQ_CLEAR_TAIL: begin
-        harq_llr_wr_en_o     = 1'b1;
-        harq_llr_wr_sel_o    = LLR_SEL_TAIL;
-        harq_llr_wr_bank_o   = 1'b0;
-        harq_llr_wr_offset_o = M_W'(tail_q);
+      HARQ_CLEAR: begin
+        for (int unsigned j = 0; j < LLR_BANKS; j++) begin
+          harq_llr_sys_wr_en_o[j]     = clear_rows;
+          harq_llr_sys_wr_offset_o[j] = pair_offset_q;
+          harq_llr_sys_wr_data_o[j]   = clear_filler[j] ? LLR_POS_MAX : '0;
+          harq_llr_par_wr_en_o[j]     = clear_rows;
+          harq_llr_par_wr_offset_o[j] = pair_offset_q;
+        end
+        harq_llr_tail_wr_en_o = {PAIR{tail_step && !drop_i}};
       end
       HARQ_GATHER: begin
-        // Filler positions are forced after the load: systematic +31, parity 1 zero.
-        harq_llr_wr_en_o = gop;
-        if (pos_tail_q) begin
-          harq_llr_wr_sel_o    = LLR_SEL_TAIL;
-          harq_llr_wr_bank_o   = 1'b0;
-          harq_llr_wr_offset_o = M_W'(tail_q);
-          harq_llr_wr_data_o   = (2 * LLR_W)'(llr_from_byte(gbuf_q[7:0]));
-        end else if (!pos_phase_q) begin
-          harq_llr_wr_data_o = (2 * LLR_W)'(pos_filler ? LLR_POS_MAX : llr_from_byte(gbuf_q[7:0]));
-        end else begin
-          harq_llr_wr_sel_o = LLR_SEL_PAR;
-          harq_llr_wr_data_o = {
-            llr_from_byte(gbuf_q[23:16]), pos_filler ? LLR_W'(0) : llr_from_byte(gbuf_q[15:8])
-          };
+        for (int unsigned p = 0; p < PAIR; p++) begin
+          harq_llr_sys_wr_en_o[PAIR*pair_half_q+p] = pair_step;
+          harq_llr_sys_wr_offset_o[PAIR*pair_half_q+p] = pair_offset_q;
+          harq_llr_sys_wr_data_o[PAIR*pair_half_q+p] = gather_ls[p];
+          harq_llr_par_wr_en_o[PAIR*pair_half_q+p] = pair_step;
+          harq_llr_par_wr_offset_o[PAIR*pair_half_q+p] = pair_offset_q;
+          harq_llr_par_wr_data_o[PAIR*pair_half_q+p] = {gather_lp2[p], gather_lp1[p]};
+          harq_llr_tail_wr_data_o[p] = llr_from_byte(gbuf_q[8*p+:8]);
         end
+        harq_llr_tail_wr_en_o = {PAIR{tail_step}};
       end
       default: ;
     endcase
   end
 
   // LLR BUFFER READS
-  assign harq_llr_rd_en_o = rd_issue;
-  assign harq_llr_rd_sel_o = pos_tail_q ? LLR_SEL_TAIL : (pos_phase_q ? LLR_SEL_PAR : LLR_SEL_SYS);
-  assign harq_llr_rd_bank_o = pos_tail_q ? 1'b0 : pos_bank_q;
-  assign harq_llr_rd_offset_o = pos_tail_q ? M_W'(tail_q) : pos_offset_q;
+  always_comb begin
+    harq_llr_sys_rd_en_o     = '0;
+    harq_llr_sys_rd_offset_o = '0;
+    harq_llr_par_rd_en_o     = '0;
+    harq_llr_par_rd_offset_o = '0;
+    for (int unsigned p = 0; p < PAIR; p++) begin
+      harq_llr_sys_rd_en_o[PAIR*pair_half_q+p]     = rd_issue && !pair_tail_q;
+      harq_llr_sys_rd_offset_o[PAIR*pair_half_q+p] = pair_offset_q;
+      harq_llr_par_rd_en_o[PAIR*pair_half_q+p]     = rd_issue && !pair_tail_q;
+      harq_llr_par_rd_offset_o[PAIR*pair_half_q+p] = pair_offset_q;
+    end
+  end
 
 endmodule

@@ -2,6 +2,7 @@
 module kfec_rx_path
   import kfec_pkg::*;
   import kfec_rx_pkg::*;
+  import kfec_turbo_pkg::PAIR;
 #(
     parameter  int unsigned MAX_K    = K_MAX,
     parameter  int unsigned MAX_E    = E_MAX,
@@ -56,112 +57,122 @@ module kfec_rx_path
 );
 
   // LOADER TO LLR BUFFER
-  logic              [          1:0]              llr_ldr_free;
-  logic                                           ldr_llr_wr_en;
-  logic                                           ldr_llr_wr_half;
-  kfec_llr_sel_e                                  ldr_llr_wr_sel;
-  logic                                           ldr_llr_wr_bank;
-  logic              [      M_W-1:0]              ldr_llr_wr_offset;
-  logic              [  2*LLR_W-1:0]              ldr_llr_wr_data;
-  logic              [          1:0]              ldr_llr_wr_mask;
-  logic                                           ldr_llr_rd_en;
-  logic                                           ldr_llr_rd_half;
-  kfec_llr_sel_e                                  ldr_llr_rd_sel;
-  logic                                           ldr_llr_rd_bank;
-  logic              [      M_W-1:0]              ldr_llr_rd_offset;
-  logic              [  2*LLR_W-1:0]              llr_ldr_rd_data;
-
-  // LOADER TO DECODER AND OUTPUT
-  logic                                           ldr_dec_cb_valid;
-  logic                                           dec_ldr_cb_ready;
-  kfec_cb_t                                       ldr_dec_cb;
-  logic                                           ldr_out_job_valid;
-  logic                                           out_ldr_job_pop;
-  kfec_rx_job_info_t                              ldr_out_job;
-  logic              [ NUM_TAGS-1:0]              ldr_out_drop;
-  logic              [ NUM_TAGS-1:0]              ldr_out_harq_busy;
-  logic                                           ldr_busy;
-
-  // DECODER SELECT
-  logic                                           cb_to_vit;
-  logic                                           ldr_turbo_cb_valid;
-  logic                                           turbo_ldr_cb_ready;
-  logic                                           ldr_vit_cb_valid;
-  logic                                           vit_ldr_cb_ready;
-  logic                                           turbo_open_q;  // block not handed out
-  logic                                           vit_open_q;
-  logic                                           vit_sel_q;  // Viterbi has the buffer
-
-  // DECODERS TO LLR BUFFER
-  logic                                           turbo_llr_claim;
-  logic                                           turbo_llr_claim_half;
-  logic                                           turbo_llr_release;
-  logic                                           turbo_llr_release_half;
-  logic                                           turbo_llr_rd_en;
-  logic                                           turbo_llr_rd_half;
-  logic              [      M_W-1:0]              turbo_llr_rd_sys_offset;
-  logic              [      M_W-1:0]              turbo_llr_rd_par_offset;
-  logic                                           vit_llr_claim;
-  logic                                           vit_llr_claim_half;
-  logic                                           vit_llr_release;
-  logic                                           vit_llr_release_half;
-  logic                                           vit_llr_rd_en;
-  logic                                           vit_llr_rd_half;
-  logic              [      M_W-1:0]              vit_llr_rd_sys_offset;
-  logic              [      M_W-1:0]              vit_llr_rd_par_offset;
-  logic                                           dec_llr_claim;
-  logic                                           dec_llr_claim_half;
-  logic                                           dec_llr_release;
-  logic                                           dec_llr_release_half;
-  logic                                           dec_llr_rd_en;
-  logic                                           dec_llr_rd_half;
-  logic              [      M_W-1:0]              dec_llr_rd_sys_offset;
-  logic              [      M_W-1:0]              dec_llr_rd_par_offset;
-  logic              [          1:0][  LLR_W-1:0] llr_dec_rd_sys_data;
-  logic              [          1:0][2*LLR_W-1:0] llr_dec_rd_par_data;
-  logic              [TAIL_LLRS-1:0][  LLR_W-1:0] llr_dec_tail;
-
-  // DECODER TO OUTPUT
-  logic                                           dec_out_valid;
-  logic                                           out_dec_ready;
-  kfec_dec_out_t                                  dec_out_block;
-  logic                                           out_dec_hd_rd_en;
-  logic                                           out_dec_hd_rd_copy;
-  logic              [HD_ADDR_W-1:0]              out_dec_hd_rd_addr;
-  logic                                           dec_out_hd_rd_valid;
-  logic              [HD_WORD_W-1:0]              dec_out_hd_rd_data;
-  logic                                           out_dec_hd_release;
-  logic                                           dec_busy;
-  logic                                           vit_out_valid;
-  logic                                           out_vit_ready;
-  kfec_dec_out_t                                  vit_out_block;
-  logic                                           out_vit_hd_rd_en;
-  logic              [HD_ADDR_W-1:0]              out_vit_hd_rd_addr;
-  logic                                           vit_out_hd_rd_valid;
-  logic              [HD_WORD_W-1:0]              vit_out_hd_rd_data;
-  logic                                           out_vit_hd_release;
-  logic                                           vit_busy;
-  logic                                           out_busy;
-
-  // UNIT CLOCKS
-  logic                                           kill_any;
-  logic                                           ldr_wake;
-  logic                                           ldr_clk;
-  logic                                           ldr_clk_en;
-  logic                                           turbo_wake;
-  logic                                           turbo_clk;
-  logic                                           turbo_clk_en;
-  logic                                           vit_wake;
-  logic                                           vit_clk;
-  logic                                           vit_clk_en;
-  logic                                           out_wake;
-  logic                                           out_clk;
+  logic              [                 1:0]                   llr_ldr_free;
+  logic                                                       ldr_llr_half;
+  logic              [       LLR_BANKS-1:0]                   ldr_llr_sys_wr_en;
+  logic              [       LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_sys_wr_offset;
+  logic              [       LLR_BANKS-1:0][       LLR_W-1:0] ldr_llr_sys_wr_data;
+  logic              [       LLR_BANKS-1:0]                   ldr_llr_sys_rd_en;
+  logic              [       LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_sys_rd_offset;
+  logic              [       LLR_BANKS-1:0][       LLR_W-1:0] llr_ldr_sys_rd_data;
+  logic              [       LLR_BANKS-1:0]                   ldr_llr_par_wr_en;
+  logic              [       LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_par_wr_offset;
+  logic              [       LLR_BANKS-1:0][     2*LLR_W-1:0] ldr_llr_par_wr_data;
+  logic              [       LLR_BANKS-1:0][             1:0] ldr_llr_par_wr_mask;
+  logic              [       LLR_BANKS-1:0]                   ldr_llr_par_rd_en;
+  logic              [       LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_par_rd_offset;
+  logic              [       LLR_BANKS-1:0][     2*LLR_W-1:0] llr_ldr_par_rd_data;
+  logic              [            PAIR-1:0]                   ldr_llr_tail_wr_en;
+  logic              [            PAIR-1:0][TAIL_INDEX_W-1:0] ldr_llr_tail_wr_index;
+  logic              [            PAIR-1:0][       LLR_W-1:0] ldr_llr_tail_wr_data;
+  logic              [       TAIL_LLRS-1:0][       LLR_W-1:0] llr_ldr_tail;
   // Read only by the bound clock-gate checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                           out_clk_en;
+  logic              [2*LLR_BANKS+PAIR-1:0]                   ldr_llr_wr_en;
+  logic              [     2*LLR_BANKS-1:0]                   ldr_llr_rd_en;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                           llr_clk;
-  logic                                           llr_clk_en;
+
+  // LOADER TO DECODER AND OUTPUT
+  logic                                                       ldr_dec_cb_valid;
+  logic                                                       dec_ldr_cb_ready;
+  kfec_cb_t                                                   ldr_dec_cb;
+  logic                                                       ldr_out_job_valid;
+  logic                                                       out_ldr_job_pop;
+  kfec_rx_job_info_t                                          ldr_out_job;
+  logic              [        NUM_TAGS-1:0]                   ldr_out_drop;
+  logic              [        NUM_TAGS-1:0]                   ldr_out_harq_busy;
+  logic                                                       ldr_busy;
+
+  // DECODER SELECT
+  logic                                                       cb_to_vit;
+  logic                                                       ldr_turbo_cb_valid;
+  logic                                                       turbo_ldr_cb_ready;
+  logic                                                       ldr_vit_cb_valid;
+  logic                                                       vit_ldr_cb_ready;
+  logic                                                       turbo_open_q;  // block not handed out
+  logic                                                       vit_open_q;
+  logic                                                       vit_sel_q;  // Viterbi has the buffer
+
+  // DECODERS TO LLR BUFFER
+  logic                                                       turbo_llr_claim;
+  logic                                                       turbo_llr_claim_half;
+  logic                                                       turbo_llr_release;
+  logic                                                       turbo_llr_release_half;
+  logic                                                       turbo_llr_rd_en;
+  logic                                                       turbo_llr_rd_half;
+  logic              [            PAIR-1:0][LLR_OFFSET_W-1:0] turbo_llr_rd_sys_offset;
+  logic              [    LLR_OFFSET_W-1:0]                   turbo_llr_rd_par_offset;
+  logic                                                       vit_llr_claim;
+  logic                                                       vit_llr_claim_half;
+  logic                                                       vit_llr_release;
+  logic                                                       vit_llr_release_half;
+  logic                                                       vit_llr_rd_en;
+  logic                                                       vit_llr_rd_half;
+  logic              [            PAIR-1:0][LLR_OFFSET_W-1:0] vit_llr_rd_sys_offset;
+  logic              [    LLR_OFFSET_W-1:0]                   vit_llr_rd_par_offset;
+  logic                                                       dec_llr_claim;
+  logic                                                       dec_llr_claim_half;
+  logic                                                       dec_llr_release;
+  logic                                                       dec_llr_release_half;
+  logic                                                       dec_llr_rd_en;
+  logic                                                       dec_llr_rd_half;
+  logic              [            PAIR-1:0][LLR_OFFSET_W-1:0] dec_llr_rd_sys_offset;
+  logic              [    LLR_OFFSET_W-1:0]                   dec_llr_rd_par_offset;
+  logic              [       LLR_BANKS-1:0][       LLR_W-1:0] llr_dec_rd_sys_data;
+  logic              [       LLR_BANKS-1:0][     2*LLR_W-1:0] llr_dec_rd_par_data;
+  logic              [       TAIL_LLRS-1:0][       LLR_W-1:0] llr_dec_tail;
+
+  // DECODER TO OUTPUT
+  logic                                                       dec_out_valid;
+  logic                                                       out_dec_ready;
+  kfec_dec_out_t                                              dec_out_block;
+  logic                                                       out_dec_hd_rd_en;
+  logic                                                       out_dec_hd_rd_copy;
+  logic              [       HD_ADDR_W-1:0]                   out_dec_hd_rd_addr;
+  logic                                                       dec_out_hd_rd_valid;
+  logic              [       HD_WORD_W-1:0]                   dec_out_hd_rd_data;
+  logic                                                       out_dec_hd_release;
+  logic                                                       dec_busy;
+  logic                                                       vit_out_valid;
+  logic                                                       out_vit_ready;
+  kfec_dec_out_t                                              vit_out_block;
+  logic                                                       out_vit_hd_rd_en;
+  logic              [       HD_ADDR_W-1:0]                   out_vit_hd_rd_addr;
+  logic                                                       vit_out_hd_rd_valid;
+  logic              [       HD_WORD_W-1:0]                   vit_out_hd_rd_data;
+  logic                                                       out_vit_hd_release;
+  logic                                                       vit_busy;
+  logic                                                       out_busy;
+
+  // UNIT CLOCKS
+  logic                                                       kill_any;
+  logic                                                       ldr_wake;
+  logic                                                       ldr_clk;
+  logic                                                       ldr_clk_en;
+  logic                                                       turbo_wake;
+  logic                                                       turbo_clk;
+  logic                                                       turbo_clk_en;
+  logic                                                       vit_wake;
+  logic                                                       vit_clk;
+  logic                                                       vit_clk_en;
+  logic                                                       out_wake;
+  logic                                                       out_clk;
+  // Read only by the bound clock-gate checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                       out_clk_en;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                       llr_clk;
+  logic                                                       llr_clk_en;
 
   // Each unit wakes on a request at its inputs, on its own busy flag, and on any kill, so
   // that it can drop a killed tag. The LLR buffer and the decoder select serve the loader
@@ -250,19 +261,24 @@ module kfec_rx_path
       .dma_rx_harq_wr_done_valid_i(dma_rx_harq_wr_done_valid_i),
       .dma_rx_harq_wr_done_i      (dma_rx_harq_wr_done_i),
       .llr_ldr_free_i             (llr_ldr_free),
-      .ldr_llr_wr_en_o            (ldr_llr_wr_en),
-      .ldr_llr_wr_half_o          (ldr_llr_wr_half),
-      .ldr_llr_wr_sel_o           (ldr_llr_wr_sel),
-      .ldr_llr_wr_bank_o          (ldr_llr_wr_bank),
-      .ldr_llr_wr_offset_o        (ldr_llr_wr_offset),
-      .ldr_llr_wr_data_o          (ldr_llr_wr_data),
-      .ldr_llr_wr_mask_o          (ldr_llr_wr_mask),
-      .ldr_llr_rd_en_o            (ldr_llr_rd_en),
-      .ldr_llr_rd_half_o          (ldr_llr_rd_half),
-      .ldr_llr_rd_sel_o           (ldr_llr_rd_sel),
-      .ldr_llr_rd_bank_o          (ldr_llr_rd_bank),
-      .ldr_llr_rd_offset_o        (ldr_llr_rd_offset),
-      .llr_ldr_rd_data_i          (llr_ldr_rd_data),
+      .ldr_llr_half_o             (ldr_llr_half),
+      .ldr_llr_sys_wr_en_o        (ldr_llr_sys_wr_en),
+      .ldr_llr_sys_wr_offset_o    (ldr_llr_sys_wr_offset),
+      .ldr_llr_sys_wr_data_o      (ldr_llr_sys_wr_data),
+      .ldr_llr_sys_rd_en_o        (ldr_llr_sys_rd_en),
+      .ldr_llr_sys_rd_offset_o    (ldr_llr_sys_rd_offset),
+      .llr_ldr_sys_rd_data_i      (llr_ldr_sys_rd_data),
+      .ldr_llr_par_wr_en_o        (ldr_llr_par_wr_en),
+      .ldr_llr_par_wr_offset_o    (ldr_llr_par_wr_offset),
+      .ldr_llr_par_wr_data_o      (ldr_llr_par_wr_data),
+      .ldr_llr_par_wr_mask_o      (ldr_llr_par_wr_mask),
+      .ldr_llr_par_rd_en_o        (ldr_llr_par_rd_en),
+      .ldr_llr_par_rd_offset_o    (ldr_llr_par_rd_offset),
+      .llr_ldr_par_rd_data_i      (llr_ldr_par_rd_data),
+      .ldr_llr_tail_wr_en_o       (ldr_llr_tail_wr_en),
+      .ldr_llr_tail_wr_index_o    (ldr_llr_tail_wr_index),
+      .ldr_llr_tail_wr_data_o     (ldr_llr_tail_wr_data),
+      .llr_ldr_tail_i             (llr_ldr_tail),
       .ldr_dec_cb_valid_o         (ldr_dec_cb_valid),
       .dec_ldr_cb_ready_i         (dec_ldr_cb_ready),
       .ldr_dec_cb_o               (ldr_dec_cb),
@@ -275,25 +291,33 @@ module kfec_rx_path
   );
 
   // LLR INPUT BUFFER
+  assign ldr_llr_wr_en = {ldr_llr_tail_wr_en, ldr_llr_par_wr_en, ldr_llr_sys_wr_en};
+  assign ldr_llr_rd_en = {ldr_llr_par_rd_en, ldr_llr_sys_rd_en};
+
   kfec_llr_buf #(
       .MAX_K(MAX_K)
   ) u_llr_buf (
       .clk_i                  (llr_clk),
       .rst_ni                 (rst_ni),
       .llr_ldr_free_o         (llr_ldr_free),
-      .ldr_llr_wr_en_i        (ldr_llr_wr_en),
-      .ldr_llr_wr_half_i      (ldr_llr_wr_half),
-      .ldr_llr_wr_sel_i       (ldr_llr_wr_sel),
-      .ldr_llr_wr_bank_i      (ldr_llr_wr_bank),
-      .ldr_llr_wr_offset_i    (ldr_llr_wr_offset),
-      .ldr_llr_wr_data_i      (ldr_llr_wr_data),
-      .ldr_llr_wr_mask_i      (ldr_llr_wr_mask),
-      .ldr_llr_rd_en_i        (ldr_llr_rd_en),
-      .ldr_llr_rd_half_i      (ldr_llr_rd_half),
-      .ldr_llr_rd_sel_i       (ldr_llr_rd_sel),
-      .ldr_llr_rd_bank_i      (ldr_llr_rd_bank),
-      .ldr_llr_rd_offset_i    (ldr_llr_rd_offset),
-      .llr_ldr_rd_data_o      (llr_ldr_rd_data),
+      .ldr_llr_half_i         (ldr_llr_half),
+      .ldr_llr_sys_wr_en_i    (ldr_llr_sys_wr_en),
+      .ldr_llr_sys_wr_offset_i(ldr_llr_sys_wr_offset),
+      .ldr_llr_sys_wr_data_i  (ldr_llr_sys_wr_data),
+      .ldr_llr_sys_rd_en_i    (ldr_llr_sys_rd_en),
+      .ldr_llr_sys_rd_offset_i(ldr_llr_sys_rd_offset),
+      .llr_ldr_sys_rd_data_o  (llr_ldr_sys_rd_data),
+      .ldr_llr_par_wr_en_i    (ldr_llr_par_wr_en),
+      .ldr_llr_par_wr_offset_i(ldr_llr_par_wr_offset),
+      .ldr_llr_par_wr_data_i  (ldr_llr_par_wr_data),
+      .ldr_llr_par_wr_mask_i  (ldr_llr_par_wr_mask),
+      .ldr_llr_par_rd_en_i    (ldr_llr_par_rd_en),
+      .ldr_llr_par_rd_offset_i(ldr_llr_par_rd_offset),
+      .llr_ldr_par_rd_data_o  (llr_ldr_par_rd_data),
+      .ldr_llr_tail_wr_en_i   (ldr_llr_tail_wr_en),
+      .ldr_llr_tail_wr_index_i(ldr_llr_tail_wr_index),
+      .ldr_llr_tail_wr_data_i (ldr_llr_tail_wr_data),
+      .llr_ldr_tail_o         (llr_ldr_tail),
       .dec_llr_claim_i        (dec_llr_claim),
       .dec_llr_claim_half_i   (dec_llr_claim_half),
       .dec_llr_release_i      (dec_llr_release),
