@@ -55,7 +55,9 @@ Receive path
 
 The loader works one code block at a time. It waits for the next half of the LLR input buffer, gathers the block's LLR bytes into a staging RAM, clears the half or loads it from the HARQ buffer, and walks the circular buffer one LLR per cycle. Each step reads the staging RAM at the channel-interleaved position and adds the value, with saturation, into the buffer at the de-interleaved position. It then writes the buffer back to the HARQ region and hands the half to the decoder with a code-block record. A HARQ gather is not issued while an earlier HARQ write-back still waits for its write response, because AXI4 does not order a read behind a write to the same address.
 
-The LLR buffer has two halves, so the next block loads while the current one decodes. Each half holds a systematic memory and a parity memory, each split into two banks by position (bank ``k >= M``), and twelve tail values in flops.
+The LLR buffer has two halves, so the next block loads while the current one decodes. Each half holds a systematic memory and a parity memory (``{Lp2, Lp1}`` per position), each in four banks, and twelve tail values in flops. Position ``k`` lies in segment half ``h = [k >= M]``, with ``M = K/2`` for turbo and ``ceil(K/2)`` for convolutional blocks, at index ``i = k - hM``, which is bank ``2h + (i mod 2)`` at offset ``i >> 1``. Every bank has one read and one write port, used by whichever of the loader and the decoder owns the half. Read data for both is registered inside the buffer after the half select, two cycles after the read. A bank holds a quarter of the larger of the turbo and the convolutional maximum K, so a build with a reduced turbo K still takes every convolutional block.
+
+A clear writes all eight banks of the half at once, ``ceil(M/2)`` offsets in all (``K/4`` cycles for turbo), and the tail flops two per cycle alongside. The last offset of an odd convolutional ``M`` is included, because the walk need not touch every position and a parity LLR of an earlier job would otherwise stay. The HARQ gather and the write-back move two positions per cycle, ``k`` and ``k + 1`` in banks ``2h`` and ``2h + 1`` at one offset (``M`` is even for turbo), that is six bytes of the HARQ region, and then the tail two values per cycle. Each takes about ``(K + 12)/2`` cycles.
 
 Turbo decoder
 ~~~~~~~~~~~~~

@@ -2,6 +2,7 @@
 module kfec_rate_recovery_formal
   import kfec_pkg::*;
   import kfec_rx_pkg::*;
+  import kfec_turbo_pkg::PAIR;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -24,8 +25,10 @@ module kfec_rate_recovery_formal
     input kfec_dma_wr_done_t harq_wr_done_i,
 
     // LLR BUFFER, DECODER AND OUTPUT
-    input logic [        1:0] llr_free_i,
-    input logic [2*LLR_W-1:0] llr_rd_data_i,
+    input logic [1:0] llr_free_i,
+    input logic [LLR_BANKS-1:0][LLR_W-1:0] llr_sys_rd_data_i,
+    input logic [LLR_BANKS-1:0][2*LLR_W-1:0] llr_par_rd_data_i,
+    input logic [TAIL_LLRS-1:0][LLR_W-1:0] llr_tail_i,
     input logic               cb_ready_i,
     input logic               job_pop_i
 );
@@ -59,18 +62,21 @@ module kfec_rate_recovery_formal
   kfec_dma_req_t                    harq_wr_req;
   logic                             harq_wr_beat_valid;
   kfec_dma_wr_beat_t                harq_wr_beat;
-  logic                             llr_wr_en;
-  logic                             llr_wr_half;
-  kfec_llr_sel_e                    llr_wr_sel;
-  logic                             llr_wr_bank;
-  logic              [   M_W-1:0]   llr_wr_offset;
-  logic              [2*LLR_W-1:0]  llr_wr_data;
-  logic              [       1:0]   llr_wr_mask;
-  logic                             llr_rd_en;
-  logic                             llr_rd_half;
-  kfec_llr_sel_e                    llr_rd_sel;
-  logic                             llr_rd_bank;
-  logic              [   M_W-1:0]   llr_rd_offset;
+  logic llr_half;
+  logic [LLR_BANKS-1:0] llr_sys_wr_en;
+  logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] llr_sys_wr_offset;
+  logic [LLR_BANKS-1:0][LLR_W-1:0] llr_sys_wr_data;
+  logic [LLR_BANKS-1:0] llr_sys_rd_en;
+  logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] llr_sys_rd_offset;
+  logic [LLR_BANKS-1:0] llr_par_wr_en;
+  logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] llr_par_wr_offset;
+  logic [LLR_BANKS-1:0][2*LLR_W-1:0] llr_par_wr_data;
+  logic [LLR_BANKS-1:0][1:0] llr_par_wr_mask;
+  logic [LLR_BANKS-1:0] llr_par_rd_en;
+  logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] llr_par_rd_offset;
+  logic [PAIR-1:0] llr_tail_wr_en;
+  logic [PAIR-1:0][TAIL_INDEX_W-1:0] llr_tail_wr_index;
+  logic [PAIR-1:0][LLR_W-1:0] llr_tail_wr_data;
   logic                             cb_valid;
   kfec_cb_t                         cb;
   logic                             out_job_valid;
@@ -109,19 +115,24 @@ module kfec_rate_recovery_formal
       .dma_rx_harq_wr_done_valid_i(harq_wr_done_valid_i),
       .dma_rx_harq_wr_done_i      (harq_wr_done_i),
       .llr_ldr_free_i             (llr_free_i),
-      .ldr_llr_wr_en_o            (llr_wr_en),
-      .ldr_llr_wr_half_o          (llr_wr_half),
-      .ldr_llr_wr_sel_o           (llr_wr_sel),
-      .ldr_llr_wr_bank_o          (llr_wr_bank),
-      .ldr_llr_wr_offset_o        (llr_wr_offset),
-      .ldr_llr_wr_data_o          (llr_wr_data),
-      .ldr_llr_wr_mask_o          (llr_wr_mask),
-      .ldr_llr_rd_en_o            (llr_rd_en),
-      .ldr_llr_rd_half_o          (llr_rd_half),
-      .ldr_llr_rd_sel_o           (llr_rd_sel),
-      .ldr_llr_rd_bank_o          (llr_rd_bank),
-      .ldr_llr_rd_offset_o        (llr_rd_offset),
-      .llr_ldr_rd_data_i          (llr_rd_data_i),
+      .ldr_llr_half_o             (llr_half),
+      .ldr_llr_sys_wr_en_o        (llr_sys_wr_en),
+      .ldr_llr_sys_wr_offset_o    (llr_sys_wr_offset),
+      .ldr_llr_sys_wr_data_o      (llr_sys_wr_data),
+      .ldr_llr_sys_rd_en_o        (llr_sys_rd_en),
+      .ldr_llr_sys_rd_offset_o    (llr_sys_rd_offset),
+      .llr_ldr_sys_rd_data_i      (llr_sys_rd_data_i),
+      .ldr_llr_par_wr_en_o        (llr_par_wr_en),
+      .ldr_llr_par_wr_offset_o    (llr_par_wr_offset),
+      .ldr_llr_par_wr_data_o      (llr_par_wr_data),
+      .ldr_llr_par_wr_mask_o      (llr_par_wr_mask),
+      .ldr_llr_par_rd_en_o        (llr_par_rd_en),
+      .ldr_llr_par_rd_offset_o    (llr_par_rd_offset),
+      .llr_ldr_par_rd_data_i      (llr_par_rd_data_i),
+      .ldr_llr_tail_wr_en_o       (llr_tail_wr_en),
+      .ldr_llr_tail_wr_index_o    (llr_tail_wr_index),
+      .ldr_llr_tail_wr_data_o     (llr_tail_wr_data),
+      .llr_ldr_tail_i             (llr_tail_i),
       .ldr_dec_cb_valid_o         (cb_valid),
       .dec_ldr_cb_ready_i         (cb_ready_i),
       .ldr_dec_cb_o               (cb),

@@ -1,0 +1,152 @@
+// Clear, byte-queue and write-back checks of the HARQ unit, bound into kfec_rr_harq.
+// The block record is passed whole, and only its size fields are checked.
+// verilator lint_off UNUSEDSIGNAL
+module kfec_rr_harq_checker
+  import kfec_pkg::*;
+  import kfec_rx_pkg::*;
+#(
+    parameter int unsigned GATHER_COUNT_W = 5,
+    parameter int unsigned GATHER_BYTES   = 16,
+    parameter int unsigned WB_COUNT_W     = 6,
+    parameter int unsigned WB_BYTES       = 32
+) (
+    input logic                                clk_i,
+    input logic                                rst_ni,
+    input logic           [               3:0] state_q,
+    input kfec_rx_block_t                      block_i,
+    input logic                                drop_i,
+    input logic                                init_start_i,
+    input logic                                wb_start_i,
+    input logic                                clear_rows,
+    input logic                                rows_done_q,
+    input logic           [  LLR_OFFSET_W-1:0] pair_offset_q,
+    input logic           [  LLR_OFFSET_W-1:0] clear_last,
+    input logic           [           K_W-1:0] pair_k_q,
+    input logic                                pair_tail_q,
+    input logic                                tails_done,
+    input logic           [GATHER_COUNT_W-1:0] gcount_q,
+    input logic           [    WB_COUNT_W-1:0] wcount_q,
+    input logic           [    WB_COUNT_W-1:0] winflight_q,
+    input logic                                rd_issue,
+    input logic           [  HARQ_BEATS_W-1:0] wbeats_left_q,
+    input logic                                wslot_valid_q,
+    input logic           [     LLR_BANKS-1:0] harq_llr_sys_wr_en_o,
+    input logic           [     LLR_BANKS-1:0] harq_llr_par_wr_en_o,
+    input logic           [     LLR_BANKS-1:0] harq_llr_sys_rd_en_o,
+    input logic           [     LLR_BANKS-1:0] harq_llr_par_rd_en_o,
+    input logic                                rx_dma_harq_wr_beat_valid_o,
+    input logic                                dma_rx_harq_wr_beat_ready_i
+);
+
+  // State encodings of kfec_rr_harq, in declaration order.
+  localparam logic [3:0] ST_IDLE = 4'd0;
+  localparam logic [3:0] ST_CLEAR = 4'd1;
+  localparam logic [3:0] ST_GATHER = 4'd4;
+  localparam logic [3:0] ST_INIT_DONE = 4'd5;
+  localparam logic [3:0] ST_WB = 4'd7;
+  localparam logic [3:0] ST_WB_DONE = 4'd8;
+
+  // FIRST EDGE
+  // Flops behind an internal reset net keep their random initial values until the first
+  // clock edge, so no property is checked at that edge.
+  bit checks_on = 1'b0;
+
+  initial begin
+    @(posedge clk_i);
+    @(negedge clk_i);
+    checks_on = 1'b1;
+  end
+
+  // STARTS
+  a_start_idle :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
+    init_start_i || wb_start_i |-> (state_q == ST_IDLE) && !(init_start_i && wb_start_i))
+  else $error("HARQ unit started while busy");
+
+  // CLEAR
+  // A clear that is not dropped writes offsets 0 to ceil(M/2) - 1 of every bank, also the
+  // last offset of a convolutional half with M not a multiple of 2.
+  a_clear_all_banks :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
+    clear_rows |-> (harq_llr_sys_wr_en_o == '1) && (harq_llr_par_wr_en_o == '1))
+  else $error("clear leaves a bank out at offset %0d", pair_offset_q);
+
+  a_clear_complete :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
+    (state_q == ST_CLEAR) && !drop_i ##1 (state_q == ST_INIT_DONE) |->
+      rows_done_q && tails_done && (pair_offset_q == clear_last + LLR_OFFSET_W'(1)))
+  else $error("clear ended at offset %0d of %0d", pair_offset_q, clear_last + 1);
+
+  // BYTE QUEUES
+  a_gather_queue :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
+    gcount_q <= GATHER_COUNT_W'(GATHER_BYTES))
+  else $error("HARQ gather queue holds %0d bytes", gcount_q);
+
+  a_write_back_queue :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
+    (wcount_q + winflight_q) <= WB_COUNT_W'(WB_BYTES))
+  else $error("write-back queue holds %0d bytes with %0d on their way", wcount_q, winflight_q);
+
+  // POSITIONS
+  // Pairs run k = 0, 2, .. K - 2 in decoder order, so the walk of the parity banks follows k.
+  a_pair_position :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
+    ((state_q == ST_GATHER) || (state_q == ST_WB)) && !pair_tail_q |->
+      !pair_k_q[0] && (pair_k_q < block_i.k))
+  else $error("HARQ pair at k = %0d of K = %0d", pair_k_q, block_i.k);
+
+  a_pair_reads :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
+    (harq_llr_sys_rd_en_o != '0) |-> rd_issue && !pair_tail_q
+      && (harq_llr_sys_rd_en_o == harq_llr_par_rd_en_o)
+      && ((harq_llr_sys_rd_en_o == 4'b0011) || (harq_llr_sys_rd_en_o == 4'b1100)))
+  else $error("write-back reads banks %b", harq_llr_sys_rd_en_o);
+
+  // WRITE-BACK
+  a_write_back_drained :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
+    (state_q == ST_WB_DONE) |-> (wbeats_left_q == '0) && !wslot_valid_q
+      && (drop_i || ((wcount_q == '0) && (winflight_q == '0))))
+  else $error("write-back done with %0d beats and %0d bytes left", wbeats_left_q, wcount_q);
+
+  a_beat_held :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
+    rx_dma_harq_wr_beat_valid_o && !dma_rx_harq_wr_beat_ready_i |=> rx_dma_harq_wr_beat_valid_o)
+  else $error("write-back beat withdrawn");
+
+endmodule
+
+bind kfec_rr_harq kfec_rr_harq_checker #(
+    .GATHER_COUNT_W(GATHER_COUNT_W),
+    .GATHER_BYTES  (GATHER_BYTES),
+    .WB_COUNT_W    (WB_COUNT_W),
+    .WB_BYTES      (WB_BYTES)
+) u_rr_harq_checker (
+    .clk_i                      (clk_i),
+    .rst_ni                     (rst_ni),
+    .state_q                    (state_q),
+    .block_i                    (block_i),
+    .drop_i                     (drop_i),
+    .init_start_i               (init_start_i),
+    .wb_start_i                 (wb_start_i),
+    .clear_rows                 (clear_rows),
+    .rows_done_q                (rows_done_q),
+    .pair_offset_q              (pair_offset_q),
+    .clear_last                 (clear_last),
+    .pair_k_q                   (pair_k_q),
+    .pair_tail_q                (pair_tail_q),
+    .tails_done                 (tails_done),
+    .gcount_q                   (gcount_q),
+    .wcount_q                   (wcount_q),
+    .winflight_q                (winflight_q),
+    .rd_issue                   (rd_issue),
+    .wbeats_left_q              (wbeats_left_q),
+    .wslot_valid_q              (wslot_valid_q),
+    .harq_llr_sys_wr_en_o       (harq_llr_sys_wr_en_o),
+    .harq_llr_par_wr_en_o       (harq_llr_par_wr_en_o),
+    .harq_llr_sys_rd_en_o       (harq_llr_sys_rd_en_o),
+    .harq_llr_par_rd_en_o       (harq_llr_par_rd_en_o),
+    .rx_dma_harq_wr_beat_valid_o(rx_dma_harq_wr_beat_valid_o),
+    .dma_rx_harq_wr_beat_ready_i(dma_rx_harq_wr_beat_ready_i)
+);
