@@ -3,10 +3,10 @@ module kfec_rr_walk
   import kfec_pkg::*;
   import kfec_rx_pkg::*;
 #(
-    parameter  int unsigned MAX_E       = E_MAX,
-    localparam int unsigned STAGE_DEPTH = (MAX_E + STAGE_LLRS - 1) / STAGE_LLRS,
-    localparam int unsigned STAGE_AW    = $clog2(STAGE_DEPTH),
-    localparam int unsigned WALK_LANES  = 2
+    parameter  int unsigned MAX_E            = E_MAX,
+    localparam int unsigned STAGE_BANK_DEPTH = ((MAX_E + 1) / 2 + STAGE_LLRS - 1) / STAGE_LLRS,
+    localparam int unsigned STAGE_INDEX_W    = $clog2(STAGE_BANK_DEPTH * STAGE_LLRS),
+    localparam int unsigned WALK_LANES       = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -19,9 +19,9 @@ module kfec_rr_walk
     output logic walk_done_o,
     output logic walk_busy_o,
     // staging RAM read
-    output logic walk_stage_rd_en_o,
-    output logic [STAGE_AW-1:0] walk_stage_rd_addr_o,
-    input logic [STAGE_W-1:0] stage_walk_rd_data_i,
+    output logic [STAGE_BANKS-1:0] walk_stage_rd_en_o,
+    output logic [STAGE_BANKS-1:0][STAGE_INDEX_W-1:0] walk_stage_rd_index_o,
+    input logic [STAGE_BANKS-1:0][LLR_W-1:0] stage_walk_rd_data_i,
     // LLR buffer, loader side
     output logic [LLR_BANKS-1:0] walk_llr_sys_rd_en_o,
     output logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] walk_llr_sys_rd_offset_o,
@@ -44,7 +44,6 @@ module kfec_rr_walk
 
   localparam int unsigned DIV_STEPS = E_W;
   localparam int unsigned DIV_COUNT_W = $clog2(DIV_STEPS + 1);
-  localparam int unsigned BYTE_SEL_W = $clog2(STAGE_LLRS);
   localparam int unsigned BANK_W = $clog2(LLR_BANKS);
 
   typedef enum logic [2:0] {
@@ -69,24 +68,29 @@ module kfec_rr_walk
     REGION_V2 = 2'd2
   } region_e;
 
-  // One read-modify-write of the LLR buffer, addressed by word and lane.
+  // One selected position as the walker emits it.
   typedef struct packed {
-    kfec_llr_sel_e           sel;
-    logic [BANK_W-1:0]       bank;
-    logic [LLR_OFFSET_W-1:0] offset;    // tail index for the tail
-    logic                    lane;      // parity 2 in the upper half of a parity word
-    logic [STAGE_AW-1:0]     word;
-    logic [BYTE_SEL_W-1:0]   byte_sel;
-  } access_t;
+    stream_e                  stream;
+    logic [K_W-1:0]           index;       // d index
+    logic                     stage_bank;
+    logic [STAGE_INDEX_W-1:0] stage_base;  // first LLR of the channel column in its bank
+    logic [E_W-1:0]           chan_row;
+  } pick_t;
 
-  // The same access once its reads are issued.
+  // One word of the LLR buffer.
   typedef struct packed {
     kfec_llr_sel_e           sel;
     logic [BANK_W-1:0]       bank;
-    logic [LLR_OFFSET_W-1:0] offset;
-    logic                    lane;
-    logic [BYTE_SEL_W-1:0]   byte_sel;
-  } rmw_t;
+    logic [LLR_OFFSET_W-1:0] offset;  // tail index for the tail
+  } word_t;
+
+  // One read-modify-write of the LLR buffer.
+  typedef struct packed {
+    word_t                    word;
+    logic                     lane;         // parity 2 in the upper half of a parity word
+    logic                     stage_bank;
+    logic [STAGE_INDEX_W-1:0] stage_index;
+  } access_t;
 
   // Sub-block interleaver column permutation.
   function automatic logic [SUB_COL_W-1:0] column_perm(logic conv, logic [SUB_COL_W-1:0] column);
@@ -116,90 +120,121 @@ module kfec_rr_walk
   endfunction
 
   // CONTROL
-  walk_state_e                    state_q;
-  walk_state_e                    state_d;
-  logic                           setup_en;
+  walk_state_e state_q;
+  walk_state_e state_d;
+  logic setup_en;
+  logic run_start;
 
   // BLOCK CONSTANTS
-  logic        [         K_W-1:0] block_d;  // K + 4
-  logic        [         K_W-1:0] rows_ext;
-  logic        [   SUB_ROW_W-1:0] last_row_q;  // R - 1
-  logic        [         K_W-1:0] kpi_q;  // 32 R
-  logic        [   SUB_COL_W-1:0] dummy_q;  // N_D
-  logic        [NULL_LIMIT_W-1:0] null_limit_q;  // N_D + F
-  logic        [         K_W-1:0] k_q;
-  logic        [         K_W-1:0] half_k_q;  // M
-  logic        [         E_W-1:0] e_q;
+  logic [K_W-1:0] block_d;  // K + 4
+  logic [K_W-1:0] rows_ext;
+  logic [SUB_ROW_W-1:0] last_row_q;  // R - 1
+  logic [K_W-1:0] kpi_q;  // 32 R
+  logic [SUB_COL_W-1:0] dummy_q;  // N_D
+  logic [NULL_LIMIT_W-1:0] null_limit_q;  // N_D + F
+  logic [K_W-1:0] k_q;
+  logic [K_W-1:0] half_k_q;  // M
+  logic [E_W-1:0] e_last_q;  // E - 1
+  logic [COLS_W-1:0] cols_last_q;  // cols - 1
+  logic cols_even_q;
+  logic cols_one_q;
 
   // DIVIDER, E BY THE COLUMN COUNT
-  logic        [         E_W-1:0] div_quot_q;  // R0 when done
-  logic        [      COLS_W-1:0] div_rem_q;  // Rm when done
-  logic        [ DIV_COUNT_W-1:0] div_count_q;
-  logic        [        COLS_W:0] div_trial;
-  logic                           div_fits;
+  logic [E_W-1:0] div_quot_q;  // R0 when done
+  logic [COLS_W-1:0] div_rem_q;  // Rm when done
+  logic [DIV_COUNT_W-1:0] div_count_q;
+  logic [COLS_W:0] div_trial;
+  logic div_fits;
 
   // WALKER
-  logic                           gen_q;  // positions left to emit
-  region_e                        region_q;
-  logic        [   SUB_COL_W-1:0] col_q;
-  logic        [   SUB_ROW_W-1:0] row_q;
-  logic                           sub_q;  // 0: parity 1, 1: parity 2
-  logic                           pair_q;  // turbo interleaved parity, two positions per row
-  region_e                        region_start;
-  logic        [   SUB_COL_W-1:0] col_start;
-  logic                           start_pair;
-  logic        [   SUB_ROW_W-1:0] start_row;
-  logic        [   SUB_COL_W-1:0] col_next;
-  region_e                        region_next;
-  logic                           region_last;
-  logic                           pair_next;
-  logic        [   SUB_ROW_W-1:0] row_next_col;
-  logic                           col_end;
-  logic        [         E_W-1:0] e_count_q;
-  logic                           advance;
-  logic                           stall;
+  logic gen_q;  // positions left to emit
+  region_e region_q;
+  logic [SUB_COL_W-1:0] col_q;
+  logic [SUB_ROW_W-1:0] row_q;
+  logic sub_q;  // next candidate is parity 2
+  logic pair_q;  // turbo interleaved parity
+  region_e region_start;
+  logic [SUB_COL_W-1:0] col_start;
+  logic pair_start;
+  logic [SUB_ROW_W-1:0] row_start;
+  logic sub_start;
+  logic [SUB_COL_W-1:0] col_next;
+  region_e region_next;
+  logic region_last;
+  logic pair_next;
+  logic [SUB_ROW_W-1:0] row_next_col;
+  logic sub_next_col;
+  logic col_end;
+  logic [E_W-1:0] e_count_q;
+  logic advance;
+  logic stall;
 
-  // CANDIDATE POSITION
-  stream_e                        cand_stream;
-  logic        [   SUB_COL_W-1:0] cand_perm;
-  logic        [         K_W-1:0] cand_pos_main;  // y index of parity 1 or systematic
-  logic        [         K_W-1:0] cand_pos_inc;
-  logic        [         K_W-1:0] cand_pos_par2;
-  logic                           cand_shift;  // turbo parity 2, one position later
-  logic                           cand_null;
-  logic                           cand_valid;
-  logic        [         K_W-1:0] cand_index;
+  // CANDIDATES
+  // Candidate 0 is the walker's position; in the parity region candidate 1
+  // is the one after it, parity 2 of the same row or parity 1 of the next.
+  logic [SUB_COL_W-1:0] cand_perm;
+  logic [K_W-1:0] cand_y_row;  // y index, parity 1 or systematic
+  logic [K_W-1:0] cand_y_inc;
+  logic [K_W-1:0] cand_y_par2;  // parity 2, one position later
+  logic [K_W-1:0] cand_y_down;  // parity 1 of the next row
+  logic row_null;
+  logic par2_null;
+  logic down_null;
+  stream_e cand0_stream;
+  logic [K_W-1:0] cand0_y;
+  logic cand0_valid;
+  stream_e cand1_stream;
+  logic [K_W-1:0] cand1_y;
+  logic cand1_exists;
+  logic cand1_valid;
+  logic stage_collide;
+  logic last_pick;
+  logic take_both;
+  logic take_one;
+  logic step_two;  // walker passes both candidates
 
   // CHANNEL POSITION
-  logic        [      COLS_W-1:0] chan_col_q;
-  logic        [         E_W-1:0] chan_base_q;
-  logic        [         E_W-1:0] chan_row_q;
-  logic        [         E_W-1:0] chan_pos;
+  // Row r and column c of the channel matrix of the next pick, and for each
+  // staging bank the number of its LLRs in the columns left of c.
+  logic [COLS_W-1:0] chan_col_q;
+  logic [E_W-1:0] chan_row_q;
+  logic [STAGE_BANKS-1:0][STAGE_INDEX_W-1:0] chan_base_q;
+  logic [STAGE_INDEX_W-1:0] count_long_high;  // column of R0 + 1 LLRs
+  logic [STAGE_INDEX_W-1:0] count_long_low;
+  logic [STAGE_INDEX_W-1:0] count_short_high;  // column of R0 LLRs
+  logic [STAGE_INDEX_W-1:0] count_short_low;
+  logic [STAGE_BANKS-1:0][STAGE_INDEX_W-1:0] count_this;  // LLRs of column c
+  logic [STAGE_BANKS-1:0][STAGE_INDEX_W-1:0] count_after;  // LLRs of column c + 1
+  logic [STAGE_BANKS-1:0][STAGE_INDEX_W-1:0] count_first;  // LLRs of column 0
+  logic [STAGE_BANKS-1:0][STAGE_INDEX_W-1:0] base_plus_one;
+  logic [STAGE_BANKS-1:0][STAGE_INDEX_W-1:0] base_plus_two;
+  logic chan_wrap_one;
+  logic chan_wrap_two;
+  logic [COLS_W-1:0] chan_col_after;
+  pick_t [WALK_LANES-1:0] pick;
 
   // PIPELINE
-  logic                           g1_valid_q;
-  stream_e                        g1_stream_q;
-  logic        [         K_W-1:0] g1_index_q;
-  logic        [         E_W-1:0] g1_chan_q;
-  logic                           g1_upper;
-  logic        [         K_W-1:0] g1_local;
-  access_t                        g2_d;
-  logic                           g2_valid_q;
-  access_t                        g2_q;
-  logic                           a_valid_q;
-  access_t                        a_q;
-  logic                           d_valid_q;
-  rmw_t                           d_q;
-  logic                           x_valid_q;
-  rmw_t                           x_q;
-  logic        [     STAGE_W-1:0] x_stage_q;
-  logic        [       LLR_W-1:0] x_old;
-  logic        [       LLR_W-1:0] x_new;
-  logic        [       LLR_W-1:0] x_sum;
-  logic                           pipe_empty;
+  logic [WALK_LANES-1:0] g1_valid_q;
+  pick_t [WALK_LANES-1:0] g1_q;
+  logic [WALK_LANES-1:0] g1_upper;
+  logic [WALK_LANES-1:0][K_W-1:0] g1_local;
+  access_t [WALK_LANES-1:0] g2_d;
+  logic [WALK_LANES-1:0] g2_valid_q;
+  access_t [WALK_LANES-1:0] g2_q;
+  logic [WALK_LANES-1:0] a_valid_q;
+  access_t [WALK_LANES-1:0] a_q;
+  logic [WALK_LANES-1:0] d_valid_q;
+  access_t [WALK_LANES-1:0] d_q;
+  logic [WALK_LANES-1:0] x_valid_q;
+  access_t [WALK_LANES-1:0] x_q;
+  logic [WALK_LANES-1:0][LLR_W-1:0] x_old;
+  logic [WALK_LANES-1:0][LLR_W-1:0] x_new;
+  logic [WALK_LANES-1:0][LLR_W-1:0] x_sum;
+  logic pipe_empty;
 
   // SEQUENCE
-  assign pipe_empty = !g1_valid_q && !g2_valid_q && !a_valid_q && !d_valid_q && !x_valid_q;
+  assign pipe_empty = !(|g1_valid_q) && !(|g2_valid_q) && !(|a_valid_q) && !(|d_valid_q)
+      && !(|x_valid_q);
 
   always_comb begin
     state_d = state_q;
@@ -230,11 +265,12 @@ module kfec_rr_walk
 
   assign walk_done_o = (state_q == WALK_DONE);
   assign walk_busy_o = (state_q != WALK_IDLE);
+  assign run_start   = (state_q == WALK_DIVIDE) && (state_d == WALK_RUN);
 
   // BLOCK CONSTANTS
-  assign setup_en = (state_q == WALK_SETUP);
-  assign block_d = block_i.conv ? block_i.k : block_i.k + K_W'(4);
-  assign rows_ext = (block_d + K_W'(SUB_COLS - 1)) >> SUB_COL_W;
+  assign setup_en    = (state_q == WALK_SETUP);
+  assign block_d     = block_i.conv ? block_i.k : block_i.k + K_W'(4);
+  assign rows_ext    = (block_d + K_W'(SUB_COLS - 1)) >> SUB_COL_W;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -244,7 +280,10 @@ module kfec_rr_walk
       null_limit_q <= '0;
       k_q          <= '0;
       half_k_q     <= '0;
-      e_q          <= '0;
+      e_last_q     <= '0;
+      cols_last_q  <= '0;
+      cols_even_q  <= 1'b0;
+      cols_one_q   <= 1'b0;
     end else if (setup_en) begin
       last_row_q <= SUB_ROW_W'(rows_ext - K_W'(1));
       kpi_q <= rows_ext << SUB_COL_W;
@@ -253,7 +292,10 @@ module kfec_rr_walk
           + NULL_LIMIT_W'(block_i.filler);
       k_q <= block_i.k;
       half_k_q <= (block_i.k + K_W'(1)) >> 1;
-      e_q <= block_i.e;
+      e_last_q <= block_i.e - E_W'(1);
+      cols_last_q <= block_i.cols - COLS_W'(1);
+      cols_even_q <= !block_i.cols[0];
+      cols_one_q <= (block_i.cols == COLS_W'(1));
     end
   end
 
@@ -312,20 +354,68 @@ module kfec_rr_walk
     end
   end
 
-  assign start_pair = !block_i.conv && (region_start == REGION_V1);
-  assign start_row = first_row(
-      start_pair, column_perm(block_i.conv, col_start), null_limit_q, dummy_q, last_row_q
+  // A parity column whose first row has parity 1 NULL starts on parity 2,
+  // so that parity 2 pairs with parity 1 of the row below.
+  assign pair_start = !block_i.conv && (region_start == REGION_V1);
+  assign row_start = first_row(
+      pair_start, column_perm(block_i.conv, col_start), null_limit_q, dummy_q, last_row_q
   );
+  assign sub_start = pair_start && ({row_start, column_perm(
+      block_i.conv, col_start
+  )} < K_W'(null_limit_q));
   assign pair_next = !block_i.conv && (region_next == REGION_V1);
   assign row_next_col = first_row(
       pair_next, column_perm(block_i.conv, col_next), null_limit_q, dummy_q, last_row_q
   );
-  assign col_end = (row_q == last_row_q) && (!pair_q || sub_q);
+  assign sub_next_col = pair_next && ({row_next_col, column_perm(
+      block_i.conv, col_next
+  )} < K_W'(null_limit_q));
 
-  assign stall        = g2_valid_q && ((a_valid_q && (a_q.sel == g2_q.sel)
-      && (a_q.bank == g2_q.bank) && (a_q.offset == g2_q.offset))
-      || (d_valid_q && (d_q.sel == g2_q.sel) && (d_q.bank == g2_q.bank)
-      && (d_q.offset == g2_q.offset)));
+  // CANDIDATES
+  // A position is NULL when its y index falls among the dummy bits, or among
+  // the filler bits in the systematic and parity-1 streams.
+  assign cand_perm = column_perm(block_i.conv, col_q);
+  assign cand_y_row = {row_q, cand_perm};
+  assign cand_y_inc = cand_y_row + K_W'(1);
+  assign cand_y_par2 = (cand_y_inc == kpi_q) ? '0 : cand_y_inc;
+  assign cand_y_down = cand_y_row + K_W'(SUB_COLS);
+  assign row_null = cand_y_row < K_W'(null_limit_q);
+  assign par2_null = cand_y_par2 < K_W'(dummy_q);
+  assign down_null = cand_y_down < K_W'(null_limit_q);
+
+  always_comb begin
+    if (block_i.conv) cand0_stream = stream_e'(region_q);
+    else if (!pair_q) cand0_stream = STREAM_SYS;
+    else cand0_stream = sub_q ? STREAM_PAR2 : STREAM_PAR1;
+  end
+
+  assign cand0_y = (pair_q && sub_q) ? cand_y_par2 : cand_y_row;
+  assign cand0_valid = gen_q && ((pair_q && sub_q) ? !par2_null : !row_null);
+  assign cand1_stream = sub_q ? STREAM_PAR1 : STREAM_PAR2;
+  assign cand1_y = sub_q ? cand_y_down : cand_y_par2;
+  assign cand1_exists = pair_q && (!sub_q || (row_q != last_row_q));
+  assign cand1_valid = gen_q && cand1_exists && (sub_q ? !down_null : !par2_null);
+
+  // Picks e and e + 1 share a staging bank only across the end of a channel
+  // row with an even column count.
+  assign stage_collide = cols_even_q && (chan_col_q == cols_last_q);
+  assign last_pick = (e_count_q == e_last_q);
+  assign take_both = cand0_valid && cand1_valid && !stage_collide && !last_pick;
+  assign take_one = (cand0_valid || cand1_valid) && !take_both;
+  assign step_two = cand1_exists && !(cand0_valid && cand1_valid && !take_both);
+
+  assign col_end = (row_q == last_row_q) && (!pair_q || sub_q || step_two);
+
+  always_comb begin
+    stall = 1'b0;
+    for (int unsigned l = 0; l < WALK_LANES; l++) begin
+      for (int unsigned m = 0; m < WALK_LANES; m++) begin
+        if (g2_valid_q[l] && a_valid_q[m] && (g2_q[l].word == a_q[m].word)) stall = 1'b1;
+        if (g2_valid_q[l] && d_valid_q[m] && (g2_q[l].word == d_q[m].word)) stall = 1'b1;
+      end
+    end
+  end
+
   assign advance = (state_q == WALK_RUN) && !stall;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -335,175 +425,236 @@ module kfec_rr_walk
       col_q    <= '0;
       row_q    <= '0;
       sub_q    <= 1'b0;
-    end else if ((state_q == WALK_DIVIDE) && (state_d == WALK_RUN)) begin
+    end else if (run_start) begin
       region_q <= region_start;
-      pair_q   <= start_pair;
+      pair_q   <= pair_start;
       col_q    <= col_start;
-      row_q    <= start_row;
-      sub_q    <= 1'b0;
+      row_q    <= row_start;
+      sub_q    <= sub_start;
     end else if (advance && gen_q) begin
       if (col_end) begin
         region_q <= region_next;
         pair_q   <= pair_next;
         col_q    <= col_next;
         row_q    <= row_next_col;
-        sub_q    <= 1'b0;
-      end else if (pair_q && !sub_q) begin
+        sub_q    <= sub_next_col;
+      end else if (pair_q && !step_two && !sub_q) begin
         sub_q <= 1'b1;
       end else begin
         row_q <= row_q + SUB_ROW_W'(1);
-        sub_q <= 1'b0;
+        sub_q <= sub_q && step_two;
       end
     end
   end
-
-  // CANDIDATE POSITION
-  // A position is NULL when its y index falls among the dummy bits, or among
-  // the filler bits in the systematic and parity-1 streams.
-  always_comb begin
-    if (block_i.conv) cand_stream = stream_e'(region_q);
-    else if (!pair_q) cand_stream = STREAM_SYS;
-    else cand_stream = sub_q ? STREAM_PAR2 : STREAM_PAR1;
-  end
-
-  assign cand_perm = column_perm(block_i.conv, col_q);
-  assign cand_pos_main = {row_q, cand_perm};
-  assign cand_pos_inc = cand_pos_main + K_W'(1);
-  assign cand_pos_par2 = (cand_pos_inc == kpi_q) ? '0 : cand_pos_inc;
-  assign cand_shift = pair_q && sub_q;
-  assign cand_null = cand_shift ? (cand_pos_par2 < K_W'(dummy_q))
-      : (cand_pos_main < K_W'(null_limit_q));
-  assign cand_valid = gen_q && !cand_null;
-  assign cand_index = (cand_shift ? cand_pos_par2 : cand_pos_main) - K_W'(dummy_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gen_q     <= 1'b0;
       e_count_q <= '0;
-    end else if ((state_q == WALK_DIVIDE) && (state_d == WALK_RUN)) begin
+    end else if (run_start) begin
       gen_q     <= 1'b1;
       e_count_q <= '0;
     end else if (drop_i) begin
       gen_q <= 1'b0;
-    end else if (advance && cand_valid) begin
-      gen_q     <= (e_count_q != e_q - E_W'(1));
+    end else if (advance && take_both) begin
+      gen_q     <= (e_count_q + E_W'(1) != e_last_q);
+      e_count_q <= e_count_q + E_W'(2);
+    end else if (advance && take_one) begin
+      gen_q     <= !last_pick;
       e_count_q <= e_count_q + E_W'(1);
     end
   end
 
   // CHANNEL POSITION
-  // Row-major output index e = r cols + c sits at n = c R0 + min(c, Rm) + r.
-  assign chan_pos = chan_base_q + chan_row_q;
+  // Column c holds R0 + 1 LLRs when c < Rm and R0 otherwise; its rows
+  // alternate between the banks, starting in bank c mod 2.
+  assign count_long_high  = STAGE_INDEX_W'((div_quot_q + E_W'(2)) >> 1);
+  assign count_long_low   = STAGE_INDEX_W'((div_quot_q + E_W'(1)) >> 1);
+  assign count_short_high = STAGE_INDEX_W'((div_quot_q + E_W'(1)) >> 1);
+  assign count_short_low  = STAGE_INDEX_W'(div_quot_q >> 1);
+
+  assign chan_col_after   = chan_col_q + COLS_W'(1);
+
+  always_comb begin
+    for (int unsigned b = 0; b < STAGE_BANKS; b++) begin
+      if (chan_col_q < div_rem_q) begin
+        count_this[b] = (chan_col_q[0] == b[0]) ? count_long_high : count_long_low;
+      end else begin
+        count_this[b] = (chan_col_q[0] == b[0]) ? count_short_high : count_short_low;
+      end
+      if (chan_col_after < div_rem_q) begin
+        count_after[b] = (chan_col_after[0] == b[0]) ? count_long_high : count_long_low;
+      end else begin
+        count_after[b] = (chan_col_after[0] == b[0]) ? count_short_high : count_short_low;
+      end
+      if (div_rem_q != '0) begin
+        count_first[b] = (b == 0) ? count_long_high : count_long_low;
+      end else begin
+        count_first[b] = (b == 0) ? count_short_high : count_short_low;
+      end
+      base_plus_one[b] = chan_base_q[b] + count_this[b];
+      base_plus_two[b] = chan_base_q[b] + count_this[b] + count_after[b];
+    end
+  end
+
+  assign chan_wrap_one = (chan_col_q == cols_last_q);
+  assign chan_wrap_two = (chan_col_after == cols_last_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       chan_col_q  <= '0;
-      chan_base_q <= '0;
       chan_row_q  <= '0;
-    end else if ((state_q == WALK_DIVIDE) && (state_d == WALK_RUN)) begin
+      chan_base_q <= '0;
+    end else if (run_start) begin
       chan_col_q  <= '0;
-      chan_base_q <= '0;
       chan_row_q  <= '0;
-    end else if (advance && cand_valid) begin
-      if (chan_col_q == block_i.cols - COLS_W'(1)) begin
-        chan_col_q  <= '0;
-        chan_base_q <= '0;
+      chan_base_q <= '0;
+    end else if (advance && take_both) begin
+      if (cols_one_q) begin
+        chan_row_q <= chan_row_q + E_W'(2);
+      end else if (chan_wrap_one) begin
+        chan_col_q  <= COLS_W'(1);
         chan_row_q  <= chan_row_q + E_W'(1);
+        chan_base_q <= count_first;
+      end else if (chan_wrap_two) begin
+        chan_col_q  <= '0;
+        chan_row_q  <= chan_row_q + E_W'(1);
+        chan_base_q <= '0;
       end else begin
-        chan_col_q  <= chan_col_q + COLS_W'(1);
-        chan_base_q <= chan_base_q + div_quot_q + E_W'(chan_col_q < div_rem_q);
+        chan_col_q  <= chan_col_q + COLS_W'(2);
+        chan_base_q <= base_plus_two;
+      end
+    end else if (advance && take_one) begin
+      if (chan_wrap_one) begin
+        chan_col_q  <= '0;
+        chan_row_q  <= chan_row_q + E_W'(1);
+        chan_base_q <= '0;
+      end else begin
+        chan_col_q  <= chan_col_after;
+        chan_base_q <= base_plus_one;
       end
     end
   end
 
-  // STAGE G1, STREAM AND INDEX
+  // PICKS
+  // Lane 0 takes candidate 0, or candidate 1 when candidate 0 is NULL.
+  always_comb begin
+    logic bank_first;
+    logic bank_second;
+    bank_first = chan_row_q[0] ^ chan_col_q[0];
+    bank_second = chan_wrap_one ? !chan_row_q[0] : !bank_first;
+
+    pick[0].stream = cand0_valid ? cand0_stream : cand1_stream;
+    pick[0].index = (cand0_valid ? cand0_y : cand1_y) - K_W'(dummy_q);
+    pick[0].stage_bank = bank_first;
+    pick[0].stage_base = chan_base_q[bank_first];
+    pick[0].chan_row = chan_row_q;
+
+    pick[1].stream = cand1_stream;
+    pick[1].index = cand1_y - K_W'(dummy_q);
+    pick[1].stage_bank = bank_second;
+    pick[1].stage_base = chan_wrap_one ? '0 : base_plus_one[bank_second];
+    pick[1].chan_row = chan_row_q + E_W'(chan_wrap_one);
+  end
+
+  // STAGE G1, PICKS REGISTERED
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      g1_valid_q <= 1'b0;
+      g1_valid_q <= '0;
     end else if (drop_i) begin
-      g1_valid_q <= 1'b0;
+      g1_valid_q <= '0;
     end else if (advance) begin
-      g1_valid_q <= cand_valid;
+      g1_valid_q <= {take_both, take_both || take_one};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (advance && cand_valid) begin
-      g1_stream_q <= cand_stream;
-      g1_index_q  <= cand_index;
-      g1_chan_q   <= chan_pos;
-    end
+    if (advance && (take_both || take_one)) g1_q <= pick;
   end
 
-  // STAGE G2, BUFFER WORD
-  // Position k lies in half h = (k >= M), bank 2 h + (k - h M) mod 2.
-  assign g1_local = g1_upper ? g1_index_q - half_k_q : g1_index_q;
-  assign g1_upper = (g1_index_q >= half_k_q);
-
+  // STAGE G2, BUFFER WORDS
+  // Position k lies in half h = (k >= M), bank 2 h + (k - h M) mod 2, and
+  // staging LLR (r, c) at its column base plus r / 2.
   always_comb begin
-    g2_d          = '0;
-    g2_d.word     = STAGE_AW'(g1_chan_q >> BYTE_SEL_W);
-    g2_d.byte_sel = g1_chan_q[BYTE_SEL_W-1:0];
-    g2_d.lane     = (g1_stream_q == STREAM_PAR2) && (g1_index_q < k_q);
-    if (g1_index_q >= k_q) begin
-      g2_d.sel    = LLR_SEL_TAIL;
-      g2_d.offset = LLR_OFFSET_W'({g1_stream_q, 2'(g1_index_q - k_q)});
-    end else begin
-      g2_d.sel    = (g1_stream_q == STREAM_SYS) ? LLR_SEL_SYS : LLR_SEL_PAR;
-      g2_d.bank   = {g1_upper, g1_local[0]};
-      g2_d.offset = LLR_OFFSET_W'(g1_local >> 1);
+    for (int unsigned l = 0; l < WALK_LANES; l++) begin
+      g1_upper[l] = (g1_q[l].index >= half_k_q);
+      g1_local[l] = g1_upper[l] ? g1_q[l].index - half_k_q : g1_q[l].index;
+      g2_d[l] = '0;
+      g2_d[l].stage_bank = g1_q[l].stage_bank;
+      g2_d[l].stage_index = g1_q[l].stage_base + STAGE_INDEX_W'(g1_q[l].chan_row >> 1);
+      g2_d[l].lane = (g1_q[l].stream == STREAM_PAR2) && (g1_q[l].index < k_q);
+      if (g1_q[l].index >= k_q) begin
+        g2_d[l].word.sel    = LLR_SEL_TAIL;
+        g2_d[l].word.offset = LLR_OFFSET_W'({g1_q[l].stream, 2'(g1_q[l].index - k_q)});
+      end else begin
+        g2_d[l].word.sel    = (g1_q[l].stream == STREAM_SYS) ? LLR_SEL_SYS : LLR_SEL_PAR;
+        g2_d[l].word.bank   = {g1_upper[l], g1_local[l][0]};
+        g2_d[l].word.offset = LLR_OFFSET_W'(g1_local[l] >> 1);
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      g2_valid_q <= 1'b0;
+      g2_valid_q <= '0;
     end else if (drop_i) begin
-      g2_valid_q <= 1'b0;
+      g2_valid_q <= '0;
     end else if (advance) begin
       g2_valid_q <= g1_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (advance && g1_valid_q) g2_q <= g2_d;
+    if (advance && g1_valid_q[0]) g2_q <= g2_d;
   end
 
   // STAGE A, READS
-  // An access enters this stage only when no access ahead of it still has to
-  // write the same buffer word, so its read never returns a stale value and
-  // never meets the write of that word. Positions two or fewer apart in the
-  // walk never share a word for a legal block, so this interlock is a guard
-  // and costs no throughput.
+  // Picks enter this stage only when no pick ahead of them still has to
+  // write the same buffer word, so a read never returns a stale value and
+  // never meets the write of that word. A word comes back no sooner than
+  // eight cycles later for a legal block, so this interlock is a guard and
+  // costs no throughput.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      a_valid_q <= 1'b0;
+      a_valid_q <= '0;
     end else begin
-      a_valid_q <= advance && g2_valid_q && !drop_i;
+      a_valid_q <= (advance && !drop_i) ? g2_valid_q : '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (advance && g2_valid_q) a_q <= g2_q;
+    if (advance && g2_valid_q[0]) a_q <= g2_q;
   end
 
-  assign walk_stage_rd_en_o   = a_valid_q;
-  assign walk_stage_rd_addr_o = a_q.word;
-
+  // The two picks of a cycle sit in different banks of both memories.
   always_comb begin
-    for (int unsigned b = 0; b < LLR_BANKS; b++) begin
-      walk_llr_sys_rd_en_o[b] = a_valid_q && (a_q.sel == LLR_SEL_SYS) && (a_q.bank == BANK_W'(b));
-      walk_llr_par_rd_en_o[b] = a_valid_q && (a_q.sel == LLR_SEL_PAR) && (a_q.bank == BANK_W'(b));
-      walk_llr_sys_rd_offset_o[b] = a_q.offset;
-      walk_llr_par_rd_offset_o[b] = a_q.offset;
+    walk_llr_sys_rd_en_o     = '0;
+    walk_llr_par_rd_en_o     = '0;
+    walk_llr_sys_rd_offset_o = '0;
+    walk_llr_par_rd_offset_o = '0;
+    walk_stage_rd_en_o       = '0;
+    walk_stage_rd_index_o    = '0;
+    for (int unsigned l = 0; l < WALK_LANES; l++) begin
+      if (a_valid_q[l]) begin
+        if (a_q[l].word.sel == LLR_SEL_SYS) begin
+          walk_llr_sys_rd_en_o[a_q[l].word.bank]     = 1'b1;
+          walk_llr_sys_rd_offset_o[a_q[l].word.bank] = a_q[l].word.offset;
+        end
+        if (a_q[l].word.sel == LLR_SEL_PAR) begin
+          walk_llr_par_rd_en_o[a_q[l].word.bank]     = 1'b1;
+          walk_llr_par_rd_offset_o[a_q[l].word.bank] = a_q[l].word.offset;
+        end
+        walk_stage_rd_en_o[a_q[l].stage_bank]    = 1'b1;
+        walk_stage_rd_index_o[a_q[l].stage_bank] = a_q[l].stage_index;
+      end
     end
   end
 
-  // STAGE D, STAGING WORD REGISTERED
+  // STAGE D, READS IN FLIGHT
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      d_valid_q <= 1'b0;
-      x_valid_q <= 1'b0;
+      d_valid_q <= '0;
+      x_valid_q <= '0;
     end else begin
       d_valid_q <= a_valid_q;
       x_valid_q <= d_valid_q;
@@ -511,56 +662,55 @@ module kfec_rr_walk
   end
 
   always_ff @(posedge clk_i) begin
-    if (a_valid_q) begin
-      d_q.sel      <= a_q.sel;
-      d_q.bank     <= a_q.bank;
-      d_q.offset   <= a_q.offset;
-      d_q.lane     <= a_q.lane;
-      d_q.byte_sel <= a_q.byte_sel;
-    end
+    if (a_valid_q[0]) d_q <= a_q;
   end
 
   always_ff @(posedge clk_i) begin
-    if (d_valid_q) begin
-      x_q       <= d_q;
-      x_stage_q <= stage_walk_rd_data_i;
-    end
+    if (d_valid_q[0]) x_q <= d_q;
   end
 
   // STAGE X, SATURATING ADD AND WRITE
-  // The buffer's read data comes from its own flops in this cycle; a tail
+  // Both memories return their read data from flops in this cycle; a tail
   // value is read from the tail flops here.
   always_comb begin
-    unique case (x_q.sel)
-      LLR_SEL_SYS: x_old = llr_walk_sys_rd_data_i[x_q.bank];
-      LLR_SEL_PAR: begin
-        x_old = x_q.lane ? llr_walk_par_rd_data_i[x_q.bank][2*LLR_W-1:LLR_W]
-            : llr_walk_par_rd_data_i[x_q.bank][LLR_W-1:0];
-      end
-      default: x_old = llr_walk_tail_i[x_q.offset[TAIL_INDEX_W-1:0]];
-    endcase
-  end
-
-  assign x_new = x_stage_q[x_q.byte_sel*LLR_W+:LLR_W];
-  assign x_sum = llr_add(x_old, x_new);
-
-  always_comb begin
-    for (int unsigned b = 0; b < LLR_BANKS; b++) begin
-      walk_llr_sys_wr_en_o[b] = x_valid_q && (x_q.sel == LLR_SEL_SYS) && (x_q.bank == BANK_W'(b));
-      walk_llr_par_wr_en_o[b] = x_valid_q && (x_q.sel == LLR_SEL_PAR) && (x_q.bank == BANK_W'(b));
-      walk_llr_sys_wr_offset_o[b] = x_q.offset;
-      walk_llr_par_wr_offset_o[b] = x_q.offset;
-      walk_llr_sys_wr_data_o[b] = x_sum;
-      walk_llr_par_wr_data_o[b] = {x_sum, x_sum};
-      walk_llr_par_wr_mask_o[b] = x_q.lane ? 2'b10 : 2'b01;
+    for (int unsigned l = 0; l < WALK_LANES; l++) begin
+      unique case (x_q[l].word.sel)
+        LLR_SEL_SYS: x_old[l] = llr_walk_sys_rd_data_i[x_q[l].word.bank];
+        LLR_SEL_PAR: begin
+          x_old[l] = x_q[l].lane ? llr_walk_par_rd_data_i[x_q[l].word.bank][2*LLR_W-1:LLR_W]
+              : llr_walk_par_rd_data_i[x_q[l].word.bank][LLR_W-1:0];
+        end
+        default: x_old[l] = llr_walk_tail_i[x_q[l].word.offset[TAIL_INDEX_W-1:0]];
+      endcase
+      x_new[l] = stage_walk_rd_data_i[x_q[l].stage_bank];
+      x_sum[l] = llr_add(x_old[l], x_new[l]);
     end
   end
 
-  assign walk_llr_tail_wr_en_o[0] = x_valid_q && (x_q.sel == LLR_SEL_TAIL);
-  assign walk_llr_tail_wr_index_o[0] = x_q.offset[TAIL_INDEX_W-1:0];
-  assign walk_llr_tail_wr_data_o[0] = x_sum;
-  assign walk_llr_tail_wr_en_o[1] = 1'b0;
-  assign walk_llr_tail_wr_index_o[1] = '0;
-  assign walk_llr_tail_wr_data_o[1] = '0;
+  always_comb begin
+    walk_llr_sys_wr_en_o     = '0;
+    walk_llr_par_wr_en_o     = '0;
+    walk_llr_sys_wr_offset_o = '0;
+    walk_llr_par_wr_offset_o = '0;
+    walk_llr_sys_wr_data_o   = '0;
+    walk_llr_par_wr_data_o   = '0;
+    walk_llr_par_wr_mask_o   = '0;
+    for (int unsigned l = 0; l < WALK_LANES; l++) begin
+      if (x_valid_q[l] && (x_q[l].word.sel == LLR_SEL_SYS)) begin
+        walk_llr_sys_wr_en_o[x_q[l].word.bank]     = 1'b1;
+        walk_llr_sys_wr_offset_o[x_q[l].word.bank] = x_q[l].word.offset;
+        walk_llr_sys_wr_data_o[x_q[l].word.bank]   = x_sum[l];
+      end
+      if (x_valid_q[l] && (x_q[l].word.sel == LLR_SEL_PAR)) begin
+        walk_llr_par_wr_en_o[x_q[l].word.bank]     = 1'b1;
+        walk_llr_par_wr_offset_o[x_q[l].word.bank] = x_q[l].word.offset;
+        walk_llr_par_wr_data_o[x_q[l].word.bank]   = {x_sum[l], x_sum[l]};
+        walk_llr_par_wr_mask_o[x_q[l].word.bank]   = x_q[l].lane ? 2'b10 : 2'b01;
+      end
+      walk_llr_tail_wr_en_o[l]    = x_valid_q[l] && (x_q[l].word.sel == LLR_SEL_TAIL);
+      walk_llr_tail_wr_index_o[l] = x_q[l].word.offset[TAIL_INDEX_W-1:0];
+      walk_llr_tail_wr_data_o[l]  = x_sum[l];
+    end
+  end
 
 endmodule

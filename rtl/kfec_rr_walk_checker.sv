@@ -1,30 +1,33 @@
-// Read-modify-write and address checks of the circular-buffer walk, bound into kfec_rr_walk.
+// Read-modify-write, bank and address checks of the circular-buffer walk, bound into kfec_rr_walk.
 // verilator lint_off UNUSEDSIGNAL
 module kfec_rr_walk_checker
   import kfec_pkg::*;
   import kfec_rx_pkg::*;
-(
-    input logic                             clk_i,
-    input logic                             rst_ni,
-    input logic                             a_valid_q,
-    input kfec_llr_sel_e                    a_sel,
-    input logic          [             1:0] a_bank,
-    input logic          [LLR_OFFSET_W-1:0] a_offset,
-    input logic                             d_valid_q,
-    input kfec_llr_sel_e                    d_sel,
-    input logic          [             1:0] d_bank,
-    input logic          [LLR_OFFSET_W-1:0] d_offset,
-    input logic                             x_valid_q,
-    input kfec_llr_sel_e                    x_sel,
-    input logic          [             1:0] x_bank,
-    input logic          [LLR_OFFSET_W-1:0] x_offset,
-    input logic          [         K_W-1:0] half_k_q,
-    input logic                             gen_q,
-    input logic          [         E_W-1:0] e_count_q,
-    input logic          [         E_W-1:0] e_q,
-    input logic          [      COLS_W-1:0] chan_col_q,
-    input logic          [         E_W-1:0] chan_base_q,
-    input logic          [         E_W-1:0] chan_row_q
+#(
+    parameter int unsigned STAGE_INDEX_W = 14,
+    localparam int unsigned WORD_W = 2 + 2 + LLR_OFFSET_W  // select, bank, offset
+) (
+    input logic                              clk_i,
+    input logic                              rst_ni,
+    input logic [    1:0]                    a_valid_q,
+    input logic [    1:0][       WORD_W-1:0] a_word,
+    input logic [    1:0]                    a_stage_bank,
+    input logic [    1:0][STAGE_INDEX_W-1:0] a_stage_index,
+    input logic [    1:0]                    d_valid_q,
+    input logic [    1:0][       WORD_W-1:0] d_word,
+    input logic [    1:0]                    x_valid_q,
+    input logic [    1:0][       WORD_W-1:0] x_word,
+    input logic [    1:0]                    g1_valid_q,
+    input logic [K_W-1:0]                    half_k_q,
+    input logic                              gen_q,
+    input logic [E_W-1:0]                    e_count_q,
+    input logic [E_W-1:0]                    e_last_q,
+    input logic                              take_both,
+    input logic                              take_one,
+    input logic                              advance,
+    input logic                              stage_collide,
+    input logic                              walk_start_i,
+    input logic                              walk_busy_o
 );
 
   logic check_q;
@@ -48,55 +51,124 @@ module kfec_rr_walk_checker
     checks_on = 1'b1;
   end
 
+  // FIELDS
+  function automatic kfec_llr_sel_e sel_of(logic [WORD_W-1:0] word);
+    return kfec_llr_sel_e'(word[WORD_W-1-:2]);
+  endfunction
+
+  function automatic logic [1:0] bank_of(logic [WORD_W-1:0] word);
+    return word[LLR_OFFSET_W+:2];
+  endfunction
+
+  function automatic logic [LLR_OFFSET_W-1:0] offset_of(logic [WORD_W-1:0] word);
+    return word[LLR_OFFSET_W-1:0];
+  endfunction
+
+  logic [    1:0] a_pending;  // a read meets an older access to its word
+  logic [    1:0] a_in_block;
+  logic           a_banks_apart;
+  logic           a_stage_apart;
+  logic           stage_in_range;
+  logic [K_W-1:0] bank_depth;
+
+  assign bank_depth = (half_k_q + K_W'(1)) >> 1;
+
+  always_comb begin
+    for (int unsigned l = 0; l < 2; l++) begin
+      a_pending[l] = 1'b0;
+      for (int unsigned m = 0; m < 2; m++) begin
+        if (d_valid_q[m] && (d_word[m] == a_word[l])) a_pending[l] = 1'b1;
+        if (x_valid_q[m] && (x_word[m] == a_word[l])) a_pending[l] = 1'b1;
+      end
+      if (sel_of(a_word[l]) == LLR_SEL_TAIL) begin
+        a_in_block[l] = offset_of(a_word[l]) < LLR_OFFSET_W'(TAIL_LLRS);
+      end else begin
+        a_in_block[l] = K_W'(offset_of(a_word[l])) < bank_depth;
+      end
+    end
+    a_banks_apart = (a_word[0] != a_word[1]) &&
+        ((sel_of(a_word[0]) == LLR_SEL_TAIL) || (sel_of(a_word[0]) != sel_of(a_word[1])) ||
+         (bank_of(a_word[0]) != bank_of(a_word[1])));
+    a_stage_apart = a_stage_bank[0] != a_stage_bank[1];
+    stage_in_range = (a_stage_index[0] <= STAGE_INDEX_W'(e_last_q >> 1))
+        && (!a_valid_q[1] || (a_stage_index[1] <= STAGE_INDEX_W'(e_last_q >> 1)));
+  end
+
   // READ-MODIFY-WRITE ORDER
   // A word is read only after every older access to it has been written, so
   // no read returns a stale value and no RAM sees a read and a write of one
   // address in a cycle.
   a_no_stale_read :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
-    a_valid_q |-> !(d_valid_q && (d_sel == a_sel) && (d_bank == a_bank) && (d_offset == a_offset))
-      && !(x_valid_q && (x_sel == a_sel) && (x_bank == a_bank) && (x_offset == a_offset)))
-  else $error("walk reads LLR word %0d while an older access to it is open", a_offset);
+    !(|(a_valid_q & a_pending)))
+  else $error("walk reads an LLR word with a write pending");
 
   a_offset_range :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
-    a_valid_q |-> (a_sel == LLR_SEL_TAIL) ? (a_offset < LLR_OFFSET_W'(TAIL_LLRS))
-      : (K_W'(a_offset) < ((half_k_q + K_W'(1)) >> 1)))
-  else $error("walk offset %0d out of the block", a_offset);
+    !(|(a_valid_q & ~a_in_block)))
+  else $error("walk offset out of the block");
+
+  // PAIRS
+  a_lane_order :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
+    !(g1_valid_q[1] && !g1_valid_q[0]) && !(a_valid_q[1] && !a_valid_q[0]))
+  else $error("second pick without a first");
+
+  a_pair_banks :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
+    a_valid_q[1] |-> a_banks_apart && a_stage_apart)
+  else $error("the two picks of a cycle share a bank");
+
+  a_pair_no_collision :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
+    advance && take_both |-> !stage_collide)
+  else $error("two picks taken across a staging-bank collision");
+
+  a_stage_range :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
+    a_valid_q[0] |-> stage_in_range)
+  else $error("staging read beyond the LLRs of its bank");
 
   // OUTPUT COUNT
   a_count_bound :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
-    gen_q |-> e_count_q < e_q)
+    gen_q |-> e_count_q <= e_last_q)
   else $error("walk emitted more than E positions");
 
-  a_channel_bound :
+  a_one_take :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
-    gen_q |-> (chan_base_q + chan_row_q) < e_q)
-  else $error("channel position %0d beyond E", chan_base_q + chan_row_q);
+    !(take_both && take_one))
+  else $error("walk takes one and two positions at once");
+
+  a_start_idle :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
+    walk_start_i |-> !walk_busy_o)
+  else $error("walk started while busy");
 
 endmodule
 
-bind kfec_rr_walk kfec_rr_walk_checker u_rr_walk_checker (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .a_valid_q  (a_valid_q),
-    .a_sel      (a_q.sel),
-    .a_bank     (a_q.bank),
-    .a_offset   (a_q.offset),
-    .d_valid_q  (d_valid_q),
-    .d_sel      (d_q.sel),
-    .d_bank     (d_q.bank),
-    .d_offset   (d_q.offset),
-    .x_valid_q  (x_valid_q),
-    .x_sel      (x_q.sel),
-    .x_bank     (x_q.bank),
-    .x_offset   (x_q.offset),
-    .half_k_q   (half_k_q),
-    .gen_q      (gen_q),
-    .e_count_q  (e_count_q),
-    .e_q        (e_q),
-    .chan_col_q (chan_col_q),
-    .chan_base_q(chan_base_q),
-    .chan_row_q (chan_row_q)
+bind kfec_rr_walk kfec_rr_walk_checker #(
+    .STAGE_INDEX_W(STAGE_INDEX_W)
+) u_rr_walk_checker (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .a_valid_q    (a_valid_q),
+    .a_word       ({a_q[1].word, a_q[0].word}),
+    .a_stage_bank ({a_q[1].stage_bank, a_q[0].stage_bank}),
+    .a_stage_index({a_q[1].stage_index, a_q[0].stage_index}),
+    .d_valid_q    (d_valid_q),
+    .d_word       ({d_q[1].word, d_q[0].word}),
+    .x_valid_q    (x_valid_q),
+    .x_word       ({x_q[1].word, x_q[0].word}),
+    .g1_valid_q   (g1_valid_q),
+    .half_k_q     (half_k_q),
+    .gen_q        (gen_q),
+    .e_count_q    (e_count_q),
+    .e_last_q     (e_last_q),
+    .take_both    (take_both),
+    .take_one     (take_one),
+    .advance      (advance),
+    .stage_collide(stage_collide),
+    .walk_start_i (walk_start_i),
+    .walk_busy_o  (walk_busy_o)
 );

@@ -2,6 +2,7 @@
 -f rtl/kfec_viterbi.f
 rtl/kfec_rx_pkg.sv
 rtl/kfec_rr_gather.sv
+rtl/kfec_rr_stage.sv
 rtl/kfec_rr_walk.sv
 rtl/kfec_rr_harq.sv
 rtl/kfec_rate_recovery.sv

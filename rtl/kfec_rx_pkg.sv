@@ -6,6 +6,7 @@ package kfec_rx_pkg;
   // STAGING RAM
   localparam int unsigned STAGE_LLRS = AXI_DATA_W / 8;  // LLRs per word, one read beat
   localparam int unsigned STAGE_W = STAGE_LLRS * LLR_W;
+  localparam int unsigned STAGE_BANKS = 2;  // by channel row plus column, mod 2
 
   // TAIL LLRS
   localparam int unsigned TAIL_INDEX_W = $clog2(TAIL_LLRS);
@@ -56,6 +57,7 @@ package kfec_rx_pkg;
     logic [TAG_W-1:0]  tag;
     logic [ADDR_W-1:0] addr;
     logic [E_W-1:0]    len;
+    logic [COLS_W-1:0] cols;
     logic              skip;  // dropped job, nothing to read
   } kfec_rx_gather_t;
 
