@@ -4,9 +4,9 @@ module kfec_rate_recovery
   import kfec_rx_pkg::*;
   import kfec_turbo_pkg::PAIR;
 #(
-    parameter  int unsigned MAX_E       = E_MAX,
-    localparam int unsigned STAGE_DEPTH = (MAX_E + STAGE_LLRS - 1) / STAGE_LLRS,
-    localparam int unsigned STAGE_AW    = $clog2(STAGE_DEPTH)
+    parameter  int unsigned MAX_E            = E_MAX,
+    localparam int unsigned STAGE_BANK_DEPTH = ((MAX_E + 1) / 2 + STAGE_LLRS - 1) / STAGE_LLRS,
+    localparam int unsigned STAGE_INDEX_W    = $clog2(STAGE_BANK_DEPTH * STAGE_LLRS)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -91,119 +91,122 @@ module kfec_rate_recovery
   } blk_state_e;
 
   // DROPPED TAGS
-  logic              [  NUM_TAGS-1:0]                   drop_q;
+  logic              [   NUM_TAGS-1:0]                    drop_q;
 
   // JOB INTAKE
-  logic                                                 job_ready_q;
-  logic                                                 job_accept;
-  kfec_rx_job_info_t [ JOB_DEPTH-1:0]                   job_fifo_q;
-  logic              [ JOB_PTR_W-1:0]                   job_wr_ptr_q;
-  logic              [ JOB_PTR_W-1:0]                   job_rd_ptr_q;
-  logic              [ JOB_PTR_W-1:0]                   job_count_d;
-  logic                                                 job_pop;
+  logic                                                   job_ready_q;
+  logic                                                   job_accept;
+  kfec_rx_job_info_t [  JOB_DEPTH-1:0]                    job_fifo_q;
+  logic              [  JOB_PTR_W-1:0]                    job_wr_ptr_q;
+  logic              [  JOB_PTR_W-1:0]                    job_rd_ptr_q;
+  logic              [  JOB_PTR_W-1:0]                    job_count_d;
+  logic                                                   job_pop;
 
   // GATHER CONTEXT
-  kfec_job_t                                            gth_job_q;
-  logic                                                 gth_valid_q;
-  logic                                                 gth_valid_d;
-  logic                                                 gth_taken_q;
-  logic                                                 gth_all_q;  // every block gathered
-  logic                                                 gth_wait_q;  // a gather runs
-  logic              [       C_W-1:0]                   gth_index_q;
-  logic              [    ADDR_W-1:0]                   gth_offset_q;
-  logic              [       E_W-1:0]                   gth_e;
-  logic                                                 gth_drop;
-  logic                                                 gth_release;
-  logic                                                 gth_cmd_valid;
-  logic                                                 gth_cmd_ready;
-  kfec_rx_gather_t                                      gth_cmd;
-  logic                                                 gather_done;
-  logic                                                 gather_done_err;
-  logic                                                 gather_busy;
-  logic                                                 staging_full_q;
-  logic                                                 staging_release;
+  kfec_job_t                                              gth_job_q;
+  logic                                                   gth_valid_q;
+  logic                                                   gth_valid_d;
+  logic                                                   gth_taken_q;
+  logic                                                   gth_all_q;  // every block gathered
+  logic                                                   gth_wait_q;  // a gather runs
+  logic              [        C_W-1:0]                    gth_index_q;
+  logic              [     ADDR_W-1:0]                    gth_offset_q;
+  logic              [        E_W-1:0]                    gth_e;
+  logic                                                   gth_drop;
+  logic                                                   gth_release;
+  logic                                                   gth_cmd_valid;
+  logic                                                   gth_cmd_ready;
+  kfec_rx_gather_t                                        gth_cmd;
+  logic                                                   gather_done;
+  logic                                                   gather_done_err;
+  logic                                                   gather_busy;
+  logic                                                   staging_full_q;
+  logic                                                   staging_release;
 
   // STAGING RAM
-  logic                                                 gather_stage_wr_en;
-  logic              [  STAGE_AW-1:0]                   gather_stage_wr_addr;
-  logic              [   STAGE_W-1:0]                   gather_stage_wr_data;
-  logic                                                 walk_stage_rd_en;
-  logic              [  STAGE_AW-1:0]                   walk_stage_rd_addr;
-  logic              [   STAGE_W-1:0]                   stage_walk_rd_data;
+  logic                                                   gather_stage_wr_valid;
+  logic              [ STAGE_LLRS-1:0][        LLR_W-1:0] gather_stage_wr_data;
+  logic              [ STAGE_LLRS-1:0]                    gather_stage_wr_bank;
+  logic              [ STAGE_LLRS-1:0]                    gather_stage_wr_keep;
+  logic                                                   gather_stage_wr_last;
+  logic                                                   stage_gather_wr_done;
+  logic              [STAGE_BANKS-1:0]                    walk_stage_rd_en;
+  logic              [STAGE_BANKS-1:0][STAGE_INDEX_W-1:0] walk_stage_rd_index;
+  logic              [STAGE_BANKS-1:0][        LLR_W-1:0] stage_walk_rd_data;
 
   // BLOCK SEQUENCE
-  blk_state_e                                           blk_state_q;
-  blk_state_e                                           blk_state_d;
+  blk_state_e                                             blk_state_q;
+  blk_state_e                                             blk_state_d;
   // The block sequence copies the job whole and uses its decode fields.
   // verilator lint_off UNUSEDSIGNAL
-  kfec_job_t                                            blk_job_q;
+  kfec_job_t                                              blk_job_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic              [       C_W-1:0]                   blk_index_q;
-  logic              [    ADDR_W-1:0]                   blk_harq_off_q;
-  logic                                                 blk_half_q;
-  logic                                                 blk_empty_q;
-  kfec_rx_block_t                                       blk_q;
-  logic              [       K_W-1:0]                   blk_f1_q;
-  logic              [       K_W-1:0]                   blk_f2_q;
-  logic                                                 blk_take;
-  logic                                                 blk_drop;
-  logic                                                 blk_last;
-  logic                                                 half_ready;
-  logic                                                 use_empty;
-  kfec_rx_block_t                                       empty_block;
-  kfec_rx_block_t                                       harq_block;
-  logic              [HARQ_LEN_W-1:0]                   blk_harq_len;
-  logic                                                 record_push;
+  logic              [        C_W-1:0]                    blk_index_q;
+  logic              [     ADDR_W-1:0]                    blk_harq_off_q;
+  logic                                                   blk_half_q;
+  logic                                                   blk_empty_q;
+  kfec_rx_block_t                                         blk_q;
+  logic              [        K_W-1:0]                    blk_f1_q;
+  logic              [        K_W-1:0]                    blk_f2_q;
+  logic                                                   blk_take;
+  logic                                                   blk_drop;
+  logic                                                   blk_last;
+  logic                                                   half_ready;
+  logic                                                   use_empty;
+  kfec_rx_block_t                                         empty_block;
+  kfec_rx_block_t                                         harq_block;
+  logic              [ HARQ_LEN_W-1:0]                    blk_harq_len;
+  logic                                                   record_push;
 
   // UNIT HANDSHAKES
-  logic                                                 init_start;
-  logic                                                 init_done;
-  logic                                                 init_err;
-  logic                                                 wb_start;
-  logic                                                 wb_done;
-  logic                                                 harq_busy;
-  logic                                                 walk_start;
-  logic                                                 walk_done;
-  logic                                                 walk_busy;
+  logic                                                   init_start;
+  logic                                                   init_done;
+  logic                                                   init_err;
+  logic                                                   wb_start;
+  logic                                                   wb_done;
+  logic                                                   harq_busy;
+  logic                                                   walk_start;
+  logic                                                   walk_done;
+  logic                                                   walk_busy;
 
   // LLR BUFFER PORTS OF THE UNITS
-  logic              [ LLR_BANKS-1:0]                   walk_llr_sys_wr_en;
-  logic              [ LLR_BANKS-1:0][LLR_OFFSET_W-1:0] walk_llr_sys_wr_offset;
-  logic              [ LLR_BANKS-1:0][       LLR_W-1:0] walk_llr_sys_wr_data;
-  logic              [ LLR_BANKS-1:0]                   walk_llr_sys_rd_en;
-  logic              [ LLR_BANKS-1:0][LLR_OFFSET_W-1:0] walk_llr_sys_rd_offset;
-  logic              [ LLR_BANKS-1:0]                   walk_llr_par_wr_en;
-  logic              [ LLR_BANKS-1:0][LLR_OFFSET_W-1:0] walk_llr_par_wr_offset;
-  logic              [ LLR_BANKS-1:0][     2*LLR_W-1:0] walk_llr_par_wr_data;
-  logic              [ LLR_BANKS-1:0][             1:0] walk_llr_par_wr_mask;
-  logic              [ LLR_BANKS-1:0]                   walk_llr_par_rd_en;
-  logic              [ LLR_BANKS-1:0][LLR_OFFSET_W-1:0] walk_llr_par_rd_offset;
-  logic              [      PAIR-1:0]                   walk_llr_tail_wr_en;
-  logic              [      PAIR-1:0][TAIL_INDEX_W-1:0] walk_llr_tail_wr_index;
-  logic              [      PAIR-1:0][       LLR_W-1:0] walk_llr_tail_wr_data;
-  logic              [ LLR_BANKS-1:0]                   harq_llr_sys_wr_en;
-  logic              [ LLR_BANKS-1:0][LLR_OFFSET_W-1:0] harq_llr_sys_wr_offset;
-  logic              [ LLR_BANKS-1:0][       LLR_W-1:0] harq_llr_sys_wr_data;
-  logic              [ LLR_BANKS-1:0]                   harq_llr_sys_rd_en;
-  logic              [ LLR_BANKS-1:0][LLR_OFFSET_W-1:0] harq_llr_sys_rd_offset;
-  logic              [ LLR_BANKS-1:0]                   harq_llr_par_wr_en;
-  logic              [ LLR_BANKS-1:0][LLR_OFFSET_W-1:0] harq_llr_par_wr_offset;
-  logic              [ LLR_BANKS-1:0][     2*LLR_W-1:0] harq_llr_par_wr_data;
-  logic              [ LLR_BANKS-1:0][             1:0] harq_llr_par_wr_mask;
-  logic              [ LLR_BANKS-1:0]                   harq_llr_par_rd_en;
-  logic              [ LLR_BANKS-1:0][LLR_OFFSET_W-1:0] harq_llr_par_rd_offset;
-  logic              [      PAIR-1:0]                   harq_llr_tail_wr_en;
-  logic              [      PAIR-1:0][TAIL_INDEX_W-1:0] harq_llr_tail_wr_index;
-  logic              [      PAIR-1:0][       LLR_W-1:0] harq_llr_tail_wr_data;
+  logic              [  LLR_BANKS-1:0]                    walk_llr_sys_wr_en;
+  logic              [  LLR_BANKS-1:0][ LLR_OFFSET_W-1:0] walk_llr_sys_wr_offset;
+  logic              [  LLR_BANKS-1:0][        LLR_W-1:0] walk_llr_sys_wr_data;
+  logic              [  LLR_BANKS-1:0]                    walk_llr_sys_rd_en;
+  logic              [  LLR_BANKS-1:0][ LLR_OFFSET_W-1:0] walk_llr_sys_rd_offset;
+  logic              [  LLR_BANKS-1:0]                    walk_llr_par_wr_en;
+  logic              [  LLR_BANKS-1:0][ LLR_OFFSET_W-1:0] walk_llr_par_wr_offset;
+  logic              [  LLR_BANKS-1:0][      2*LLR_W-1:0] walk_llr_par_wr_data;
+  logic              [  LLR_BANKS-1:0][              1:0] walk_llr_par_wr_mask;
+  logic              [  LLR_BANKS-1:0]                    walk_llr_par_rd_en;
+  logic              [  LLR_BANKS-1:0][ LLR_OFFSET_W-1:0] walk_llr_par_rd_offset;
+  logic              [       PAIR-1:0]                    walk_llr_tail_wr_en;
+  logic              [       PAIR-1:0][ TAIL_INDEX_W-1:0] walk_llr_tail_wr_index;
+  logic              [       PAIR-1:0][        LLR_W-1:0] walk_llr_tail_wr_data;
+  logic              [  LLR_BANKS-1:0]                    harq_llr_sys_wr_en;
+  logic              [  LLR_BANKS-1:0][ LLR_OFFSET_W-1:0] harq_llr_sys_wr_offset;
+  logic              [  LLR_BANKS-1:0][        LLR_W-1:0] harq_llr_sys_wr_data;
+  logic              [  LLR_BANKS-1:0]                    harq_llr_sys_rd_en;
+  logic              [  LLR_BANKS-1:0][ LLR_OFFSET_W-1:0] harq_llr_sys_rd_offset;
+  logic              [  LLR_BANKS-1:0]                    harq_llr_par_wr_en;
+  logic              [  LLR_BANKS-1:0][ LLR_OFFSET_W-1:0] harq_llr_par_wr_offset;
+  logic              [  LLR_BANKS-1:0][      2*LLR_W-1:0] harq_llr_par_wr_data;
+  logic              [  LLR_BANKS-1:0][              1:0] harq_llr_par_wr_mask;
+  logic              [  LLR_BANKS-1:0]                    harq_llr_par_rd_en;
+  logic              [  LLR_BANKS-1:0][ LLR_OFFSET_W-1:0] harq_llr_par_rd_offset;
+  logic              [       PAIR-1:0]                    harq_llr_tail_wr_en;
+  logic              [       PAIR-1:0][ TAIL_INDEX_W-1:0] harq_llr_tail_wr_index;
+  logic              [       PAIR-1:0][        LLR_W-1:0] harq_llr_tail_wr_data;
 
   // RECORD
-  logic                                                 cb_valid_q;
-  kfec_cb_t                                             cb_q;
+  logic                                                   cb_valid_q;
+  kfec_cb_t                                               cb_q;
 
   // WRITE-BACKS IN FLIGHT
-  logic                                                 wb_req_accept;
-  logic              [WB_COUNT_W-1:0]                   wb_pending_q;
-  logic              [  NUM_TAGS-1:0][  WB_COUNT_W-1:0] tag_wb_pending_q;
+  logic                                                   wb_req_accept;
+  logic              [ WB_COUNT_W-1:0]                    wb_pending_q;
+  logic              [   NUM_TAGS-1:0][   WB_COUNT_W-1:0] tag_wb_pending_q;
 
   // JOB INTAKE
   assign job_accept  = fetch_rx_job_valid_i && rx_fetch_job_ready_o;
@@ -323,11 +326,10 @@ module kfec_rate_recovery
   assign gth_cmd.tag   = gth_job_q.tag;
   assign gth_cmd.addr  = gth_job_q.input_addr + gth_offset_q;
   assign gth_cmd.len   = gth_e;
+  assign gth_cmd.cols  = gth_job_q.cols;
   assign gth_cmd.skip  = gth_drop;
 
-  kfec_rr_gather #(
-      .MAX_E(MAX_E)
-  ) u_gather (
+  kfec_rr_gather u_gather (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_ni),
       .cmd_valid_i               (gth_cmd_valid),
@@ -342,9 +344,12 @@ module kfec_rate_recovery
       .dma_rx_llr_rd_beat_valid_i(dma_rx_llr_rd_beat_valid_i),
       .rx_dma_llr_rd_beat_ready_o(rx_dma_llr_rd_beat_ready_o),
       .dma_rx_llr_rd_beat_i      (dma_rx_llr_rd_beat_i),
-      .gather_stage_wr_en_o      (gather_stage_wr_en),
-      .gather_stage_wr_addr_o    (gather_stage_wr_addr),
-      .gather_stage_wr_data_o    (gather_stage_wr_data)
+      .gather_stage_wr_valid_o   (gather_stage_wr_valid),
+      .gather_stage_wr_data_o    (gather_stage_wr_data),
+      .gather_stage_wr_bank_o    (gather_stage_wr_bank),
+      .gather_stage_wr_keep_o    (gather_stage_wr_keep),
+      .gather_stage_wr_last_o    (gather_stage_wr_last),
+      .stage_gather_wr_done_i    (stage_gather_wr_done)
   );
 
   // STAGING RAM
@@ -358,17 +363,20 @@ module kfec_rate_recovery
     end
   end
 
-  kfec_ram_1p #(
-      .DEPTH(STAGE_DEPTH),
-      .WIDTH(STAGE_W)
-  ) u_stage_ram (
-      .clk_i    (clk_i),
-      .en_i     (gather_stage_wr_en || walk_stage_rd_en),
-      .we_i     (gather_stage_wr_en),
-      .addr_i   (gather_stage_wr_en ? gather_stage_wr_addr : walk_stage_rd_addr),
-      .wr_data_i(gather_stage_wr_data),
-      .wr_mask_i({STAGE_W{1'b1}}),
-      .rd_data_o(stage_walk_rd_data)
+  kfec_rr_stage #(
+      .MAX_E(MAX_E)
+  ) u_stage (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .gather_stage_wr_valid_i(gather_stage_wr_valid),
+      .gather_stage_wr_data_i (gather_stage_wr_data),
+      .gather_stage_wr_bank_i (gather_stage_wr_bank),
+      .gather_stage_wr_keep_i (gather_stage_wr_keep),
+      .gather_stage_wr_last_i (gather_stage_wr_last),
+      .stage_gather_wr_done_o (stage_gather_wr_done),
+      .walk_stage_rd_en_i     (walk_stage_rd_en),
+      .walk_stage_rd_index_i  (walk_stage_rd_index),
+      .stage_walk_rd_data_o   (stage_walk_rd_data)
   );
 
   // BLOCK SEQUENCE
@@ -581,7 +589,7 @@ module kfec_rate_recovery
       .walk_done_o             (walk_done),
       .walk_busy_o             (walk_busy),
       .walk_stage_rd_en_o      (walk_stage_rd_en),
-      .walk_stage_rd_addr_o    (walk_stage_rd_addr),
+      .walk_stage_rd_index_o   (walk_stage_rd_index),
       .stage_walk_rd_data_i    (stage_walk_rd_data),
       .walk_llr_sys_rd_en_o    (walk_llr_sys_rd_en),
       .walk_llr_sys_rd_offset_o(walk_llr_sys_rd_offset),

@@ -6,53 +6,51 @@ module kfec_rate_recovery_checker
   import kfec_rx_pkg::*;
   import kfec_turbo_pkg::PAIR;
 #(
-    parameter  int unsigned STAGE_DEPTH = 64,
-    localparam int unsigned STAGE_AW    = $clog2(STAGE_DEPTH),
-    localparam int unsigned WB_COUNT_W  = 5
+    parameter int unsigned STAGE_INDEX_W = 11,
+    localparam int unsigned WB_COUNT_W = 5
 ) (
-    input logic                                              clk_i,
-    input logic                                              rst_ni,
-    input logic           [           1:0]                   llr_ldr_free_i,
-    input logic                                              ldr_llr_half_o,
-    input logic           [ LLR_BANKS-1:0]                   ldr_llr_sys_wr_en_o,
-    input logic           [ LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_sys_wr_offset_o,
-    input logic           [ LLR_BANKS-1:0]                   ldr_llr_sys_rd_en_o,
-    input logic           [ LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_sys_rd_offset_o,
-    input logic           [ LLR_BANKS-1:0]                   ldr_llr_par_wr_en_o,
-    input logic           [ LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_par_wr_offset_o,
-    input logic           [ LLR_BANKS-1:0]                   ldr_llr_par_rd_en_o,
-    input logic           [ LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_par_rd_offset_o,
-    input logic           [      PAIR-1:0]                   ldr_llr_tail_wr_en_o,
-    input logic                                              ldr_dec_cb_valid_o,
-    input logic                                              dec_ldr_cb_ready_i,
-    input kfec_cb_t                                          ldr_dec_cb_o,
-    input logic                                              rx_dma_harq_rd_req_valid_o,
-    input logic                                              rx_dma_harq_wr_req_valid_o,
-    input logic                                              dma_rx_harq_wr_req_ready_i,
-    input logic                                              dma_rx_harq_wr_done_valid_i,
-    input logic                                              ldr_out_job_valid_o,
-    input logic                                              out_ldr_job_pop_i,
-    input logic           [WB_COUNT_W-1:0]                   wb_pending_q,
-    input kfec_rx_block_t                                    blk_q,
-    input logic                                              blk_empty_q,
-    input logic                                              walk_busy,
-    input logic                                              harq_busy,
-    input logic           [ LLR_BANKS-1:0]                   walk_llr_sys_wr_en,
-    input logic           [ LLR_BANKS-1:0]                   walk_llr_sys_rd_en,
-    input logic           [ LLR_BANKS-1:0]                   walk_llr_par_wr_en,
-    input logic           [ LLR_BANKS-1:0]                   walk_llr_par_rd_en,
-    input logic           [      PAIR-1:0]                   walk_llr_tail_wr_en,
-    input logic           [ LLR_BANKS-1:0]                   harq_llr_sys_wr_en,
-    input logic           [ LLR_BANKS-1:0]                   harq_llr_sys_rd_en,
-    input logic           [ LLR_BANKS-1:0]                   harq_llr_par_wr_en,
-    input logic           [ LLR_BANKS-1:0]                   harq_llr_par_rd_en,
-    input logic           [      PAIR-1:0]                   harq_llr_tail_wr_en,
-    input logic                                              gather_stage_wr_en,
-    input logic           [  STAGE_AW-1:0]                   gather_stage_wr_addr,
-    input logic                                              walk_stage_rd_en,
-    input logic           [  STAGE_AW-1:0]                   walk_stage_rd_addr,
-    input logic                                              staging_full_q,
-    input logic                                              gather_busy
+    input logic                                                clk_i,
+    input logic                                                rst_ni,
+    input logic           [            1:0]                    llr_ldr_free_i,
+    input logic                                                ldr_llr_half_o,
+    input logic           [  LLR_BANKS-1:0]                    ldr_llr_sys_wr_en_o,
+    input logic           [  LLR_BANKS-1:0][ LLR_OFFSET_W-1:0] ldr_llr_sys_wr_offset_o,
+    input logic           [  LLR_BANKS-1:0]                    ldr_llr_sys_rd_en_o,
+    input logic           [  LLR_BANKS-1:0][ LLR_OFFSET_W-1:0] ldr_llr_sys_rd_offset_o,
+    input logic           [  LLR_BANKS-1:0]                    ldr_llr_par_wr_en_o,
+    input logic           [  LLR_BANKS-1:0][ LLR_OFFSET_W-1:0] ldr_llr_par_wr_offset_o,
+    input logic           [  LLR_BANKS-1:0]                    ldr_llr_par_rd_en_o,
+    input logic           [  LLR_BANKS-1:0][ LLR_OFFSET_W-1:0] ldr_llr_par_rd_offset_o,
+    input logic           [       PAIR-1:0]                    ldr_llr_tail_wr_en_o,
+    input logic                                                ldr_dec_cb_valid_o,
+    input logic                                                dec_ldr_cb_ready_i,
+    input kfec_cb_t                                            ldr_dec_cb_o,
+    input logic                                                rx_dma_harq_rd_req_valid_o,
+    input logic                                                rx_dma_harq_wr_req_valid_o,
+    input logic                                                dma_rx_harq_wr_req_ready_i,
+    input logic                                                dma_rx_harq_wr_done_valid_i,
+    input logic                                                ldr_out_job_valid_o,
+    input logic                                                out_ldr_job_pop_i,
+    input logic           [ WB_COUNT_W-1:0]                    wb_pending_q,
+    input kfec_rx_block_t                                      blk_q,
+    input logic                                                blk_empty_q,
+    input logic                                                walk_busy,
+    input logic                                                harq_busy,
+    input logic           [  LLR_BANKS-1:0]                    walk_llr_sys_wr_en,
+    input logic           [  LLR_BANKS-1:0]                    walk_llr_sys_rd_en,
+    input logic           [  LLR_BANKS-1:0]                    walk_llr_par_wr_en,
+    input logic           [  LLR_BANKS-1:0]                    walk_llr_par_rd_en,
+    input logic           [       PAIR-1:0]                    walk_llr_tail_wr_en,
+    input logic           [  LLR_BANKS-1:0]                    harq_llr_sys_wr_en,
+    input logic           [  LLR_BANKS-1:0]                    harq_llr_sys_rd_en,
+    input logic           [  LLR_BANKS-1:0]                    harq_llr_par_wr_en,
+    input logic           [  LLR_BANKS-1:0]                    harq_llr_par_rd_en,
+    input logic           [       PAIR-1:0]                    harq_llr_tail_wr_en,
+    input logic                                                gather_stage_wr_valid,
+    input logic           [STAGE_BANKS-1:0]                    walk_stage_rd_en,
+    input logic           [STAGE_BANKS-1:0][STAGE_INDEX_W-1:0] walk_stage_rd_index,
+    input logic                                                staging_full_q,
+    input logic                                                gather_busy
 );
 
   logic check_q;
@@ -169,24 +167,22 @@ module kfec_rate_recovery_checker
   else $error("HARQ gather requested with %0d write-backs awaiting their response", wb_open_q);
 
   // STAGING RAM
-  // The gather writes only an empty staging RAM, within the block; the walk
-  // reads only a full one, within the block.
-  a_stage_single_access :
-  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
-    !(gather_stage_wr_en && walk_stage_rd_en))
-  else $error("staging RAM written and read in one cycle");
-
+  // The gather writes only an empty staging RAM; the walk reads only a full one, within the
+  // block. Consecutive channel positions of one row lie in opposite banks and a row of an
+  // even column count splits evenly, so a bank holds at most ceil(E/2) LLRs of the block.
   a_stage_write_empty :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
-    gather_stage_wr_en |-> !staging_full_q && gather_busy
-      && ({1'b0, gather_stage_wr_addr} < (STAGE_AW + 1)'(STAGE_DEPTH)))
-  else $error("staging write at word %0d while the RAM is full or beyond it", gather_stage_wr_addr);
+    gather_stage_wr_valid |-> !staging_full_q && gather_busy)
+  else $error("staging write while the RAM is full");
 
-  a_stage_read_full :
-  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
-    walk_stage_rd_en |-> staging_full_q
-      && ({3'b000, walk_stage_rd_addr} < (STAGE_AW + 3)'((blk_q.e + E_W'(STAGE_LLRS - 1)) >> 3)))
-  else $error("staging read at word %0d beyond the block", walk_stage_rd_addr);
+  for (genvar s = 0; s < STAGE_BANKS; s++) begin : g_stage_bank
+    a_stage_read_full :
+    assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
+      walk_stage_rd_en[s] |-> staging_full_q
+        && (E_W'(walk_stage_rd_index[s]) < ((blk_q.e + E_W'(1)) >> 1)))
+    else
+      $error("staging read of bank %0d at index %0d beyond the block", s, walk_stage_rd_index[s]);
+  end
 
   // RECORDS
   a_cb_stable :
@@ -228,7 +224,7 @@ module kfec_rate_recovery_checker
 endmodule
 
 bind kfec_rate_recovery kfec_rate_recovery_checker #(
-    .STAGE_DEPTH(STAGE_DEPTH)
+    .STAGE_INDEX_W(STAGE_INDEX_W)
 ) u_rate_recovery_checker (
     .clk_i                      (clk_i),
     .rst_ni                     (rst_ni),
@@ -267,10 +263,9 @@ bind kfec_rate_recovery kfec_rate_recovery_checker #(
     .harq_llr_par_wr_en         (harq_llr_par_wr_en),
     .harq_llr_par_rd_en         (harq_llr_par_rd_en),
     .harq_llr_tail_wr_en        (harq_llr_tail_wr_en),
-    .gather_stage_wr_en         (gather_stage_wr_en),
-    .gather_stage_wr_addr       (gather_stage_wr_addr),
+    .gather_stage_wr_valid      (gather_stage_wr_valid),
     .walk_stage_rd_en           (walk_stage_rd_en),
-    .walk_stage_rd_addr         (walk_stage_rd_addr),
+    .walk_stage_rd_index        (walk_stage_rd_index),
     .staging_full_q             (staging_full_q),
     .gather_busy                (gather_busy)
 );
