@@ -24,7 +24,7 @@ Targets not met or not measured
 Weaknesses
 ----------
 
-* The loader has one write port and one read port into the LLR input buffer, so the clear, the HARQ gather and the write-back each take 2K + 12 cycles. A K = 6,144 block takes about 43,100 cycles to load, inside the 49,890-cycle decode but with less margin than planned. With CRC early termination at high SNR the loader, not the decoder, sets the throughput.
+* In a combine job the LLR gather and the HARQ gather share the 64-bit read port, 4,611 beats at K = 6,144 and rate 1/3, so the walk starts about 4,650 cycles into the block and the block takes 20,074 cycles to load, against 17,752 for new data (``loader_time``, budget 24,000). The clear takes 1,536 cycles and the write-back 3,084.
 * The turbo decoder and the Viterbi decoder take turns on the LLR buffer, so a turbo block and a convolutional block never decode at the same time.
 * The transmit path takes one job at a time, and the encoding of block r + 1 waits for the rate matching of block r. No transmit throughput is specified.
 * Every gated unit that takes the kill vector wakes on any kill bit, not only on a kill of a tag it holds, and the scheduler's clock runs whenever any DMA tag is busy. Both cost power while an aborted job drains, never correctness.
