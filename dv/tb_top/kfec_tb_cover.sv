@@ -128,6 +128,19 @@ module kfec_tb_cover (
     rises_in: coverpoint kill_cycle {bins launch_cycle = {0}; bins start_cycle = {1};}
   endgroup
 
+  // Picks of one walk cycle: 0 two in one channel row, 1 two across a row end
+  // with an odd column count, 2 two with one column, 3 a pair split by the
+  // staging-bank collision at a row end with an even column count, 4 one
+  // beside a NULL partner, 5 one as the last of E, 6 one in a part walked one
+  // position per cycle
+  covergroup walk_picks with function sample(int unsigned kind);
+    kind: coverpoint kind {
+      bins two_in_row = {0}; bins two_across_row = {1}; bins two_one_column = {2};
+      bins split_row_end = {3}; bins one_null_partner = {4}; bins one_last = {5};
+      bins one_single_part = {6};
+    }
+  endgroup
+
   turbo_k            turbo_k_cover = new;
   redundancy_version rv_cover = new;
   e_size             e_size_cover = new;
@@ -143,6 +156,7 @@ module kfec_tb_cover (
   qchannel           qchannel_cover = new;
   statistics         statistics_cover = new;
   tx_kill            tx_kill_cover = new;
+  walk_picks         walk_picks_cover = new;
 
   // HELPERS
   function automatic int unsigned k_index(int unsigned k);
@@ -417,6 +431,30 @@ module kfec_tb_cover (
       if (tb_top.dut.u_irq.g_queue[0].timer_fire || tb_top.dut.u_irq.g_queue[1].timer_fire
           || tb_top.dut.u_irq.g_queue[2].timer_fire || tb_top.dut.u_irq.g_queue[3].timer_fire)
         queue_cover.sample(4);
+    end
+  end
+
+  // WALK PICKS
+  // The walk's choice is read inside the design, because the buffer ports
+  // show the picks but not why one was left for the next cycle.
+  always @(posedge clk) begin
+    if (sys.rst_ni && tb_top.dut.u_rx_path.u_loader.u_walk.advance) begin
+      if (tb_top.dut.u_rx_path.u_loader.u_walk.take_both) begin
+        if (!tb_top.dut.u_rx_path.u_loader.u_walk.chan_wrap_one) walk_picks_cover.sample(0);
+        else if (!tb_top.dut.u_rx_path.u_loader.u_walk.cols_one_q) walk_picks_cover.sample(1);
+        else walk_picks_cover.sample(2);
+      end
+      if (tb_top.dut.u_rx_path.u_loader.u_walk.take_one) begin
+        if (!tb_top.dut.u_rx_path.u_loader.u_walk.pair_q) begin
+          walk_picks_cover.sample(6);
+        end else if (tb_top.dut.u_rx_path.u_loader.u_walk.cand0_valid
+                     && tb_top.dut.u_rx_path.u_loader.u_walk.cand1_valid) begin
+          if (tb_top.dut.u_rx_path.u_loader.u_walk.stage_collide) walk_picks_cover.sample(3);
+          else if (tb_top.dut.u_rx_path.u_loader.u_walk.last_pick) walk_picks_cover.sample(5);
+        end else if (tb_top.dut.u_rx_path.u_loader.u_walk.cand1_exists) begin
+          walk_picks_cover.sample(4);
+        end
+      end
     end
   end
 

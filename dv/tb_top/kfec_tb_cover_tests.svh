@@ -150,9 +150,50 @@ class kfec_tb_cover_tests extends kfec_tb_dec_tests;
     kfec_tb_log::check(aborted >= TURBO_POINTS, $sformatf("only %0d jobs completed ABORTED", aborted));
   endtask
 
+  // CIRCULAR-BUFFER WALK
+  // Column counts of 1, odd and even give every kind of pick pair. Short blocks
+  // with E several times their buffer bring positions and parity words back
+  // soon, and filler leaves few positions in a turbo block.
+  task automatic test_cover_walk_pairs();
+    int unsigned column_counts[$] = '{1, 2, 31, 32};
+    int unsigned cc_ks[$] = '{16, 17, 18, 511};
+    int unsigned short_ks[$] = '{40, 48, 104};
+    env.setup(2, 3, 3);
+    stress();
+    env.start_service();
+    for (int unsigned rv = 0; rv < 4; rv++) begin
+      kfec_ref_desc d = turbo_desc(6144 - 24, 24, KFEC_REF_CRC24A, 0, 3 * 6144 + 12, 0, rv,
+                                   column_counts[rv], et_flags(ET_CRC), 1);
+      env.submit(rng.range(0, 1), env.decode_job(d, LLR_CHANNEL, 31, 1.0));
+    end
+    foreach (short_ks[i]) begin
+      int unsigned k = short_ks[i];
+      foreach (column_counts[j]) begin
+        int unsigned f = (k == 40) ? rng.range(32, 39) : rng.range(0, 7);
+        int unsigned e = (j % 2 == 0) ? rng.range(200, 3000) : rng.range(1, k - 1);
+        kfec_ref_desc d = turbo_desc(k - f, 0, 0, 0, e, 0, rng.range(0, 3), column_counts[j],
+                                     et_flags(ET_HARD), 1);
+        env.submit(rng.range(0, 1), env.decode_job(d, LLR_RANDOM, 31));
+      end
+    end
+    foreach (cc_ks[i]) begin
+      int unsigned k = cc_ks[i];
+      foreach (column_counts[j]) begin
+        env.submit(rng.range(0, 1), env.decode_job(
+                   cc_desc(k, 0, 0, rng.range(1, 3 * k - 1), column_counts[j]), LLR_RANDOM, 31));
+        env.submit(rng.range(0, 1), env.decode_job(
+                   cc_desc(k, 0, 0, rng.range(9 * k, E_MAX), column_counts[j]), LLR_RANDOM, 31));
+      end
+    end
+    env.wait_done();
+    env.stop_service();
+    env.check_quiet();
+  endtask
+
   // DISPATCH
   task automatic run(string name);
     case (name)
+      "cover_walk_pairs": test_cover_walk_pairs();
       "cover_e_buffer": test_cover_e_buffer();
       "cover_qchannel_timer": test_cover_qchannel_timer();
       "cover_abort_stages": test_cover_abort_stages();
