@@ -53,11 +53,19 @@ A bus error fails the job of the burst's tag. The engines stop issuing for the t
 Receive path
 ------------
 
-The loader works one code block at a time. It waits for the next half of the LLR input buffer, gathers the block's LLR bytes into a staging RAM, clears the half or loads it from the HARQ buffer, and walks the circular buffer one LLR per cycle. Each step reads the staging RAM at the channel-interleaved position and adds the value, with saturation, into the buffer at the de-interleaved position. It then writes the buffer back to the HARQ region and hands the half to the decoder with a code-block record. A HARQ gather is not issued while an earlier HARQ write-back still waits for its write response, because AXI4 does not order a read behind a write to the same address.
+The loader works one code block at a time. It waits for the next half of the LLR input buffer, gathers the block's LLR bytes into a staging RAM, clears the half or loads it from the HARQ buffer, and walks the circular buffer. Each selected position reads its LLR from the staging RAM at the channel-interleaved position and adds it, with saturation, into the buffer at the de-interleaved position. It then writes the buffer back to the HARQ region and hands the half to the decoder with a code-block record. A HARQ gather is not issued while an earlier HARQ write-back still waits for its write response, because AXI4 does not order a read behind a write to the same address.
 
 The LLR buffer has two halves, so the next block loads while the current one decodes. Each half holds a systematic memory and a parity memory (``{Lp2, Lp1}`` per position), each in four banks, and twelve tail values in flops. Position ``k`` lies in segment half ``h = [k >= M]``, with ``M = K/2`` for turbo and ``ceil(K/2)`` for convolutional blocks, at index ``i = k - hM``, which is bank ``2h + (i mod 2)`` at offset ``i >> 1``. Every bank has one read and one write port, used by whichever of the loader and the decoder owns the half. Read data for both is registered inside the buffer after the half select, two cycles after the read. A bank holds a quarter of the larger of the turbo and the convolutional maximum K, so a build with a reduced turbo K still takes every convolutional block.
 
 A clear writes all eight banks of the half at once, ``ceil(M/2)`` offsets in all (``K/4`` cycles for turbo), and the tail flops two per cycle alongside. The last offset of an odd convolutional ``M`` is included, because the walk need not touch every position and a parity LLR of an earlier job would otherwise stay. The HARQ gather and the write-back move two positions per cycle, ``k`` and ``k + 1`` in banks ``2h`` and ``2h + 1`` at one offset (``M`` is even for turbo), that is six bytes of the HARQ region, and then the tail two values per cycle. Each takes about ``(K + 12)/2`` cycles.
+
+The walk takes two selected positions ``e`` and ``e + 1`` per cycle when they fall in different banks of both the staging RAM and the LLR buffer, and one otherwise. In the interleaved parity part of the circular buffer two consecutive positions are ``Lp1`` and ``Lp2`` of one row (d indices ``i`` and ``i + 1``), or ``Lp2`` of one row and ``Lp1`` of the next (``i + 1`` and ``i + 32``), so they never share a bank. The systematic part and the convolutional streams go one position per cycle, because consecutive positions of a column are 32 apart in one bank. A parity column whose first row has ``Lp1`` NULL starts on ``Lp2``, which then pairs with the row below. We measured 12,324 to 12,348 walk cycles for K = 6,144 at rate 1/3 (E = 18,444, 32 columns) over the four redundancy versions, from the start pulse to done, the division included.
+
+The staging RAM holds one block in two banks, chosen by ``(r + c) mod 2`` of the row ``r`` and column ``c`` of each LLR in the channel-interleaver matrix. Positions ``e`` and ``e + 1`` of one row are then always in different banks, and across a row end they are when ``cols`` is odd. With an even ``cols`` the walk splits a pair that straddles a row end. Each bank stores its LLRs densely in channel order, eight to a word, so LLR ``(r, c)`` sits at index ``B_b(c) + floor(r/2)`` of its bank ``b``, where ``B_b(c)`` counts the bank's LLRs in the columns left of ``c``. The walk keeps ``B_0`` and ``B_1`` as it steps along a row. The two banks together hold ``E_MAX`` LLRs, as the single RAM did, because the counts of the banks differ by at most one.
+
+The gather finds the bank of each byte without tracking rows and columns. The bank of channel position ``n`` is ``n mod 2``, flipped once after every column of even length, and the even columns all have the same length (the first ``Rm`` columns of ``R0 + 1`` when ``R0`` is odd, the others of ``R0`` when it is even). After its own division of ``E`` by ``cols`` and one product ``Rm (R0 + 1)``, both sequential and run while the read request goes out, the gather keeps the next flip and the flip step. A beat of eight bytes meets at most four flips and holds at most five LLRs of one bank, so each bank's packing register of twelve LLRs never overflows. It writes a word whenever eight are ready, and the last partial words after the last beat.
+
+A read-modify-write reads both memories in one cycle and writes the sum two cycles later. A position comes back to the walk no sooner than 24 cycles later and a parity word no sooner than 8, so nothing needs forwarding. An interlock still holds a pick whose buffer word has a write pending, and the walk's checker asserts that no read meets a pending write, that the two picks of a cycle use different banks of both memories, and that no pair is taken across a staging-bank collision. Parity words are written with a mask, so a write of ``Lp1`` leaves ``Lp2`` of the same word alone.
 
 Turbo decoder
 ~~~~~~~~~~~~~

@@ -81,7 +81,7 @@ Exclusions are listed in ``dv/coverage/exclusions.txt``, one range of lines per 
 
 Verilator places the counter of an ``if`` arm that ends in ``return`` after the return, so such an arm never counts. The one arm of this kind in the RTL, in ``reduce_once`` of ``kfec_qpp_agen`` (taken for every K whose ``2 f2`` is below K), stays in the figures as unhit.
 
-The cover points of the previous section are covergroups in ``dv/tb_top/kfec_tb_cover.sv``, instantiated in ``tb_top``. They observe the ports: descriptors on read ID 0, completion entries on write ID 3, error responses on every ID, the register port and the Q-channel. Where no port shows the case, they read the design by hierarchical reference: the busy flags of each path stage at an abort, the ring indices, the coalescing fires, and the busy flags behind a Q-channel deny. A job's cases are sampled when its completion entry is written, and the circular buffer of ``e_size`` holds 3K + 12 - 2F bits for a turbo block (F counts in block 0 only) and 3K bits for a convolutional one. The table names each point as the report prints it, with the tests that hit it.
+The cover points of the previous section are covergroups in ``dv/tb_top/kfec_tb_cover.sv``, instantiated in ``tb_top``. They observe the ports: descriptors on read ID 0, completion entries on write ID 3, error responses on every ID, the register port and the Q-channel. Where no port shows the case, they read the design by hierarchical reference: the busy flags of each path stage at an abort, the ring indices, the coalescing fires, the busy flags behind a Q-channel deny, and the walk's choice of one or two picks. A job's cases are sampled when its completion entry is written, and the circular buffer of ``e_size`` holds 3K + 12 - 2F bits for a turbo block (F counts in block 0 only) and 3K bits for a convolutional one. The table names each point as the report prints it, with the tests that hit it.
 
 ================================================  ======================================================  ==========================================
 cover point                                       case                                                    tests that hit it
@@ -130,6 +130,13 @@ cover point                                       case                          
 ``abort_stage.stage.rate_match``                  abort with the rate matcher busy                        ``abort_1``, ``abort_2``
 ``tx_kill.rises_in.launch_cycle``                 a kill rising in the transmit path's launch cycle       ``tx_kill_sweep``
 ``tx_kill.rises_in.start_cycle``                  a kill rising in the transmit path's start cycle        ``tx_kill_sweep``
+``walk_picks.kind.two_in_row``                    two picks in one channel row                            ``cover_walk_pairs``
+``walk_picks.kind.two_across_row``                two picks across a row end, odd column count            ``cover_walk_pairs``
+``walk_picks.kind.two_one_column``                two picks with one column                               ``cover_walk_pairs``
+``walk_picks.kind.split_row_end``                 a pair split at a row end, even column count            ``cover_walk_pairs``
+``walk_picks.kind.one_null_partner``              one pick beside a NULL position                         ``cover_walk_pairs``
+``walk_picks.kind.one_last``                      one pick as the last of E                               ``cover_walk_pairs``
+``walk_picks.kind.one_single_part``               one pick in the systematic or convolutional part        ``cover_walk_pairs``
 ``queue_events.event_kind.cq_full``               a CQ with no free slot                                  ``cq_full``
 ``queue_events.event_kind.sq_wrap``               SQ_HEAD wraps to zero                                   ``ring_wrap_1``, ``ring_wrap_2``
 ``queue_events.event_kind.cq_wrap``               CQ_TAIL wraps to zero                                   ``ring_wrap_1``, ``ring_wrap_2``
