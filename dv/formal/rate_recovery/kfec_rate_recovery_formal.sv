@@ -8,9 +8,9 @@ module kfec_rate_recovery_formal
     input logic rst_ni,
 
     // JOBS
-    input logic [NUM_TAGS-1:0] job_kill_i,
-    input logic                job_valid_i,
-    input kfec_job_t           job_i,
+    input logic      [NUM_TAGS-1:0] job_kill_i,
+    input logic                     job_valid_i,
+    input kfec_job_t                job_i,
 
     // DMA
     input logic              llr_req_ready_i,
@@ -25,12 +25,12 @@ module kfec_rate_recovery_formal
     input kfec_dma_wr_done_t harq_wr_done_i,
 
     // LLR BUFFER, DECODER AND OUTPUT
-    input logic [1:0] llr_free_i,
-    input logic [LLR_BANKS-1:0][LLR_W-1:0] llr_sys_rd_data_i,
+    input logic [          1:0]              llr_free_i,
+    input logic [LLR_BANKS-1:0][  LLR_W-1:0] llr_sys_rd_data_i,
     input logic [LLR_BANKS-1:0][2*LLR_W-1:0] llr_par_rd_data_i,
-    input logic [TAIL_LLRS-1:0][LLR_W-1:0] llr_tail_i,
-    input logic               cb_ready_i,
-    input logic               job_pop_i
+    input logic [TAIL_LLRS-1:0][  LLR_W-1:0] llr_tail_i,
+    input logic                              cb_ready_i,
+    input logic                              job_pop_i
 );
 
   localparam int unsigned MAX_E = 48;  // staging of six beats
@@ -51,39 +51,39 @@ module kfec_rate_recovery_formal
   always_ff @(posedge clk_i) started_q <= 1'b1;
 
   // UNIT
-  logic                             job_ready;
-  logic                             llr_req_valid;
-  kfec_dma_req_t                    llr_req;
-  logic                             llr_beat_ready;
-  logic                             harq_rd_req_valid;
-  kfec_dma_req_t                    harq_rd_req;
-  logic                             harq_rd_beat_ready;
-  logic                             harq_wr_req_valid;
-  kfec_dma_req_t                    harq_wr_req;
-  logic                             harq_wr_beat_valid;
-  kfec_dma_wr_beat_t                harq_wr_beat;
-  logic llr_half;
-  logic [LLR_BANKS-1:0] llr_sys_wr_en;
-  logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] llr_sys_wr_offset;
-  logic [LLR_BANKS-1:0][LLR_W-1:0] llr_sys_wr_data;
-  logic [LLR_BANKS-1:0] llr_sys_rd_en;
-  logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] llr_sys_rd_offset;
-  logic [LLR_BANKS-1:0] llr_par_wr_en;
-  logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] llr_par_wr_offset;
-  logic [LLR_BANKS-1:0][2*LLR_W-1:0] llr_par_wr_data;
-  logic [LLR_BANKS-1:0][1:0] llr_par_wr_mask;
-  logic [LLR_BANKS-1:0] llr_par_rd_en;
-  logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] llr_par_rd_offset;
-  logic [PAIR-1:0] llr_tail_wr_en;
-  logic [PAIR-1:0][TAIL_INDEX_W-1:0] llr_tail_wr_index;
-  logic [PAIR-1:0][LLR_W-1:0] llr_tail_wr_data;
-  logic                             cb_valid;
-  kfec_cb_t                         cb;
-  logic                             out_job_valid;
-  kfec_rx_job_info_t                out_job;
-  logic              [NUM_TAGS-1:0] drop;
-  logic              [NUM_TAGS-1:0] harq_busy;
-  logic                             busy;
+  logic                                                job_ready;
+  logic                                                llr_req_valid;
+  kfec_dma_req_t                                       llr_req;
+  logic                                                llr_beat_ready;
+  logic                                                harq_rd_req_valid;
+  kfec_dma_req_t                                       harq_rd_req;
+  logic                                                harq_rd_beat_ready;
+  logic                                                harq_wr_req_valid;
+  kfec_dma_req_t                                       harq_wr_req;
+  logic                                                harq_wr_beat_valid;
+  kfec_dma_wr_beat_t                                   harq_wr_beat;
+  logic                                                llr_half;
+  logic              [LLR_BANKS-1:0]                   llr_sys_wr_en;
+  logic              [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] llr_sys_wr_offset;
+  logic              [LLR_BANKS-1:0][       LLR_W-1:0] llr_sys_wr_data;
+  logic              [LLR_BANKS-1:0]                   llr_sys_rd_en;
+  logic              [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] llr_sys_rd_offset;
+  logic              [LLR_BANKS-1:0]                   llr_par_wr_en;
+  logic              [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] llr_par_wr_offset;
+  logic              [LLR_BANKS-1:0][     2*LLR_W-1:0] llr_par_wr_data;
+  logic              [LLR_BANKS-1:0][             1:0] llr_par_wr_mask;
+  logic              [LLR_BANKS-1:0]                   llr_par_rd_en;
+  logic              [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] llr_par_rd_offset;
+  logic              [     PAIR-1:0]                   llr_tail_wr_en;
+  logic              [     PAIR-1:0][TAIL_INDEX_W-1:0] llr_tail_wr_index;
+  logic              [     PAIR-1:0][       LLR_W-1:0] llr_tail_wr_data;
+  logic                                                cb_valid;
+  kfec_cb_t                                            cb;
+  logic                                                out_job_valid;
+  kfec_rx_job_info_t                                   out_job;
+  logic              [ NUM_TAGS-1:0]                   drop;
+  logic              [ NUM_TAGS-1:0]                   harq_busy;
+  logic                                                busy;
 
   kfec_rate_recovery #(
       .MAX_E(MAX_E)
@@ -163,14 +163,14 @@ module kfec_rate_recovery_formal
 
   // GHOST READ CLIENTS
   // Each read request gets ceil(len/8) beats, the last one flagged.
-  logic [REQS-1:0][BEATS_W-1:0] llr_beats_q;
-  logic [ REQS_W:0]             llr_wptr_q;
-  logic [ REQS_W:0]             llr_rptr_q;
-  logic [BEATS_W-1:0]           llr_count_q;
-  logic [REQS-1:0][BEATS_W-1:0] harq_beats_q;
-  logic [ REQS_W:0]             harq_wptr_q;
-  logic [ REQS_W:0]             harq_rptr_q;
-  logic [BEATS_W-1:0]           harq_count_q;
+  logic [   REQS-1:0][BEATS_W-1:0] llr_beats_q;
+  logic [   REQS_W:0]              llr_wptr_q;
+  logic [   REQS_W:0]              llr_rptr_q;
+  logic [BEATS_W-1:0]              llr_count_q;
+  logic [   REQS-1:0][BEATS_W-1:0] harq_beats_q;
+  logic [   REQS_W:0]              harq_wptr_q;
+  logic [   REQS_W:0]              harq_rptr_q;
+  logic [BEATS_W-1:0]              harq_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
