@@ -74,7 +74,7 @@ Two engines split the block into two segments of ``M = K/2`` steps and run in lo
 
 One address generator serves both engines. It runs two recursions, for ``pi(2k)`` and ``pi(2k + 1)``, each stepping by two positions, with increments reduced once per block in four setup cycles, and it is started with every natural half-iteration so that it is ready for the interleaved one. One swap bit per parity steers the crossbar. The encoder uses the same module at one address per cycle. The extrinsic memory (extrinsic and the last decision of each code) and the two hard-decision copies use the four banks. A hard-decision bank keeps eight pair indices ``x >> 1`` to a word, with half 1 shifted so that each pair index stays at its natural bit, so the natural-order read of a 16-bit word takes one word from each bank of at most two halves and keeps its latency of three cycles.
 
-Each engine runs a forward unit over window ``w`` while its backward unit works on window ``w - 1`` from a window LIFO. The LIFO carries the branch inputs, the forward metrics and the write position with its swap bit, so the backward unit has the address of every extrinsic it writes. The recursions are single-cycle loops of add, modulo compare and select. Everything else (input saturation, branch metrics, the eight-state maximum trees and the 0.75 scaling) is pipelined around them. The half-iteration drains before the next one reads, so every extrinsic is read once and written once per half-iteration, and no bank sees two reads or two writes in one cycle.
+Each engine runs a forward unit over window ``w`` while its backward unit works on window ``w - 1`` from a window LIFO. A window of 32 steps is 16 pairs. The LIFO carries one entry per pair: the branch inputs of both steps, the forward metrics of the even step relative to state 0, and both write positions, so the backward unit has the address of every extrinsic it writes. The forward unit computes alpha two steps on and the backward unit beta two steps back, each with a four-way add-compare-select per state. The four candidates of a state are grouped by the state between the two steps: the first level compares the two paths through one intermediate state, the second compares the two winners. Each comparison is then one that a radix-2 step makes, so the spread bound of the specification keeps the 10-bit modulo compare exact. A flat four-way compare is not exact in 10 bits, because candidates through different intermediate states can lie 635 apart. The two-step branch sums are registered ahead of each loop, so a loop is one add, two levels of compare and select, and the metric register. The metrics of the odd step are formed off the loops by one radix-2 step each, beta in the backward unit and alpha in the output unit from the LIFO entry, which keeps the entry at 124 bits. The output unit forms the outputs of both steps per cycle. Everything outside the loops (input saturation, branch metrics, the eight-state maximum trees and the 0.75 scaling) is pipelined. The half-iteration drains before the next one reads, so every extrinsic is read once and written once per half-iteration, and no bank sees two reads or two writes in one cycle.
 
 The iteration controller runs up to ``2 max_iter`` half-iterations and checks each finished hard-decision copy with the CRC unit, eight bits per cycle, while the next half-iteration runs. Two copies alternate. A copy handed to the output is not overwritten until the output releases it.
 
@@ -134,7 +134,8 @@ Budgets
 ========================================  ===========================================================================
 target                                    how it is met
 ========================================  ===========================================================================
-64 MHz at the slow corner                 RAM outputs registered (the LLR buffer's after its bank select, in the loader); single-cycle ACS; pipelined LLR trees; CRC 8 bits per cycle
+64 MHz at the slow corner                 RAM outputs registered (the LLR buffer's inside the buffer, after its half select); ACS loops of one add and two compare-select levels; pipelined LLR trees; CRC 8 bits per cycle
 K = 6,144, 8 iterations, 52,000 cycles    16 half-iterations of 1,536 step pairs plus window latency and drain, each within 1,620 cycles
-loader hidden behind decoding             gather, clear or HARQ gather, walk and write-back of one block within one block's decode
+the same, 28,000 cycles (radix-4 budget)  as above, with the loader and the DMA hidden behind decoding
+loader, K = 6,144, 24,000 cycles          clear in ``K/4`` cycles, HARQ gather and write-back two positions per cycle, walk two positions per cycle where the banks allow
 ========================================  ===========================================================================

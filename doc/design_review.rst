@@ -78,3 +78,29 @@ Second review
      - medium
      - ``qactive_o`` takes the register port's valids with no clock in between, and the access completes once the clock runs again and the channel has left STOPPED
      - ``tb_top/q_wakeup`` stops ``clk_i`` after an accept, presents a write, a read and a doorbell, and checks ``qactive_o`` and the completed accesses after the restart
+
+Radix-4 decoder
+---------------
+
+The plan for the radix-4 engines, the four-way banks and the faster loader was reviewed before design work by one reviewer who had no part in it, working through ordinary operation, limits and mode changes, and the budgets. The bank claims were checked over every entry of the QPP table, the grouped four-way compare against unbounded radix-2 arithmetic on random runs, the staging banks for every column count, and the walk at K = 6,144 for every redundancy version. No high-severity fault was found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - Clearing a half in K/4 cycles misses the last offset of a convolutional K that is not a multiple of 4: K = 18, M = 9 uses offsets 0 to 4 of each bank, four cycles clear 0 to 3, and with E = 18 over 32 columns the walk touches only d0, so the decoder reads Lp1 and Lp2 at k = 8 and 17 from an earlier job
+     - medium
+     - the clear writes ``ceil(M/2)`` offsets of every bank, and the banks hold a quarter of the larger of the turbo and the convolutional maximum K
+     - ``tb_top/loader_stale_parity`` (K = 18, E = 18 behind jobs that leave strong wrong-sign parity, with inputs chosen so that a stale value at step 8 or 17 changes the decoded bits), ``tb_top/loader_reset``, the clear check of ``kfec_rr_harq_checker``
+   * - The read-modify-write distance was overstated: at two positions per cycle a position comes back after 48 positions (convolutional K = 16, 24 cycles) and a parity word after 8 cycles, where the plan claimed 132 positions
+     - low
+     - the read-modify-write takes two cycles from read to write, parity words are written with lane masks, and ``kfec_rr_walk_checker`` asserts that no read meets a word with a write pending
+     - ``tb_top/loader_cc_repeat`` (K = 16 with E 3 to 10 times the 48 positions, inputs chosen so that one lost addition changes the decode), ``tb_top/loader_cc_sizes``, ``tb_top/cover_walk_pairs``
+   * - The loader figure of the plan contradicted its budget table (43,100 against 30,100 cycles)
+     - low
+     - both are stated, as built and as planned, and the new loader is measured against its own budget of 24,000 cycles
+     - ``tb_top/loader_time``
