@@ -4,6 +4,7 @@ SHELL := /bin/bash
 JOBS ?= 2
 TB ?=
 TEST ?=
+COVERAGE ?= 0
 VERILATOR ?= verilator
 BUILD_DIR ?= build
 SLANG ?= slang
@@ -95,9 +96,11 @@ lint:
 	done; \
 	exit $$failed
 
-# Self-checking testbenches dv/tb_*/, see dv/run_tests.sh
+# Self-checking testbenches dv/tb_*/, see dv/run_tests.sh. COVERAGE=1 builds them with
+# coverage in the folder of make coverage, which then reuses a whole run of the same tree.
 test:
-	@JOBS=$(JOBS) BUILD_ROOT=$(BUILD_DIR)/test dv/run_tests.sh $(TB) $(TEST)
+	@COVERAGE=$(COVERAGE) JOBS=$(JOBS) BUILD_ROOT=$(BUILD_DIR)/$(if $(filter 1,$(COVERAGE)),coverage,test) \
+	  dv/run_tests.sh $(TB) $(TEST)
 
 # Yosys elaboration checks on every build in ELAB_TOPS
 elab:
@@ -306,9 +309,12 @@ power:
 	@echo "make power on RTL commit $$(git rev-parse --short HEAD), netlist $(GATE_NETLIST)"
 	python3 syn/power_report.py $(POWER_WORK)/power_busy.rpt $(POWER_WORK)/power_idle.rpt
 
-# Line and branch coverage of the RTL over every test, with the test plan's cover points
+# Line and branch coverage of the RTL over every test, with the test plan's cover points.
+# The data and verdicts of make test COVERAGE=1 are taken when its whole run was made from
+# the same sources and flags, and otherwise the suite runs here.
 coverage:
-	@COVERAGE=1 TEST_TIMEOUT=$${TEST_TIMEOUT:-3600} JOBS=$(JOBS) BUILD_ROOT=$(BUILD_DIR)/coverage dv/run_tests.sh; \
+	@COVERAGE=1 REUSE=1 TEST_TIMEOUT=$${TEST_TIMEOUT:-3600} JOBS=$(JOBS) BUILD_ROOT=$(BUILD_DIR)/coverage \
+	  dv/run_tests.sh; \
 	tests=$$?; python3 dv/coverage/report.py $(BUILD_DIR)/coverage && exit $$tests
 
 # SymbiYosys proofs of dv/formal/*/, JOBS tasks at a time; PROOF=<folder> narrows them

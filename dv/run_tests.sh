@@ -8,10 +8,15 @@
 #   "TEST PASSED" and no line starting with "TEST FAILED" or "%Error".
 #   dv/known_failures.txt holds "tb_<name>/<test> <reason>" lines: those tests
 #   run and are reported, but do not fail the run.
+#   A test with +shards=<n> runs as n simulations <test>.0 to <test>.<n-1>, each
+#   given +shard=<i>, and dv/merge_shards.py merges their logs into the test's
+#   figure and verdict.
 # Usage: dv/run_tests.sh [<name> [<test>]], with JOBS parallel tests, JOBS compile
 # jobs for the testbench being built, and TEST_TIMEOUT seconds of wall clock per
 # test. COVERAGE=1 builds with line, branch and user coverage and has each test
-# write <test>.dat beside its log.
+# write <test>.dat beside its log. A whole run leaves suite.stamp in BUILD_ROOT,
+# a hash of the sources and build flags, and with REUSE=1 a whole run whose stamp
+# still matches prints that run's report and verdict instead of running again.
 set -uo pipefail
 
 JOBS=${JOBS:-2}
@@ -33,7 +38,7 @@ long_tests=(tb_top/fig_fer tb_top/fig_et tb_ref/ref_channel_fer tb_top/dec_k_swe
 # fixed number of compile units whatever -j is, so that a mutant's copy of the tree
 # generates the same C++ as the tree and ccache can reuse the objects it leaves alone.
 verilator_flags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
-  --timescale 1ns/1ps --x-assign unique --x-initial unique -j "$JOBS" --output-groups 8)
+  --timescale 1ns/1ps --x-assign unique --x-initial unique --output-groups 8)
 if command -v ccache > /dev/null; then
   verilator_flags+=(-MAKEFLAGS OBJCACHE=ccache)
   CCACHE_DIR=${CCACHE_DIR:-$(realpath -m "$BUILD_ROOT/../ccache")}
@@ -43,6 +48,33 @@ coverage=${COVERAGE:-0}
 if [[ $coverage -eq 1 ]]; then
   verilator_flags+=(--coverage-line --coverage-user)
 fi
+
+# STAMP
+# The sources and the build flags, apart from -j. Python caches are left out, because
+# tests that run Python write them into dv/.
+suite_stamp() {
+  {
+    verilator --version
+    printf '%s\n' "${verilator_flags[@]}"
+    find rtl dv syn Makefile -type f ! -path '*/__pycache__/*' ! -name '*.pyc' -print0 \
+      | LC_ALL=C sort -z | xargs -0 sha256sum
+  } | sha256sum | cut -d ' ' -f 1
+}
+
+whole_run=0
+[[ -z $tb_filter && -z $test_filter ]] && whole_run=1
+stamp_file=$BUILD_ROOT/suite.stamp
+if [[ $whole_run -eq 1 && ${REUSE:-0} -eq 1 && -f $stamp_file ]]; then
+  { read -r stamp; read -r status; } < "$stamp_file"
+  if [[ $stamp == "$(suite_stamp)" && $status =~ ^[01]$ && -f $BUILD_ROOT/suite.report ]]; then
+    echo "The whole run in $BUILD_ROOT was made from these sources and flags, so its results stand."
+    cat "$BUILD_ROOT/suite.report"
+    exit "$status"
+  fi
+fi
+mkdir -p "$BUILD_ROOT"
+rm -f "$stamp_file" "$BUILD_ROOT/suite.report"
+[[ $whole_run -eq 1 ]] && start_stamp=$(suite_stamp)
 
 # TESTBENCHES
 testbenches=()
@@ -57,9 +89,10 @@ if [[ ${#testbenches[@]} -eq 0 ]]; then
   exit 1
 fi
 
+# A test runs as one simulation, or as one per shard.
 setup_failures=()
 tests=()
-declare -A test_args
+declare -A test_args shard_count
 for tb in "${testbenches[@]}"; do
   rm -f "$BUILD_ROOT/$tb/build.status"
   if [[ ! -f dv/$tb/tests.txt ]]; then
@@ -69,20 +102,43 @@ for tb in "${testbenches[@]}"; do
   while read -r test args; do
     [[ -n $test_filter && $test != "$test_filter" ]] && continue
     tests+=("$tb/$test")
-    test_args[$tb/$test]=$args
+    shards=$(sed -n 's/.*+shards=\([0-9]*\).*/\1/p' <<< "$args")
+    if [[ -n $shards && $shards -gt 1 ]]; then
+      shard_count[$tb/$test]=$shards
+      for ((shard = 0; shard < shards; shard++)); do
+        test_args[$tb/$test.$shard]="$args +shard=$shard"
+        rm -f "$BUILD_ROOT/$tb/$test.$shard.result"
+      done
+    else
+      test_args[$tb/$test]=$args
+    fi
     rm -f "$BUILD_ROOT/$tb/$test.result"
   done < <(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' "dv/$tb/tests.txt")
 done
 
+simulations() {
+  local name=$1 shard count
+  if [[ -v shard_count[$name] ]]; then
+    count=${shard_count[$name]}
+    for ((shard = 0; shard < count; shard++)); do echo "$name.$shard"; done
+  else
+    echo "$name"
+  fi
+}
+
 queue=()
 for name in "${long_tests[@]}"; do
-  [[ -v test_args[$name] ]] && queue+=("$name")
+  [[ " ${tests[*]} " == *" $name "* ]] && mapfile -t -O "${#queue[@]}" queue < <(simulations "$name")
 done
 for name in "${tests[@]}"; do
-  [[ " ${long_tests[*]} " == *" $name "* ]] || queue+=("$name")
+  [[ " ${long_tests[*]} " == *" $name "* ]] || mapfile -t -O "${#queue[@]}" queue < <(simulations "$name")
 done
+
+# A whole run builds every testbench, and a narrowed one only those it runs.
 build_order=()
-for name in "${queue[@]}" "${testbenches[@]/%//}"; do
+build_list=("${queue[@]}")
+[[ $whole_run -eq 1 ]] && build_list+=("${testbenches[@]/%//}")
+for name in "${build_list[@]}"; do
   tb=${name%%/*}
   [[ " ${build_order[*]} " == *" $tb "* ]] || build_order+=("$tb")
 done
@@ -98,7 +154,7 @@ build_testbench() {
   if syn/filelist.sh "dv/$tb/tb.f" 2> "$BUILD_ROOT/$tb/build.log" \
       | awk -v root="$root" '{ at = index($0, root); if (at) $0 = substr($0, 1, at - 1) substr($0, at + length(root)); print }' \
       > "$BUILD_ROOT/$tb/files.f" \
-    && verilator "${verilator_flags[@]}" --top-module "$tb" -f "$BUILD_ROOT/$tb/files.f" \
+    && verilator "${verilator_flags[@]}" -j "$JOBS" --top-module "$tb" -f "$BUILD_ROOT/$tb/files.f" \
       --Mdir "$BUILD_ROOT/$tb" -o sim >> "$BUILD_ROOT/$tb/build.log" 2>&1; then
     echo ok > "$BUILD_ROOT/$tb/build.status"
   else
@@ -171,10 +227,39 @@ while [[ ${#queue[@]} -gt 0 ]]; do
 done
 wait
 
+# SHARDS
+# A sharded test passes when every shard passes and the merged figure meets its target.
+for name in "${!shard_count[@]}"; do
+  count=${shard_count[$name]}
+  logs=()
+  longest=0
+  failures=()
+  for ((shard = 0; shard < count; shard++)); do
+    logs+=("$BUILD_ROOT/$name.$shard.log")
+    result=$(cat "$BUILD_ROOT/$name.$shard.result" 2> /dev/null || echo "FAIL no result")
+    seconds=$(sed -n 's/.*(\([0-9]*\) s)$/\1/p' <<< "$result")
+    [[ ${seconds:-0} -gt $longest ]] && longest=$seconds
+    [[ $result == PASS* ]] || failures+=("shard $shard ${result#FAIL }")
+  done
+  dv/merge_shards.py "$count" "${logs[@]}" > "$BUILD_ROOT/$name.log" 2>&1
+  merge=$?
+  if [[ ${#failures[@]} -gt 0 ]]; then
+    verdict="FAIL ${failures[*]}"
+  elif [[ $merge -ne 0 ]]; then
+    verdict="FAIL merge, see $BUILD_ROOT/$name.log"
+  else
+    verdict=PASS
+  fi
+  echo "$verdict ($count shards, longest $longest s)" > "$BUILD_ROOT/$name.result"
+done
+
 # REPORT
+# The report is kept in suite.report for REUSE=1.
+exec 3>&1 > "$BUILD_ROOT/suite.report"
 passed=0
 known=0
 for tb in "${testbenches[@]}"; do
+  [[ -n $test_filter && " ${build_order[*]} " != *" $tb "* ]] && continue
   if [[ -f dv/$tb/tests.txt && $(cat "$BUILD_ROOT/$tb/build.status" 2> /dev/null) != ok ]]; then
     setup_failures+=("$tb/build, see $BUILD_ROOT/$tb/build.log")
   fi
@@ -206,4 +291,11 @@ if [[ ${#tests[@]} -eq 0 && $failed -eq 0 ]]; then
 fi
 [[ $known -gt 0 ]] && echo "$known known failures"
 echo "$passed passed, $failed failed"
-[[ $failed -eq 0 ]]
+exec 1>&3 3>&-
+cat "$BUILD_ROOT/suite.report"
+status=0
+[[ $failed -eq 0 ]] || status=1
+if [[ $whole_run -eq 1 && $start_stamp == "$(suite_stamp)" ]]; then
+  printf '%s\n%s\n' "$start_stamp" "$status" > "$stamp_file"
+fi
+exit "$status"

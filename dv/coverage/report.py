@@ -18,12 +18,16 @@ def fail(message):
     return 1
 
 
+# A test with +shards=<n> writes its data from simulations <test>.0 to <test>.<n-1>.
 def listed_tests():
     for tests in sorted(Path("dv").glob("tb_*/tests.txt")):
         for line in tests.read_text().splitlines():
             words = line.split("#", 1)[0].split()
             if words:
-                yield tests.parent.name, words[0]
+                shards = [int(word[8:]) for word in words[1:] if re.fullmatch(r"\+shards=\d+", word)]
+                count = shards[-1] if shards else 1
+                runs = [f"{words[0]}.{shard}" for shard in range(count)] if count > 1 else [words[0]]
+                yield tests.parent.name, words[0], runs
 
 
 def rtl_path(path):
@@ -77,19 +81,19 @@ def main():
                 known.add(words[0])
     data = []
     tests = list(listed_tests())
-    for tb, test in tests:
+    for tb, test, runs in tests:
         result = root / tb / f"{test}.result"
         verdict = result.read_text().strip() if result.is_file() else "no result"
-        dat = root / tb / f"{test}.dat"
+        dats = [root / tb / f"{run}.dat" for run in runs]
+        missing = [dat.name for dat in dats if not dat.is_file()]
         if f"{tb}/{test}" in known and not verdict.startswith("PASS"):
             print(f"coverage: {tb}/{test} is a known failure ({verdict}), "
-                  f"{'its data merged' if dat.is_file() else 'no data from it'}")
+                  f"{'no data from ' + ' '.join(missing) if missing else 'its data merged'}")
         elif not verdict.startswith("PASS"):
             errors.append(f"{tb}/{test} did not pass: {verdict}")
-        elif not dat.is_file():
-            errors.append(f"{tb}/{test} wrote no coverage data")
-        if dat.is_file():
-            data.append(str(dat))
+        elif missing:
+            errors.append(f"{tb}/{test} wrote no coverage data in {' '.join(missing)}")
+        data += [str(dat) for dat in dats if dat.is_file()]
     if not tests or not data:
         errors.append("no coverage data")
         for error in errors:

@@ -109,9 +109,12 @@ class kfec_tb_figures extends kfec_tb_cover_tests;
 
   // FIXED-POINT LOSS AND EARLY TERMINATION
   // K = 512 blocks of one code block (A = 488 and a 24-bit TB CRC, E = 1548, rv 0) through
-  // the channel model at the given Eb/N0, many jobs in flight over four queues.
-  task automatic run_channel_blocks(real ebn0_db, int unsigned flags, int unsigned blocks,
-                                    ref kfec_tb_job jobs[$]);
+  // the channel model at the given Eb/N0, many jobs in flight over four queues. Blocks first
+  // to last - 1 are submitted. The blocks ahead of first are drawn and dropped, so that every
+  // block has the columns, payload and noise it has in a run of all blocks.
+  task automatic run_channel_blocks(real ebn0_db, int unsigned flags, int unsigned first,
+                                    int unsigned last, ref kfec_tb_job jobs[$],
+                                    ref bit [31:0] digests[$]);
     kfec_ref_channel channel = new(plusarg_int("channel_seed", 12), ebn0_db);
     kfec_tb_rng payload_rng = new(plusarg_int("channel_seed", 12));
     int unsigned errors = 0;
@@ -126,11 +129,21 @@ class kfec_tb_figures extends kfec_tb_cover_tests;
     kfec_tb_log::info($sformatf("memory model: %s", env.axi.cfg.describe()));
     env.poll_interval = 32;
     env.start_service();
-    for (int unsigned n = 0; n < blocks; n++) begin
+    for (int unsigned n = 0; n < last; n++) begin
       kfec_ref_desc d = turbo_desc(FIGURE_A, 24, KFEC_REF_CRC24A, FIGURE_E, FIGURE_E, 0, 0,
                                    rng.range(1, 32), flags, 8);
-      kfec_tb_job job = env.decode_job(d, LLR_CHANNEL, 31, ebn0_db, 0, null, channel, payload_rng);
-      int unsigned q = emptiest_queue(4);
+      kfec_tb_job job;
+      int unsigned q;
+      if (n < first) begin
+        drop_block(d, channel, payload_rng);
+        // The simulator frees the objects of a draw only once time moves, so the dropped blocks
+        // wait a cycle now and then to bound the memory.
+        if (n % 64 == 63) env.cycles(1);
+        continue;
+      end
+      job = env.decode_job(d, LLR_CHANNEL, 31, ebn0_db, 0, null, channel, payload_rng);
+      digests.push_back(block_digest(job));
+      q = emptiest_queue(4);
       job.light = 1;
       jobs.push_back(job);
       // Wait for room without polling the registers, so the waiting costs little.
@@ -151,35 +164,93 @@ class kfec_tb_figures extends kfec_tb_cover_tests;
     env.check_quiet();
   endtask
 
+  // SHARDS
+  // +shards=<n> +shard=<i> runs blocks [i * blocks / n, (i + 1) * blocks / n) of a figure.
+  // A shard checks its blocks, and dv/merge_shards.py gives the figure and its verdict.
+  function void shard_blocks(int unsigned blocks, output int unsigned shard,
+                             output int unsigned shards, output int unsigned first,
+                             output int unsigned last);
+    shards = plusarg_int("shards", 1);
+    shard = plusarg_int("shard", 0);
+    if (shards == 0 || shard >= shards)
+      kfec_tb_log::fatal($sformatf("shard %0d of %0d does not exist", shard, shards));
+    first = int'(longint'(blocks) * shard / shards);
+    last = int'(longint'(blocks) * (shard + 1) / shards);
+  endfunction
+
+  // The draws of decode_job for a block, with no job made: the payload bytes, and one noise
+  // sample for each coded bit whatever its value.
+  function void drop_block(kfec_ref_desc d, kfec_ref_channel channel, kfec_tb_rng payload_rng);
+    repeat ((d.tb_size + 7) / 8) void'(payload_rng.byte8());
+    for (int unsigned r = 0; r < d.c; r++) repeat (d.e_of(r)) void'(channel.gaussian());
+  endfunction
+
+  // FNV-1a over the columns, the payload and the LLRs, so that runs can compare their blocks
+  function bit [31:0] block_digest(kfec_tb_job job);
+    kfec_ref_bytes_t bytes = {8'(job.desc.cols), job.sent,
+                              env.mem.read_bytes(job.input_addr, FIGURE_E)};
+    bit [31:0] digest = 32'h811c_9dc5;
+    foreach (bytes[i]) digest = (digest ^ 32'(bytes[i])) * 32'h0100_0193;
+    return digest;
+  endfunction
+
+  // One line per block and one for the shard, which dv/merge_shards.py reads
+  function void report_shard(string figure, int unsigned shard, int unsigned shards,
+                             int unsigned first, int unsigned blocks, real target, real ebn0_db,
+                             kfec_tb_job jobs[$], bit [31:0] digests[$]);
+    int unsigned errors = 0;
+    int unsigned wrong_ok = 0;
+    longint unsigned half_iters = 0;
+    foreach (jobs[i]) begin
+      bit error = !(jobs[i].status == KFEC_REF_STATUS_OK && jobs[i].sent_match);
+      $display("FIGURE_BLOCK %0d input %08h frame_error %0d half_iterations %0d", first + i,
+               digests[i], error, jobs[i].half_iters);
+      errors += error;
+      wrong_ok += jobs[i].status == KFEC_REF_STATUS_OK && !jobs[i].sent_match;
+      half_iters += jobs[i].half_iters;
+    end
+    $display("FIGURE_SHARD %s shard %0d of %0d first %0d count %0d blocks %0d frame_errors %0d half_iterations %0d passed_crc_but_wrong %0d target %.4f ebn0_db %.2f",
+             figure, shard, shards, first, jobs.size(), blocks, errors, half_iters, wrong_ok,
+             target, ebn0_db);
+  endfunction
+
   task automatic test_fig_fer();
     int unsigned blocks = plusarg_int("blocks", 2000);
     real ebn0_db = kfec_ref_channel::FLOAT_THRESHOLD_DB + 0.25;
     kfec_tb_job jobs[$];
+    bit [31:0] digests[$];
+    int unsigned shard;
+    int unsigned shards;
+    int unsigned first;
+    int unsigned last;
     int unsigned errors = 0;
     int unsigned wrong_ok = 0;
     real fer;
     real lo;
     real hi;
-    run_channel_blocks(ebn0_db, et_flags(ET_OFF), blocks, jobs);
+    shard_blocks(blocks, shard, shards, first, last);
+    run_channel_blocks(ebn0_db, et_flags(ET_OFF), first, last, jobs, digests);
     foreach (jobs[i]) begin
       kfec_tb_log::check(jobs[i].done, "figure block not completed");
       if (!(jobs[i].status == KFEC_REF_STATUS_OK && jobs[i].sent_match)) errors++;
       if (jobs[i].status == KFEC_REF_STATUS_OK && !jobs[i].sent_match) begin
         wrong_ok++;
         kfec_tb_log::error($sformatf("block %0d passed its CRC with a payload that differs from the one sent",
-                                     i));
+                                     first + i));
       end
       kfec_tb_log::check(jobs[i].half_iters == 16,
                          $sformatf("block %0d used %0d half-iterations with early termination off",
-                                   i, jobs[i].half_iters));
+                                   first + i, jobs[i].half_iters));
     end
+    report_shard("fig_fer", shard, shards, first, blocks, FER_TARGET, ebn0_db, jobs, digests);
+    kfec_tb_log::check(blocks >= 2000 || $test$plusargs("short_figure"),
+                       $sformatf("only %0d blocks for the frame error rate", blocks));
+    if (shards > 1) return;
     fer = real'(errors) / real'(blocks);
     wilson(errors, blocks, lo, hi);
     $display("FIGURE fixed_point_fer_percent %.2f target %.2f errors %0d blocks %0d wilson95 %.2f %.2f ebn0_db %.2f passed_crc_but_wrong %0d",
              100.0 * fer, 100.0 * FER_TARGET, errors, blocks, 100.0 * lo, 100.0 * hi, ebn0_db,
              wrong_ok);
-    kfec_tb_log::check(blocks >= 2000 || $test$plusargs("short_figure"),
-                       $sformatf("only %0d blocks for the frame error rate", blocks));
     kfec_tb_log::check(fer <= FER_TARGET, $sformatf("frame error rate %.3f%% above the %.2f%% target",
                                                     100.0 * fer, 100.0 * FER_TARGET));
   endtask
@@ -191,23 +262,32 @@ class kfec_tb_figures extends kfec_tb_cover_tests;
     int unsigned errors = 0;
     int unsigned wrong_ok = 0;
     longint unsigned half_iters = 0;
+    bit [31:0] digests[$];
+    int unsigned shard;
+    int unsigned shards;
+    int unsigned first;
+    int unsigned last;
     real iterations;
-    run_channel_blocks(ebn0_db, et_flags(ET_CRC), blocks, jobs);
+    shard_blocks(blocks, shard, shards, first, last);
+    run_channel_blocks(ebn0_db, et_flags(ET_CRC), first, last, jobs, digests);
     foreach (jobs[i]) begin
       kfec_tb_log::check(jobs[i].done, "figure block not completed");
       if (!(jobs[i].status == KFEC_REF_STATUS_OK && jobs[i].sent_match)) errors++;
       if (jobs[i].status == KFEC_REF_STATUS_OK && !jobs[i].sent_match) begin
         wrong_ok++;
         kfec_tb_log::error($sformatf("block %0d passed its CRC with a payload that differs from the one sent",
-                                     i));
+                                     first + i));
       end
       half_iters += jobs[i].half_iters;
     end
+    report_shard("fig_et", shard, shards, first, blocks, ITERATIONS_TARGET, ebn0_db, jobs,
+                 digests);
+    kfec_tb_log::check(blocks >= 2000 || $test$plusargs("short_figure"),
+                       $sformatf("only %0d blocks for the early-termination figure", blocks));
+    if (shards > 1) return;
     iterations = real'(half_iters) / 2.0 / real'(blocks);
     $display("FIGURE et_mean_iterations %.3f target %.1f blocks %0d half_iterations %0d passed_crc_but_wrong %0d frame_errors %0d ebn0_db %.2f",
              iterations, ITERATIONS_TARGET, blocks, half_iters, wrong_ok, errors, ebn0_db);
-    kfec_tb_log::check(blocks >= 2000 || $test$plusargs("short_figure"),
-                       $sformatf("only %0d blocks for the early-termination figure", blocks));
     kfec_tb_log::check(iterations <= ITERATIONS_TARGET,
                        $sformatf("mean %.3f full iterations, target %.1f", iterations,
                                  ITERATIONS_TARGET));
