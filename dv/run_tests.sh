@@ -14,7 +14,8 @@
 # Usage: dv/run_tests.sh [<name> [<test>]], with JOBS parallel tests, JOBS compile
 # jobs for the testbench being built, and TEST_TIMEOUT seconds of wall clock per
 # test. COVERAGE=1 builds with line, branch and user coverage and has each test
-# write <test>.dat beside its log. A whole run leaves suite.stamp in BUILD_ROOT,
+# write <test>.dat beside its log. BUILD_ONLY=1 builds the testbenches and runs
+# no test. A whole run leaves suite.stamp in BUILD_ROOT,
 # a hash of the sources and build flags, and with REUSE=1 a whole run whose stamp
 # still matches prints that run's report and verdict instead of running again.
 set -uo pipefail
@@ -28,11 +29,14 @@ test_filter=${2:-}
 [[ -n $tb_filter && $tb_filter != tb_* ]] && tb_filter=tb_$tb_filter
 
 # The longest tests start first, and their testbenches build first, so that they
-# do not set the wall time by starting last. The order has no other effect.
-long_tests=(tb_top/fig_fer tb_top/fig_et tb_ref/ref_channel_fer tb_top/dec_k_sweep_odd
-  tb_top/dec_k_sweep_even tb_top/stats_counts_1 tb_ref/ref_decode_turbo tb_ref/ref_rate_match
-  tb_top/turbo_k_sweep tb_top/cc_dec_sweep_all tb_top/stats_counts_2 tb_top/tx_abort_cc_2
-  tb_top/tx_abort_cc tb_turbo_dec/noiseless_all_k_one_at_a_time tb_turbo_dec/noiseless_all_k)
+# do not set the wall time by starting last. The order has no other effect. It
+# follows the simulation times with coverage, longest first, and a sharded test
+# counts by its shards.
+long_tests=(tb_top/fig_et tb_ref/ref_channel_fer tb_top/fig_fer tb_top/stats_counts_1
+  tb_top/audit_c16 tb_top/turbo_k_sweep tb_top/dec_k_sweep_odd tb_top/dec_k_sweep_even
+  tb_top/tx_abort_cc_2 tb_top/tx_abort_cc tb_top/stats_counts_2 tb_top/cc_dec_sweep_all
+  tb_top/fig_throughput tb_top/tx_kill_sweep tb_ref/ref_decode_turbo tb_turbo_dec/noiseless_all_k
+  tb_ref/ref_rate_match tb_turbo_dec/noiseless_all_k_one_at_a_time)
 
 # Sources are named relative to the repository root, and the C++ files go into a
 # fixed number of compile units whatever -j is, so that a mutant's copy of the tree
@@ -161,6 +165,20 @@ build_testbench() {
     echo failed > "$BUILD_ROOT/$tb/build.status"
   fi
 }
+
+if [[ ${BUILD_ONLY:-0} -eq 1 ]]; then
+  failed=0
+  for tb in "${build_order[@]}"; do
+    build_testbench "$tb"
+    if [[ $(< "$BUILD_ROOT/$tb/build.status") == ok ]]; then
+      echo "built $tb"
+    else
+      echo "FAIL  $tb/build, see $BUILD_ROOT/$tb/build.log"
+      failed=1
+    fi
+  done
+  exit $failed
+fi
 
 (
   for tb in "${build_order[@]}"; do
