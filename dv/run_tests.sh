@@ -15,9 +15,9 @@
 # jobs for the testbench being built, and TEST_TIMEOUT seconds of wall clock per
 # test. COVERAGE=1 builds with line, branch and user coverage and has each test
 # write <test>.dat beside its log. BUILD_ONLY=1 builds the testbenches and runs
-# no test. A whole run leaves suite.stamp in BUILD_ROOT,
-# a hash of the sources and build flags, and with REUSE=1 a whole run whose stamp
-# still matches prints that run's report and verdict instead of running again.
+# no test. A whole run leaves suite.stamp in BUILD_ROOT, a hash of the sources and
+# build flags, and with REUSE=1 a whole run whose stamp still matches prints that
+# run's report and verdict instead of running again.
 set -uo pipefail
 
 JOBS=${JOBS:-2}
@@ -54,8 +54,8 @@ if [[ $coverage -eq 1 ]]; then
 fi
 
 # STAMP
-# The sources and the build flags, apart from -j. Python caches are left out, because
-# tests that run Python write them into dv/.
+# The sources and the build flags, apart from -j. Python caches are left out, since a
+# test that runs a script of dv/ can write them there.
 suite_stamp() {
   {
     verilator --version
@@ -138,10 +138,11 @@ for name in "${tests[@]}"; do
   [[ " ${long_tests[*]} " == *" $name "* ]] || mapfile -t -O "${#queue[@]}" queue < <(simulations "$name")
 done
 
-# A whole run builds every testbench, and a narrowed one only those it runs.
+# Every testbench selected is built, unless a test is named, and then only those
+# that hold it.
 build_order=()
 build_list=("${queue[@]}")
-[[ $whole_run -eq 1 ]] && build_list+=("${testbenches[@]/%//}")
+[[ -z $test_filter ]] && build_list+=("${testbenches[@]/%//}")
 for name in "${build_list[@]}"; do
   tb=${name%%/*}
   [[ " ${build_order[*]} " == *" $tb "* ]] || build_order+=("$tb")
@@ -300,6 +301,9 @@ for name in "${tests[@]}"; do
   else
     failed=$((failed + 1))
     echo "FAIL  $name ${result#FAIL }"
+  fi
+  if [[ -v shard_count[$name] ]]; then
+    grep -E '^(FIGURE|merge:) ' "$BUILD_ROOT/$name.log" | sed 's/^/      /'
   fi
 done
 
