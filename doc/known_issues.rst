@@ -1,14 +1,7 @@
 Known issues
 ============
 
-Each line is a target not met or not measured, or a weakness we found. Every feature of the requirements is built. A failing test stays in its ``tests.txt`` and is listed in ``dv/known_failures.txt`` as well, so that it runs and reports without failing CI. Two tests fail at present.
-
-Failing tests
--------------
-
-* ``tb_top/audit_bad_qpp`` runs turbo jobs whose ``f1`` and ``f2`` pass the descriptor check without giving a permutation. The specification accepts such a pair with undefined output, and the job must still complete. The turbo decoder then reads and writes one address of its memory in one cycle, which the bound RAM checker treats as an error and stops the simulation. The QPP checker already holds its permutation and bank checks only for a pair that permutes, but the RAM checker has no such condition, and Verilator switches assertions off only as a whole, not per instance. With every assertion off (``tb_top/audit_bad_qpp_ports``) the same jobs complete with a proper entry, nothing outside their buffers is written, and the jobs after them are bit-exact, so we take the design to be right and the checker to be too strict for this case.
-
-* ``tb_top/loader_time`` measures the loader at K = 6,144 and rate 1/3 from the first read of the LLR input to the response of the last HARQ write-back burst. It takes 43,087 cycles for new data and 43,136 cycles for a combine, against a target of 24,000 cycles each, because the loader moves one value per cycle through one write port (see `Weaknesses`_). The decoded bits and the HARQ buffers of both jobs match the model.
+Each line is a target not met or not measured, or a weakness we found. Every feature of the requirements is built. A failing test stays in its ``tests.txt`` and is listed in ``dv/known_failures.txt`` as well, so that it runs and reports without failing CI. No test fails at present.
 
 Targets not met or not measured
 -------------------------------

@@ -3,6 +3,7 @@
 // cannot pass on a wrong decoder.
 class kfec_tb_figures extends kfec_tb_cover_tests;
   localparam int unsigned THROUGHPUT_TARGET = 52_000;  // cycles per block
+  localparam int unsigned THROUGHPUT_BUDGET = 28_000;  // cycles per block, radix-4 decoder
   localparam real FER_TARGET = 0.01;
   localparam real ITERATIONS_TARGET = 2.5;
   localparam int unsigned FIGURE_K = 512;
@@ -99,12 +100,15 @@ class kfec_tb_figures extends kfec_tb_cover_tests;
     end
     kfec_tb_log::check(intervals.size() >= 2, "too few steady-state intervals");
     if (intervals.size() == 0) return;
-    $display("FIGURE throughput_cycles_per_block %0d target %0d mean %0d intervals %0d first %0d",
-             worst, THROUGHPUT_TARGET, sum / intervals.size(), intervals.size(),
-             env.axi.cqe_response_cycles[0] - jobs[0].submit_cycle);
+    $display({"FIGURE throughput_cycles_per_block %0d target %0d budget %0d mean %0d intervals %0d",
+              " first %0d"}, worst, THROUGHPUT_TARGET, THROUGHPUT_BUDGET, sum / intervals.size(),
+             intervals.size(), env.axi.cqe_response_cycles[0] - jobs[0].submit_cycle);
     kfec_tb_log::check(worst <= THROUGHPUT_TARGET,
                        $sformatf("throughput %0d cycles per block, target %0d", worst,
                                  THROUGHPUT_TARGET));
+    kfec_tb_log::check(worst <= THROUGHPUT_BUDGET,
+                       $sformatf("throughput %0d cycles per block, budget %0d", worst,
+                                 THROUGHPUT_BUDGET));
   endtask
 
   // FIXED-POINT LOSS AND EARLY TERMINATION

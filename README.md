@@ -28,7 +28,7 @@ Kupang-FEC is a forward-error-correction subsystem for the baseband of a battery
 - Turbo encoding for K from 40 to 6,144 with the QPP interleaver and twelve tail bits, and tail-biting convolutional encoding (constraint length 7, rate 1/3) for K from 16 to 512.
 - TB CRC with a run-time polynomial of up to 24 bits, code-block segmentation with filler and CRC24B.
 - Rate matching with sub-block interleavers, circular buffer, four redundancy versions and a row-column channel interleaver; the reverse on decode, with saturating HARQ combining and write-back.
-- Two lock-step radix-2 max-log-MAP engines with windows of 32, next-iteration initialization, 10-bit modulo state metrics and 8-bit extrinsics scaled by 0.75; contention-free QPP banking; early termination by CRC or by unchanged decisions.
+- Two lock-step radix-4 max-log-MAP engines, two trellis steps per cycle each, with windows of 32, next-iteration initialization, 10-bit modulo state metrics and 8-bit extrinsics scaled by 0.75; contention-free QPP banking in four banks; early termination by CRC or by unchanged decisions.
 - A 64-ACS tail-biting Viterbi decoder with three passes and a traceback depth of 42.
 - AXI4 manager with eight bursts in flight each way and byte realignment.
 - AMBA Q-channel with accept and deny, a register port that closes and drains before the decision, and QACTIVE taken from the port with no clock in between. Twelve clock gates (register bank, scheduler, statistics, descriptor fetch, both DMA engines, loader, turbo decoder, Viterbi decoder, decode output, transmit path, LLR buffer), and SRAM macros with their memory enable low in every cycle without an access.
