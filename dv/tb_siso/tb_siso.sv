@@ -12,7 +12,8 @@ module tb_siso;
   typedef enum int {
     INPUT_UNIFORM,
     INPUT_EXTREME,
-    INPUT_CODEWORD
+    INPUT_CODEWORD,
+    INPUT_SPREAD
   } input_mode_e;
 
   logic clk = 1'b0;
@@ -72,27 +73,28 @@ module tb_siso;
   );
 
   // TEST STATE
-  tb_siso_model      model;
+  tb_siso_model model;
   kfec_ref_turbo_dec ref_dec;
-  int unsigned       errors = 0;
-  int unsigned       segments_done = 0;
-  int unsigned       steps_checked = 0;
-  int unsigned       nii_reads = 0;
-  int unsigned       largest_span = 0;
+  int unsigned errors = 0;
+  int unsigned segments_done = 0;
+  int unsigned steps_checked = 0;
+  int unsigned nii_reads = 0;
+  int unsigned largest_span = 0;
+  int longest_drain = 0;  // cycles from the last pair to an idle engine
 
-  bit                run_active = 1'b0;  // outputs belong to the model's segment
-  bit                run_aborted = 1'b0;  // cleared, so no output may follow
-  bit                step_seen                                                   [];
-  bit                step_half                                                   [];
-  bit                step_ref                                                    [];
-  int                nii_writes_seen;
-  int                nii_writes_expected;
-  int                alpha_end_seen;
-  int                beta_start_seen;
+  bit run_active = 1'b0;  // outputs belong to the model's segment
+  bit run_aborted = 1'b0;  // cleared, so no output may follow
+  bit step_seen[];
+  bit step_half[];
+  bit step_ref[];
+  int nii_writes_seen;
+  int nii_writes_expected;
+  int alpha_end_seen;
+  int beta_start_seen;
 
   // NII MEMORY
   // Read data is valid only in the cycle after a read, and is random in every other cycle.
-  kfec_nii_vec_t     nii_memory                                                  [2**NII_ADDR_W];
+  kfec_nii_vec_t nii_memory[2**NII_ADDR_W];
 
   always @(posedge clk) begin
     if (nii_rd_en) begin
@@ -123,6 +125,39 @@ module tb_siso;
     return text;
   endfunction
 
+  // One step of an output pair.
+  function automatic void check_step(kfec_siso_out_t out, int t);
+    int ext_seen = int'($signed(out.ext));
+    bit changed_expected;
+    if (t >= model.m) begin
+      error($sformatf("output of step %0d beyond M = %0d", t, model.m));
+      return;
+    end
+    if (step_seen[t]) begin
+      error($sformatf("step %0d output twice", t));
+      return;
+    end
+    step_seen[t] = 1'b1;
+    steps_checked++;
+    changed_expected = model.decision[t] ^ step_ref[t];
+    if (out.half != step_half[t] || ext_seen != model.ext[t]
+        || out.decision != model.decision[t] || out.changed != changed_expected) begin
+      error($sformatf(
+            "M %0d step %0d: half %0d ext %0d d %0d changed %0d, expected %0d %0d %0d %0d",
+            model.m,
+            t,
+            out.half,
+            ext_seen,
+            out.decision,
+            out.changed,
+            step_half[t],
+            model.ext[t],
+            model.decision[t],
+            changed_expected
+            ));
+    end
+  endfunction
+
   // MONITOR
   always @(posedge clk) begin
     if (rst_n) begin
@@ -131,36 +166,7 @@ module tb_siso;
           error("output pair outside a segment");
         end else begin
           for (int p = 0; p < PAIR; p++) begin
-            int t;
-            t = 2 * int'(out_pair[p].offset) + p;
-            if (t >= model.m) begin
-              error($sformatf("output of step %0d beyond M = %0d", t, model.m));
-            end else if (step_seen[t]) begin
-              error($sformatf("step %0d output twice", t));
-            end else begin
-              step_seen[t] = 1'b1;
-              steps_checked++;
-              if (out_pair[p].half != step_half[t] || int'($signed(
-                      out_pair[p].ext
-                  )) != model.ext[t] || out_pair[p].decision != model.decision[t] ||
-                      out_pair[p].changed != (model.decision[t] ^ step_ref[t])) begin
-                error($sformatf(
-                      "M %0d step %0d: half %0d ext %0d d %0d changed %0d, expected %0d %0d %0d %0d",
-                      model.m,
-                      t,
-                      out_pair[p].half,
-                      $signed(
-                          out_pair[p].ext
-                      ),
-                      out_pair[p].decision,
-                      out_pair[p].changed,
-                      step_half[t],
-                      model.ext[t],
-                      model.decision[t],
-                      model.decision[t] ^ step_ref[t]
-                      ));
-              end
-            end
+            check_step(out_pair[p], 2 * int'(out_pair[p].offset) + p);
           end
         end
       end
@@ -306,7 +312,8 @@ module tb_siso;
     end_vector(last);
     model.alpha_init = init;
     model.beta_last  = last;
-    make_inputs(mode, $urandom_range(3) == 0);
+    if (mode == INPUT_SPREAD) model.spread_inputs($urandom_range(20));
+    else make_inputs(mode, $urandom_range(3) == 0);
     model.run();
     if (model.max_span > largest_span) largest_span = model.max_span;
 
@@ -374,6 +381,7 @@ module tb_siso;
       drain++;
     end
     if (busy) error($sformatf("still busy %0d cycles after the last pair", DRAIN_LIMIT));
+    if (drain > longest_drain) longest_drain = drain;
     @(posedge clk);
     foreach (step_seen[t]) begin
       if (!step_seen[t]) begin
@@ -408,7 +416,7 @@ module tb_siso;
   endfunction
 
   function automatic input_mode_e random_mode();
-    return input_mode_e'($urandom_range(2));
+    return input_mode_e'($urandom_range(3));
   endfunction
 
   // TESTS
@@ -471,6 +479,11 @@ module tb_siso;
           two_passes(random_k() / 2, INPUT_EXTREME, 0);
         end
       end
+      "spread": begin
+        for (int round = 0; round < count; round++) begin
+          two_passes(random_k() / 2, INPUT_SPREAD, gap_pct);
+        end
+      end
       "clear": begin
         for (int round = 0; round < count; round++) begin
           int m = random_k() / 2;
@@ -483,6 +496,7 @@ module tb_siso;
 
     $display("%0d segments, %0d steps checked, %0d NII reads, largest metric span %0d",
              segments_done, steps_checked, nii_reads, largest_span);
+    $display("longest drain from the last pair to an idle engine: %0d cycles", longest_drain);
     if (segments_done == 0 || steps_checked == 0) error("nothing was checked");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

@@ -75,6 +75,46 @@ package tb_siso_pkg;
       if (high - low > max_span) max_span = high - low;
     endfunction
 
+    // Inputs at full scale chosen step by step to widen the alpha vector the most, so that
+    // the spans come near the bound that makes the modulo compare exact.
+    function void spread_inputs(int explore_pct);
+      vector_t alpha = alpha_init;
+      for (int t = 0; t < m; t++) begin
+        int best_span = -1;
+        int best_choice = 0;
+        vector_t best_alpha;
+        for (int choice = 0; choice < 4; choice++) begin
+          int lsa = choice[0] ? -LSA_MAX : LSA_MAX;
+          int lp_value = choice[1] ? -32 : 31;
+          int low;
+          int high;
+          vector_t next;
+          foreach (next[n]) next[n] = -(1 << 30);
+          for (int s = 0; s < STATES; s++) begin
+            for (int u = 0; u < 2; u++) begin
+              int c = alpha[s] + kfec_ref_turbo_dec::gamma(u, parity[s][u], lsa, lp_value);
+              if (c > next[next_state[s][u]]) next[next_state[s][u]] = c;
+            end
+          end
+          low  = next[0];
+          high = next[0];
+          foreach (next[n]) begin
+            if (next[n] < low) low = next[n];
+            if (next[n] > high) high = next[n];
+          end
+          if (high - low > best_span || $urandom_range(99) < explore_pct) begin
+            best_span   = high - low;
+            best_choice = choice;
+            best_alpha  = next;
+          end
+        end
+        alpha = best_alpha;
+        ls[t] = best_choice[0] ? -32 : 31;
+        la[t] = best_choice[0] ? -128 : 127;
+        lp[t] = best_choice[1] ? -32 : 31;
+      end
+    endfunction
+
     // WHOLE SEGMENT
     // Unbounded integers throughout, so the result does not depend on the modulo arithmetic.
     function void run();
