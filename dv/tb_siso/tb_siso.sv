@@ -84,6 +84,7 @@ module tb_siso;
 
   bit run_active = 1'b0;  // outputs belong to the model's segment
   bit run_aborted = 1'b0;  // cleared, so no output may follow
+  bit abort_by_reset = 1'b0;  // abandon a segment by a reset in place of a clear
   bit step_seen[];
   bit step_half[];
   bit step_ref[];
@@ -296,8 +297,8 @@ module tb_siso;
   endtask
 
   // ONE SEGMENT
-  // clear_after >= 0 clears the engine that many cycles after the start and abandons the
-  // segment. Every output before the clear is still checked.
+  // clear_after >= 0 clears or resets the engine that many cycles after the start and
+  // abandons the segment. Every output before that is still checked.
   task automatic run_segment(int m, bit code_value, bit nii_valid_value, input_mode_e mode,
                              int gap_pct, int clear_after);
     vector_t init;
@@ -354,21 +355,29 @@ module tb_siso;
         end
         begin
           repeat (clear_after) @(posedge clk);
-          clear <= 1'b1;
+          if (abort_by_reset) rst_n <= 1'b0;
+          else clear <= 1'b1;
           cleared = 1'b1;
         end
       join_any
       disable fork;
     end
 
-    // CLEAR
+    // CLEAR OR RESET
     if (cleared) begin
       @(posedge clk);
       pair_valid <= 1'b0;
       clear <= 1'b0;
       #1;
       run_aborted = 1'b1;
-      if (busy) error("busy in the cycle after a clear");
+      if (abort_by_reset) begin
+        if (busy) error("busy in reset");
+        repeat ($urandom_range(3)) @(posedge clk);
+        rst_n <= 1'b1;
+        @(posedge clk);
+        #1;
+      end
+      if (busy) error("busy in the cycle after a clear or reset");
       repeat ($urandom_range(8)) @(posedge clk);
       run_active = 1'b0;
       return;
@@ -484,7 +493,8 @@ module tb_siso;
           two_passes(random_k() / 2, INPUT_SPREAD, gap_pct);
         end
       end
-      "clear": begin
+      "clear", "reset": begin
+        abort_by_reset = (test == "reset");
         for (int round = 0; round < count; round++) begin
           int m = random_k() / 2;
           run_segment(m, 1'b0, 1'b0, random_mode(), gap_pct, $urandom_range(m / 2 + 60));
