@@ -12,7 +12,8 @@ module tb_siso;
   typedef enum int {
     INPUT_UNIFORM,
     INPUT_EXTREME,
-    INPUT_CODEWORD
+    INPUT_CODEWORD,
+    INPUT_SPREAD
   } input_mode_e;
 
   logic clk = 1'b0;
@@ -72,27 +73,29 @@ module tb_siso;
   );
 
   // TEST STATE
-  tb_siso_model      model;
+  tb_siso_model model;
   kfec_ref_turbo_dec ref_dec;
-  int unsigned       errors = 0;
-  int unsigned       segments_done = 0;
-  int unsigned       steps_checked = 0;
-  int unsigned       nii_reads = 0;
-  int unsigned       largest_span = 0;
+  int unsigned errors = 0;
+  int unsigned segments_done = 0;
+  int unsigned steps_checked = 0;
+  int unsigned nii_reads = 0;
+  int unsigned largest_span = 0;
+  int longest_drain = 0;  // cycles from the last pair to an idle engine
 
-  bit                run_active = 1'b0;  // outputs belong to the model's segment
-  bit                run_aborted = 1'b0;  // cleared, so no output may follow
-  bit                step_seen                                                   [];
-  bit                step_half                                                   [];
-  bit                step_ref                                                    [];
-  int                nii_writes_seen;
-  int                nii_writes_expected;
-  int                alpha_end_seen;
-  int                beta_start_seen;
+  bit run_active = 1'b0;  // outputs belong to the model's segment
+  bit run_aborted = 1'b0;  // cleared, so no output may follow
+  bit abort_by_reset = 1'b0;  // abandon a segment by a reset in place of a clear
+  bit step_seen[];
+  bit step_half[];
+  bit step_ref[];
+  int nii_writes_seen;
+  int nii_writes_expected;
+  int alpha_end_seen;
+  int beta_start_seen;
 
   // NII MEMORY
   // Read data is valid only in the cycle after a read, and is random in every other cycle.
-  kfec_nii_vec_t     nii_memory                                                  [2**NII_ADDR_W];
+  kfec_nii_vec_t nii_memory[2**NII_ADDR_W];
 
   always @(posedge clk) begin
     if (nii_rd_en) begin
@@ -123,6 +126,39 @@ module tb_siso;
     return text;
   endfunction
 
+  // One step of an output pair.
+  function automatic void check_step(kfec_siso_out_t out, int t);
+    int ext_seen = int'($signed(out.ext));
+    bit changed_expected;
+    if (t >= model.m) begin
+      error($sformatf("output of step %0d beyond M = %0d", t, model.m));
+      return;
+    end
+    if (step_seen[t]) begin
+      error($sformatf("step %0d output twice", t));
+      return;
+    end
+    step_seen[t] = 1'b1;
+    steps_checked++;
+    changed_expected = model.decision[t] ^ step_ref[t];
+    if (out.half != step_half[t] || ext_seen != model.ext[t]
+        || out.decision != model.decision[t] || out.changed != changed_expected) begin
+      error($sformatf(
+            "M %0d step %0d: half %0d ext %0d d %0d changed %0d, expected %0d %0d %0d %0d",
+            model.m,
+            t,
+            out.half,
+            ext_seen,
+            out.decision,
+            out.changed,
+            step_half[t],
+            model.ext[t],
+            model.decision[t],
+            changed_expected
+            ));
+    end
+  endfunction
+
   // MONITOR
   always @(posedge clk) begin
     if (rst_n) begin
@@ -131,36 +167,7 @@ module tb_siso;
           error("output pair outside a segment");
         end else begin
           for (int p = 0; p < PAIR; p++) begin
-            int t;
-            t = 2 * int'(out_pair[p].offset) + p;
-            if (t >= model.m) begin
-              error($sformatf("output of step %0d beyond M = %0d", t, model.m));
-            end else if (step_seen[t]) begin
-              error($sformatf("step %0d output twice", t));
-            end else begin
-              step_seen[t] = 1'b1;
-              steps_checked++;
-              if (out_pair[p].half != step_half[t] || int'($signed(
-                      out_pair[p].ext
-                  )) != model.ext[t] || out_pair[p].decision != model.decision[t] ||
-                      out_pair[p].changed != (model.decision[t] ^ step_ref[t])) begin
-                error($sformatf(
-                      "M %0d step %0d: half %0d ext %0d d %0d changed %0d, expected %0d %0d %0d %0d",
-                      model.m,
-                      t,
-                      out_pair[p].half,
-                      $signed(
-                          out_pair[p].ext
-                      ),
-                      out_pair[p].decision,
-                      out_pair[p].changed,
-                      step_half[t],
-                      model.ext[t],
-                      model.decision[t],
-                      model.decision[t] ^ step_ref[t]
-                      ));
-              end
-            end
+            check_step(out_pair[p], 2 * int'(out_pair[p].offset) + p);
           end
         end
       end
@@ -290,8 +297,8 @@ module tb_siso;
   endtask
 
   // ONE SEGMENT
-  // clear_after >= 0 clears the engine that many cycles after the start and abandons the
-  // segment. Every output before the clear is still checked.
+  // clear_after >= 0 clears or resets the engine that many cycles after the start and
+  // abandons the segment. Every output before that is still checked.
   task automatic run_segment(int m, bit code_value, bit nii_valid_value, input_mode_e mode,
                              int gap_pct, int clear_after);
     vector_t init;
@@ -306,7 +313,8 @@ module tb_siso;
     end_vector(last);
     model.alpha_init = init;
     model.beta_last  = last;
-    make_inputs(mode, $urandom_range(3) == 0);
+    if (mode == INPUT_SPREAD) model.spread_inputs($urandom_range(20));
+    else make_inputs(mode, $urandom_range(3) == 0);
     model.run();
     if (model.max_span > largest_span) largest_span = model.max_span;
 
@@ -347,21 +355,29 @@ module tb_siso;
         end
         begin
           repeat (clear_after) @(posedge clk);
-          clear <= 1'b1;
+          if (abort_by_reset) rst_n <= 1'b0;
+          else clear <= 1'b1;
           cleared = 1'b1;
         end
       join_any
       disable fork;
     end
 
-    // CLEAR
+    // CLEAR OR RESET
     if (cleared) begin
       @(posedge clk);
       pair_valid <= 1'b0;
       clear <= 1'b0;
       #1;
       run_aborted = 1'b1;
-      if (busy) error("busy in the cycle after a clear");
+      if (abort_by_reset) begin
+        if (busy) error("busy in reset");
+        repeat ($urandom_range(3)) @(posedge clk);
+        rst_n <= 1'b1;
+        @(posedge clk);
+        #1;
+      end
+      if (busy) error("busy in the cycle after a clear or reset");
       repeat ($urandom_range(8)) @(posedge clk);
       run_active = 1'b0;
       return;
@@ -374,6 +390,7 @@ module tb_siso;
       drain++;
     end
     if (busy) error($sformatf("still busy %0d cycles after the last pair", DRAIN_LIMIT));
+    if (drain > longest_drain) longest_drain = drain;
     @(posedge clk);
     foreach (step_seen[t]) begin
       if (!step_seen[t]) begin
@@ -408,7 +425,7 @@ module tb_siso;
   endfunction
 
   function automatic input_mode_e random_mode();
-    return input_mode_e'($urandom_range(2));
+    return input_mode_e'($urandom_range(3));
   endfunction
 
   // TESTS
@@ -471,7 +488,13 @@ module tb_siso;
           two_passes(random_k() / 2, INPUT_EXTREME, 0);
         end
       end
-      "clear": begin
+      "spread": begin
+        for (int round = 0; round < count; round++) begin
+          two_passes(random_k() / 2, INPUT_SPREAD, gap_pct);
+        end
+      end
+      "clear", "reset": begin
+        abort_by_reset = (test == "reset");
         for (int round = 0; round < count; round++) begin
           int m = random_k() / 2;
           run_segment(m, 1'b0, 1'b0, random_mode(), gap_pct, $urandom_range(m / 2 + 60));
@@ -483,6 +506,7 @@ module tb_siso;
 
     $display("%0d segments, %0d steps checked, %0d NII reads, largest metric span %0d",
              segments_done, steps_checked, nii_reads, largest_span);
+    $display("longest drain from the last pair to an idle engine: %0d cycles", longest_drain);
     if (segments_done == 0 || steps_checked == 0) error("nothing was checked");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
