@@ -18,6 +18,7 @@ testbench           what it checks
 ==================  ===================================================================================
 ``tb_top``          the whole block at its ports: AXI4 memory model with random latency, backpressure, reordering between IDs and error injection; register driver; software ring manager; scoreboard of completion entries, output bytes and untouched guard bytes; per-queue statistics predicted from the model's completion entries; protocol checkers on both ports and on the Q-channel; a hook that stops the clock
 ``tb_turbo_dec``    the turbo decoder core against the model, decision by decision and half-iteration count, fed by a model of the LLR buffer's decoder side; the QPP generators at one and two addresses per cycle; interleaver pairs outside the table, with and without a permutation
+``tb_siso``         one radix-4 engine over whole segments against a step-by-step model of the specification's recursions built from the reference model's branch and tail functions, every extrinsic and decision, with and without NII read back, both codes, input gaps, full-scale inputs, and clears and resets in flight
 ``tb_viterbi``      the Viterbi decoder against the model, bit by bit
 ``tb_dma``          gather and scatter at any byte address and length, bus errors, kill, descriptor fetch and validation
 ``tb_plat``         registers, queue states, dispatch, completion order, interrupts
@@ -25,7 +26,7 @@ testbench           what it checks
 ``tb_ref``          the reference model itself
 ==================  ===================================================================================
 
-Only the hardest units have a testbench of their own: the decoder core, the Viterbi decoder, the DMA and the queues. The transmit and receive paths are tested at the top level.
+Only the hardest units have a testbench of their own: the decoder engine and core, the Viterbi decoder, the DMA and the queues. The transmit and receive paths are tested at the top level.
 
 Test demodulator
 ----------------
