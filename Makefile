@@ -276,6 +276,8 @@ gate-build:
 POWER_WORK ?= $(BUILD_DIR)/power
 POWER_CYCLES ?= 100000
 POWER_BUSY_START ?= 150000
+# Blocks of the busy run, enough that decoding goes on past the end of its window
+POWER_BUSY_BLOCKS ?= 12
 POWER_IDLE_START ?= 150000
 POWER_ENV = KFEC_ROOT=$(CURDIR) KFEC_TOP=$(TOP) KFEC_NETLIST=$(GATE_NETLIST)
 POWER_LIBS = $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_typ_1p20V_25C.lib \
@@ -292,7 +294,7 @@ power:
 	  --x-assign unique --x-initial unique --trace-saif --trace-underscore -j $(JOBS) +define+KFEC_POWER_TESTS \
 	  --top-module tb_top -f $(POWER_WORK)/files.f --Mdir $(POWER_WORK)/sim -o sim \
 	  > $(POWER_WORK)/build.log 2>&1 || { echo "power build FAILED, see $(POWER_WORK)/build.log"; exit 1; }
-	$(POWER_WORK)/sim/sim +test=fig_throughput +seed=301 +dump=$(POWER_WORK)/busy.saif \
+	$(POWER_WORK)/sim/sim +test=fig_throughput +seed=301 +blocks=$(POWER_BUSY_BLOCKS) +dump=$(POWER_WORK)/busy.saif \
 	  +dump_start=$(POWER_BUSY_START) +dump_cycles=$(POWER_CYCLES) +verilator+rand+reset+2 \
 	  +verilator+seed+301 > $(POWER_WORK)/power_busy_sim.log 2>&1
 	$(POWER_WORK)/sim/sim +test=power_idle +seed=301 +dump=$(POWER_WORK)/idle.saif \
