@@ -89,6 +89,9 @@ test                     seed   what it checks
 ``loader_reset``         1008   reset on the LLR gather, in mid-job and on the hard-bit write of a short block, a
                                 register read and write in the first cycle after it, then K = 18, E = 18
 ``loader_time``          1006   the loader time figure above
+``loader_overlap``       1009   four K = 6,144 blocks at rate 1/3 and eight fixed iterations back to back in one
+                                queue, with the last HARQ write-back response of every block after the first
+                                before the first hard-bit write of the block ahead of it
 =======================  =====  ====================================================================================
 
 A test that can only fail if the decoded bits show the fault draws its inputs until the model shows that they do:

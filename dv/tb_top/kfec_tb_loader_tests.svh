@@ -701,6 +701,55 @@ class kfec_tb_loader_tests extends kfec_tb_sweep_tests;
                                    spans[i], LOADER_TARGET));
   endtask
 
+  // LOADER HIDDEN BEHIND DECODING
+  // Back-to-back K = 6144 blocks at rate 1/3 and eight fixed iterations through one queue. The
+  // LLR buffer has two halves, so each block after the first loads while the one before it
+  // decodes: its last HARQ write-back response comes before the first hard-bit write of that
+  // block.
+  task automatic test_loader_overlap();
+    int unsigned blocks = 4;
+    kfec_tb_job jobs[$];
+    env.setup(1, 3, 3);
+    realistic_memory();
+    env.start_service();
+    for (int unsigned n = 0; n < blocks; n++)
+      jobs.push_back(env.decode_job(turbo_desc(6144 - 24, 24, KFEC_REF_CRC24A, 0, 3 * 6144 + 12,
+                                               0, 0, rng.range(1, 32), et_flags(ET_OFF), 8)));
+    env.axi.keep_trace = 1;
+    env.axi.read_trace.delete();
+    env.axi.write_trace.delete();
+    foreach (jobs[i]) env.submit(0, jobs[i], i + 1 == jobs.size());
+    env.wait_done(2_000_000);
+    env.axi.keep_trace = 0;
+    foreach (jobs[i])
+      kfec_tb_log::check(jobs[i].done && jobs[i].status == KFEC_REF_STATUS_OK,
+                         $sformatf("%s completed %s", jobs[i].describe(),
+                                   status_name(jobs[i].status)));
+    for (int unsigned n = 0; n + 1 < blocks; n++) begin
+      longint unsigned span;
+      longint unsigned first_llr;
+      longint unsigned first_harq;
+      longint unsigned last_write;
+      longint unsigned first_output = 0;
+      bit seen_output = 0;
+      loader_span(jobs[n+1], span, first_llr, first_harq, last_write);
+      foreach (env.axi.write_trace[i]) begin
+        kfec_axi_burst burst = env.axi.write_trace[i];
+        if (overlaps(burst, jobs[n].output_addr, jobs[n].output_addr + jobs[n].output_len)
+            && (!seen_output || burst.accept_cycle < first_output)) begin
+          first_output = burst.accept_cycle;
+          seen_output = 1;
+        end
+      end
+      kfec_tb_log::info($sformatf("block %0d: first LLR read at cycle %0d, last HARQ write-back response at %0d; block %0d: first hard-bit write at %0d",
+                                  n + 1, first_llr, last_write, n, first_output));
+      kfec_tb_log::check(seen_output && span != 0 && last_write < first_output,
+                         $sformatf("block %0d not loaded while block %0d decodes: last HARQ write-back response at cycle %0d, hard-bit write at %0d",
+                                   n + 1, n, last_write, first_output));
+    end
+    finish();
+  endtask
+
   // DISPATCH
   task automatic run(string name);
     case (name)
@@ -712,6 +761,7 @@ class kfec_tb_loader_tests extends kfec_tb_sweep_tests;
       "loader_abort_harq": test_loader_abort_harq();
       "loader_reset": test_loader_reset();
       "loader_time": test_loader_time();
+      "loader_overlap": test_loader_overlap();
       default: super.run(name);
     endcase
   endtask

@@ -2,7 +2,7 @@
 
 [gold]
 read_liberty -lib sram/RM_IHPSG13_*_typ_1p20V_25C.lib
-read_slang -D SYNTHESIS --top kfec_llr_buf gold/rtl/kfec_pkg.sv gold/rtl/kfec_ram_2p.sv gold/rtl/kfec_llr_buf.sv
+read_slang -D SYNTHESIS --top kfec_llr_buf gold/rtl/kfec_pkg.sv gold/rtl/kfec_turbo_pkg.sv gold/rtl/kfec_ram_2p.sv gold/rtl/kfec_llr_buf.sv
 prep -top kfec_llr_buf
 flatten
 memory_map
@@ -10,7 +10,7 @@ opt_clean
 
 [gate]
 read_liberty -lib sram/RM_IHPSG13_*_typ_1p20V_25C.lib
-read_slang -D SYNTHESIS --top kfec_llr_buf gate/rtl/kfec_pkg.sv gate/rtl/kfec_ram_2p.sv gate/rtl/kfec_llr_buf.sv
+read_slang -D SYNTHESIS --top kfec_llr_buf gate/rtl/kfec_pkg.sv gate/rtl/kfec_turbo_pkg.sv gate/rtl/kfec_ram_2p.sv gate/rtl/kfec_llr_buf.sv
 prep -top kfec_llr_buf
 flatten
 memory_map
