@@ -48,8 +48,8 @@ First review
      - ``tb_turbo_dec/et_modes``
    * - Loader and AXI budgets left out the clear, the HARQ gather and the combine case
      - low
-     - budget corrected; the built loader takes 43,100 cycles per K = 6,144 block because the input buffer has one loader write port, still inside the 49,890-cycle decode
-     - ``tb_turbo_dec/throughput``, ``tb_top/fig_throughput`` (49,941 cycles per block with DMA)
+     - budget corrected; the loader of release 1.0 took 43,100 cycles per K = 6,144 block because the input buffer had one loader write port, inside its 49,890-cycle decode; the loader now moves two values per cycle
+     - ``tb_turbo_dec/throughput``, ``tb_top/fig_throughput`` (25,084 cycles per block with DMA), ``tb_top/loader_time`` (17,752 cycles for new data and 20,074 for a combine with the loader of the radix-4 decoder)
 
 Second review
 -------------

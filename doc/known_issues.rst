@@ -6,20 +6,28 @@ Each line is a target not met or not measured, or a weakness we found. Every fea
 Targets not met or not measured
 -------------------------------
 
-* The whole top has not been placed, so its timing after layout is not known. After synthesis (``make synth TOP=kfec_top LISTS=kfec_top``) it has 266,867 cells with 70 SRAM macros and 11.14 mm². With every fanout buffered and no wires, setup slack is +5.97 ns at the slow corner and +6.13 ns at the fast one. Unbuffered, as synthesis leaves it, the slow corner shows -9.13 ns, all of it on nets with hundreds of loads. Hold slack is -0.70 ns slow and -0.25 ns fast before clock-tree synthesis, on SRAM macro inputs, which the flow's hold repair closes in the unit layouts. The one path with real depth, from the queue scheduler's kill vector through the transmit path's job start into its TB CRC (-6.75 ns after buffering), was cut by starting a transmit job from its state register a cycle after the launch decision.
-* The layout is a miss after two attempts. ``make pnr`` lays the block out unit by unit, because the top has about 267,000 cells and no size parameter would bring it under 40,000 (``kfec_turbo_dec`` alone has 33,500 cells at full size, mostly logic that does not shrink with K). Every figure below comes from ``syn/config.mk`` and ``syn/constraint.sdc`` as committed, and the RTL of every unit below is unchanged at the current commit. KLayout DRC and LVS were not run.
+* The whole top has not been placed, so its timing after layout is not known. After synthesis (``make synth TOP=kfec_top LISTS=kfec_top``) it has 485,431 cells, 43,944 flops and 77 SRAM macros in 13.88 mm². With every fanout buffered and no wires, setup slack is +5.62 ns at the slow corner and +6.13 ns at the fast one. Unbuffered, as synthesis leaves it, the slow corner shows -76.1 ns, all of it on nets with thousands of loads that the flow buffers in placement. Hold slack is -0.71 ns slow and -0.26 ns fast before clock-tree synthesis, on flop-to-SRAM-input paths, which the flow's hold repair closes in the unit layouts.
+* The layout is not closed. ``make pnr`` lays the block out unit by unit, because the top has 485,000 cells and no size parameter would bring it under 40,000, and the turbo decoder, with 261,000 cells of its own, goes as its engine (``kfec_siso``) and its memories (``kfec_turbo_mem``). Every figure below comes from ``syn/config.mk`` and ``syn/constraint.sdc`` as committed, on RTL that is the same as at the current commit for each unit. KLayout DRC and LVS were not run.
 
-  - Routed with no router DRC violation and no negative slack at either corner: ``kfec_irq`` (1,920 nets, setup +8.27 ns slow and +9.90 ns fast, hold +0.44 ns and +0.19 ns), ``kfec_desc_fetch`` (6,132 nets, setup +7.45 and +9.58 ns, hold +0.47 and +0.17 ns) ``kfec_power_ctrl`` (75 nets, setup +5.93 and +6.11 ns, hold +0.49 and +0.20 ns) and ``kfec_queue_sched`` (10,745 nets, setup +2.64 and +5.07 ns, hold +0.30 and +0.19 ns).
-  - ``kfec_llr_buf`` (36 SRAM macros, 8,296 cells) routes all 8,418 nets with no router DRC violation and closes hold (+0.48 ns slow, +0.20 ns fast), but misses setup at the slow corner by 0.070 ns (+4.54 ns fast). The failing path runs from a macro's read data through the bank and half select straight to the output port, against an output delay of 30 % of the clock. A register on the read data would close it and add a cycle to the loader's read.
-  - ``kfec_turbo_dec`` (20 SRAM macros) failed global routing in the first attempt. The global router closes its top layer over any macro that blocks the layer below it, so with Metal5 as the top layer nothing could cross a macro. Routing up to TopMetal1 over units with macros, a 40 by 60 um macro halo and a 40 um pitch for the Metal5 stripes over the macros brought the overflow to zero. Clock-tree synthesis left +3.77 ns of setup slack and inserted 768 hold buffers on the SRAM inputs. Detailed routing did not finish in this attempt: after more than an hour it still had 19,876 violations in its second pass.
-  - ``kfec_viterbi``, ``kfec_dma_rd``, ``kfec_rate_recovery`` and ``kfec_dma_wr`` were in detailed routing or earlier when we stopped. ``kfec_csr``, ``kfec_tx_path`` and ``kfec_rx_output`` have not been laid out.
-* The idle-power figure (``make power``, 1.92 %, under the 5 % target) is taken on the synthesized netlist before layout, so it has no clock tree and no wire load. Its activity comes from RTL simulation of the same commit, matched by name to 22,882 of the 268,029 named nets of the netlist, and OpenSTA propagates the activity of the others.
-* CI took 39 minutes on eight cores in its last full run of ``.ci/run`` on a clean clone (``make lint`` 34 s, ``make elab`` 8 s, ``make test`` 715 s, ``make coverage`` 990 s, ``make formal`` 263 s, ``make mutants`` 355 s), above the half-hour aim and above the ten-minute aim for lint, test and elab. The machine was shared, with a load average between 6 and 16. ``make test`` and ``make coverage`` each end with ``fig_fer``, the 2,000-block frame-error-rate figure, which alone runs for several minutes and starts as soon as the top-level testbench is built.
+  - Routed with no router DRC violation and no negative slack at either corner: ``kfec_irq`` (1,920 nets, setup +8.27 ns slow and +9.90 ns fast, hold +0.44 ns and +0.19 ns), ``kfec_desc_fetch`` (6,132 nets, setup +7.45 and +9.58 ns, hold +0.47 and +0.17 ns), ``kfec_power_ctrl`` (75 nets, setup +5.93 and +6.11 ns, hold +0.49 and +0.20 ns), ``kfec_queue_sched`` (10,745 nets, setup +2.64 and +5.07 ns, hold +0.30 and +0.19 ns) and ``kfec_rx_output`` (5,555 nets, 5,359 cells in 74,708 um², setup +2.15 and +5.42 ns, hold +0.46 and +0.16 ns).
+  - ``kfec_csr`` and ``kfec_tx_path`` had their first layout attempt. Global routing finished with positive slack (setup +2.37 and +2.07 ns, hold +0.21 and +0.20 ns, at the worst corner), and detailed routing was still running when these figures were taken: 430 violations after its fourth pass for ``kfec_csr`` and 5,639 after its third for ``kfec_tx_path``.
+  - ``kfec_viterbi``, ``kfec_dma_rd`` and ``kfec_dma_wr`` are a miss after two attempts. In each, global routing finished with positive slack (setup +4.06, +3.31 and +2.25 ns, hold +0.20 ns each, at the worst corner), and detailed routing did not converge before the runs were stopped. The best figures are the violation counts of their last detailed-routing pass: 17,604 after the first for ``kfec_viterbi``, 7,152 after the second for ``kfec_dma_rd`` and 8,420 after the second for ``kfec_dma_wr``. These runs shared eight cores with up to seven other layouts and the test runs, at two router threads each, so they had far less time than their wall clock suggests.
+  - ``kfec_siso``, ``kfec_turbo_mem``, ``kfec_llr_buf`` and ``kfec_rate_recovery`` are the units of the radix-4 decoder and its loader. Their first layout attempt did not finish. The best figures so far: ``kfec_siso`` (48,989 cells after clock-tree synthesis, setup +3.45 ns and hold +0.20 ns), ``kfec_llr_buf`` (13,834 nets after global routing, setup +1.83 ns, hold +0.20 ns) and ``kfec_rate_recovery`` (29,329 cells after clock-tree synthesis, setup +0.20 ns, hold +0.20 ns), each at the worst corner. ``kfec_turbo_mem`` (103,000 cells) was stopped during floorplanning to leave the machine to the others. After synthesis alone, with every fanout buffered, their setup slack at the slow corner is +5.62, +5.68, +6.04 and +2.51 ns. The old ``kfec_turbo_dec`` and ``kfec_llr_buf`` figures of release 1.0 no longer apply.
+* ``make gate`` was run in part on the netlist of the radix-4 design. The cell models match the library (``tb_cells``) and the netlist leaves reset with every control output known from X in Icarus, but the top-level tests on the netlist in Verilator were not run, because their build of the 485,000-cell netlist was stopped to leave memory for other runs.
+* The power figures (``make power``) are taken on the synthesized netlist before layout, so they have no clock tree and no wire load. The activity comes from RTL simulation of the same commit, matched by name to 33,905 of the 486,666 named nets of the netlist, and OpenSTA propagates the activity of the others. The SAIF activity of the turbo decoder's gated clock net reads 3.99e6 toggles per second in the busy window, far below the 1.28e8 of the LLR buffer's clock beside it, so the flops behind that gate are probably counted at too low a rate, and the busy figure is then low. Busy power is 154.9 mW against 52.29 mW in release 1.0 with the same method, and idle power 1.046 mW (0.68 % of busy, target under 5 %).
+* The radix-4 decoder takes more energy per block than the radix-2 one. Busy power times the block interval of ``fig_throughput`` gives 60.6 uJ for a K = 6,144 block at eight iterations (154.9 mW, 25,084 cycles of 15.6 ns), against 40.7 uJ in release 1.0 (52.29 mW, 49,941 cycles). The radix-4 aim was to decode faster so that the terminal sleeps sooner, and no energy target is specified, but the figure does not support a lower energy per block. We have not split the busy power by unit.
+* CI time is within its aims but was measured on this machine only. A full ``.ci/run`` on a clean clone, with an empty ``HOME``, took 691 s on eight quiet cores (``make lint`` 30 s, ``make elab`` 5 s, ``make test`` 353 s, ``make coverage`` 9 s, ``make formal`` 132 s, ``make mutants`` 156 s, the rest installing ccache), against an aim of 30 minutes. Restricted to two cores with ``taskset``, so that ``nproc`` gives 2, it took 2,075 s (lint 44 s, elab 7 s, test 1,190 s, coverage 9 s, formal 254 s, mutants 570 s), against a limit of 90 minutes. During the two-core run, layout jobs ran on the other six cores, which share memory bandwidth and caches with it. ``make coverage`` takes its data from the instrumented ``make test`` of the same run, so the suite runs once.
 
 Weaknesses
 ----------
 
 * In a combine job the LLR gather and the HARQ gather share the 64-bit read port, 4,611 beats at K = 6,144 and rate 1/3, so the walk starts about 4,650 cycles into the block and the block takes 20,074 cycles to load, against 17,752 for new data (``loader_time``, budget 24,000). The clear takes 1,536 cycles and the write-back 3,084.
+* The hard-decision copies of the turbo decoder sit in flops, about 12,300 of them, because each of the four banks holds 3,072 bits with both copies, under the 4,096 bits from which the RAM wrapper uses a macro. Merging the two halves of one parity into one wider RAM would reach the macros, since the engines always write both halves at one offset, but we have not done it. The window LIFO of each engine (32 entries of 124 bits) is in flops for the same reason, and ``kfec_turbo_mem`` has 103,000 cells after synthesis.
+* Each radix-4 engine has 76,000 cells and 1.07 mm² after synthesis, against 0.58 mm² and four 256x32 macros for a radix-2 engine.
+* The two-bank staging RAM maps to two 2048x64 macros where the single RAM used three 4096x16, about 22 % more macro area by the wrapper's footprint table, for the same number of bits.
+* The largest metric spread any test reached in the engines is 254. At that spread a flat four-way compare would also be exact, so the tests cannot tell the grouped compare from a flat one. Exactness rests on the grouping argument of the architecture notes and on the checker's spread assertion (at most 384 at every metric update).
+* With the radix-4 engine a pair that does not permute never makes an extrinsic read and write meet in one cycle at the top level, because the engine's read-to-write latency keeps one parity. ``tb_top/audit_bad_qpp`` therefore passes without exercising the RAM checker's exemption for such pairs, which only ``tb_turbo_dec/bad_qpp`` exercises, by moving extrinsic writes onto same-cycle reads from the testbench.
+* A combine job at E = E_MAX makes the loader, not the decoder, set the pace of back-to-back blocks (the plan estimated 27,700 cycles per block). No target covers that case, and we have not measured it.
 * The turbo decoder and the Viterbi decoder take turns on the LLR buffer, so a turbo block and a convolutional block never decode at the same time.
 * The transmit path takes one job at a time, and the encoding of block r + 1 waits for the rate matching of block r. No transmit throughput is specified.
 * Every gated unit that takes the kill vector wakes on any kill bit, not only on a kill of a tag it holds, and the scheduler's clock runs whenever any DMA tag is busy. Both cost power while an aborted job drains, never correctness.
@@ -28,5 +36,5 @@ Weaknesses
 * A register-port manager that presents a write address and holds back its data keeps a Q-channel request waiting in REQUEST until the data comes, because the port drains every accepted transfer before the decision. Jobs and the other ports run on meanwhile, and AXI4-Lite obliges the manager to send the data it owes, so this is a wait on the manager rather than a hang of the block. The 8-cycle answer bound assumes the data comes no later than the cycle after the address, and the tests always present both together.
 * The queue scheduler and DMA proofs of ``make formal`` are bounded (depth 40, and 15 and 12 for the DMA tasks). That every job eventually completes is not proved, only that none completes twice or out of order. The Q-channel proof assumes that the register port drains within three cycles of closing, which is not proved for ``kfec_csr``. The loader proof cuts out the LLR gather and the walk and lets a write-back response arrive at any time, which only adds behaviour.
 * For an ABORTED entry, and for a BUS_ERROR entry whose descriptor was read, ``cb_count`` and ``half_iters`` depend on timing, so the statistics tests check ``STAT_CBS`` and ``STAT_HALF_ITERS`` between bounds after such jobs.
-* Five branch points stay unhit in ``make coverage`` without exclusion: the wait arm of both encoders at the block hand-over (we believe it unreachable but have not proved it), the ``default`` arms of the register write decode and of the Q-channel state ``case``, an implied else in ``kfec_rx_output``, and an ``if`` arm in ``kfec_qpp_agen`` that ends in ``return``, after which Verilator places its counter.
+* Seven branch points stay unhit in ``make coverage`` without exclusion: the wait arm of both encoders at the block hand-over (we believe it unreachable but have not proved it), the ``default`` arms of the register write decode and of the Q-channel state ``case``, an implied else in ``kfec_rx_output``, an ``if`` arm in ``kfec_qpp_agen`` that ends in ``return``, after which Verilator places its counter, and the two arms of the walk's interlock that hold a read whose buffer word has a write pending. The read-modify-write of the walk takes two cycles and a parity word comes back no sooner than eight, so the interlock never fires, which the walk checker's assertion that no read meets a pending write also shows in every test.
 * Mutant ``tx-03`` survives and is waived. The flag it changes only gates the encoders' ready, which both encoders ignore while a job is dropped, and the drop lasts until the flag is clear again. eqy finds no proof, because it starts unmatched flops at arbitrary values. An SBY proof at reduced sizes (``dv/mutants/eqy/tx-03.sby``) shows that the changed flag never differs from the real one while a block waits for an encoder outside a drop, which is the invariant the argument rests on. Neither ``make mutants`` nor ``make mutants-equivalence`` runs that proof.

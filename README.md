@@ -10,7 +10,7 @@ Kupang-FEC is a forward-error-correction subsystem for the baseband of a battery
                                  │ decode                       │ encode
                                  ▼                              ▼
         kfec_rate_recovery (LLR staging, HARQ combine)     kfec_tx_seg (TB CRC, segments, CB CRC)
-                 │ LLR buffer, two halves                       ▼
+                 │ LLR buffer, two halves of four banks         ▼
         kfec_turbo_dec (2 × kfec_siso) │ kfec_viterbi       kfec_turbo_enc │ kfec_cc_enc
                  ▼                                              ▼
         kfec_rx_output (CRC checks, packing)               kfec_rate_match
@@ -27,13 +27,13 @@ Kupang-FEC is a forward-error-correction subsystem for the baseband of a battery
 - Descriptor validation of every segmentation and rate-matching field before any data moves.
 - Turbo encoding for K from 40 to 6,144 with the QPP interleaver and twelve tail bits, and tail-biting convolutional encoding (constraint length 7, rate 1/3) for K from 16 to 512.
 - TB CRC with a run-time polynomial of up to 24 bits, code-block segmentation with filler and CRC24B.
-- Rate matching with sub-block interleavers, circular buffer, four redundancy versions and a row-column channel interleaver; the reverse on decode, with saturating HARQ combining and write-back.
+- Rate matching with sub-block interleavers, circular buffer, four redundancy versions and a row-column channel interleaver; the reverse on decode, with saturating HARQ combining and write-back, two values per cycle wherever the banks of the LLR buffer and the staging RAM allow.
 - Two lock-step radix-4 max-log-MAP engines, two trellis steps per cycle each, with windows of 32, next-iteration initialization, 10-bit modulo state metrics and 8-bit extrinsics scaled by 0.75; contention-free QPP banking in four banks; early termination by CRC or by unchanged decisions.
 - A 64-ACS tail-biting Viterbi decoder with three passes and a traceback depth of 42.
 - AXI4 manager with eight bursts in flight each way and byte realignment.
 - AMBA Q-channel with accept and deny, a register port that closes and drains before the decision, and QACTIVE taken from the port with no clock in between. Twelve clock gates (register bank, scheduler, statistics, descriptor fetch, both DMA engines, loader, turbo decoder, Viterbi decoder, decode output, transmit path, LLR buffer), and SRAM macros with their memory enable low in every cycle without an access.
 
-This is release 1.0, and the VERSION register reads 1.0. It contains every feature listed above in RTL, with its testbenches, reference model, formal proofs and mutant table, and the scripts that take it through synthesis, unit layout, the gate-level check and the power estimate. The release does not meet every implementation target: the layout of several units is not closed, and the whole top has not been placed. Those misses, one failing checker test and every weakness we know of are listed in `doc/known_issues.rst`, which holds no data corruption and no hang.
+The VERSION register reads 1.0. Release 1.0 contains every feature of the requirements in RTL, with its testbenches, reference model, formal proofs and mutant table, and the scripts that take it through synthesis, unit layout, the gate-level check and the power estimate. Since then the two decoder engines have become radix-4, the decoder memories and the LLR input buffer have four banks, and the loader moves two values per cycle. These are built, tested and synthesized, but the layout of the radix-4 units is not finished, so the release line stays at 1.0 until it is. Several layout targets are missed. Those misses and every weakness we know of are listed in `doc/known_issues.rst`, which holds no data corruption and no hang.
 
 ## Layout
 
@@ -70,17 +70,21 @@ Each figure below was measured by the make target beside it, on the design as co
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| K = 6,144, rate 1/3, eight fixed iterations, back to back, DMA included | 52,000 cycles per block | 49,941 cycles (7.87 Mbit/s at 64 MHz) | `make test TB=top TEST=fig_throughput` |
-| frame error rate, 2,000 K = 512 blocks, rate 1/3, at 1.25 dB (0.25 dB above the floating-point 1 % point) | 1 % | 0.05 % (1 block; 95 % interval 0.01 to 0.28 %) | `make test TB=top TEST=fig_fer` |
-| mean full iterations with CRC early termination, 2,000 blocks at 2.00 dB | 2.5 | 1.816, no block passing its CRC with wrong data | `make test TB=top TEST=fig_et` |
+| K = 6,144, rate 1/3, eight fixed iterations, back to back, DMA included | 52,000 cycles per block (radix-4 budget 28,000) | 25,084 cycles (15.7 Mbit/s at 64 MHz) | `make test TB=top TEST=fig_throughput` |
+| frame error rate, 2,000 K = 512 blocks, rate 1/3, at 1.25 dB (0.25 dB above the floating-point 1 % point) | 1 % | 0.05 % (1 block; 95 % interval 0.01 to 0.28 %), the same blocks as with the radix-2 engines | `make test TB=top TEST=fig_fer` |
+| mean full iterations with CRC early termination, 2,000 blocks at 2.00 dB | 2.5 | 1.816, no block passing its CRC with wrong data, the same as with the radix-2 engines | `make test TB=top TEST=fig_et` |
 | floating-point max-log-MAP 1 % frame error point, K = 512, R = 1/3, eight iterations | reference | 0.998 dB (95 % interval 0.988 to 1.008 dB) | `python3 dv/perf/float_turbo.py --seed 2024 threshold` |
 | turbo half-iteration at K = 6,144, drain included | 1,620 cycles | 1,567 cycles | `make test TB=turbo_dec TEST=throughput` |
-| line and branch coverage of the RTL, whole suite | 90 % each, every cover point hit | 99.9 % of lines (3,987 of 3,990), 99.8 % of branches (2,049 of 2,054), every cover point hit | `make coverage` |
+| loader alone, K = 6,144, rate 1/3, first LLR read to last HARQ write response | 24,000 cycles each | new data 17,752 cycles, combine 20,074 cycles | `make test TB=top TEST=loader_time` |
+| line and branch coverage of the RTL, whole suite | 90 % each, every cover point hit | 99.9 % of lines (4,407 of 4,412), 99.7 % of branches (2,164 of 2,171), every cover point hit | `make coverage` |
 | mutants | 30 rows, each killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent with eqy, 1 waived | `make mutants` |
-| formal | every task proved or bounded at its stated depth | 5 full proofs, 5 bounded tasks (depths 12 to 40), 6 cover tasks reached | `make formal` |
-| whole top after synthesis, 15.6 ns clock | no negative slack at either corner | 266,867 cells with 70 SRAM macros, 11.14 mm². Setup +5.97 ns slow and +6.13 ns fast with every fanout buffered, before placement (-9.13 ns slow and +5.39 ns fast unbuffered). Hold -0.70 ns slow and -0.25 ns fast before clock-tree synthesis, on SRAM macro inputs | `make synth TOP=kfec_top LISTS=kfec_top` |
-| gate-level check of the synthesized top | decode and encode end to end, control outputs known after reset from X | `gate_jobs` (turbo and convolutional encode and decode at K = 40), `smoke`, `turbo_dec` and `cc_dec` pass on the netlist against the reference model; every control output known after reset from X | `make gate` |
-| layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | `kfec_irq`, `kfec_desc_fetch`, `kfec_power_ctrl` and `kfec_queue_sched` pass. `kfec_llr_buf` routes clean but misses setup at the slow corner by 0.070 ns. `kfec_turbo_dec` routes globally with no overflow, but its detailed routing did not finish. Seven units are not done (see `doc/known_issues.rst`) | `make pnr` |
-| idle power, one queue enabled and empty, typical corner, synthesized netlist | under 5 % of busy | idle 1.006 mW, busy 52.29 mW on back-to-back K = 6,144 decodes: 1.92 %, before layout (no clock tree or wire load) | `make power` |
+| formal | every task proved or bounded at its stated depth | 8 full proofs, 5 bounded tasks (depths 12 to 40), 7 cover tasks reached | `make formal` |
+| units alone after synthesis, 15.6 ns clock, setup at the slow corner with every fanout buffered | no negative slack | `kfec_siso` +5.62 ns, `kfec_turbo_dec` +6.13 ns, `kfec_turbo_mem` +5.68 ns, `kfec_llr_buf` +6.04 ns, `kfec_rate_recovery` +2.51 ns | `make synth TOP=<unit> LISTS=<list>` |
+| whole top after synthesis, 15.6 ns clock | no negative slack at either corner | 485,431 cells with 77 SRAM macros, 13.88 mm². Setup +5.62 ns slow and +6.13 ns fast with every fanout buffered, before placement (-76.1 ns slow unbuffered). Hold -0.71 ns slow and -0.26 ns fast before clock-tree synthesis, on SRAM macro inputs | `make synth TOP=kfec_top LISTS=kfec_top` |
+| gate-level check of the synthesized top | decode and encode end to end, control outputs known after reset from X | on the netlist of the radix-4 design, the flop, latch and clock-gate models match the library cells (`tb_cells`) and every control output is known after reset from X in Icarus. The top-level tests on that netlist in Verilator were not run: their build of the 485,000-cell netlist was stopped to leave memory for other runs. Release 1.0's netlist passed `gate_jobs` (turbo and convolutional encode and decode at K = 40), `smoke`, `turbo_dec` and `cc_dec` | `make gate` |
+| layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | `kfec_irq`, `kfec_desc_fetch`, `kfec_power_ctrl`, `kfec_queue_sched` and `kfec_rx_output` pass. `kfec_viterbi`, `kfec_dma_rd` and `kfec_dma_wr` are a miss after two attempts, with detailed routing not converged. `kfec_csr`, `kfec_tx_path` and the radix-4 units (`kfec_siso`, `kfec_turbo_mem`, `kfec_llr_buf`, `kfec_rate_recovery`) have not finished a first attempt. Figures in `doc/known_issues.rst` | `make pnr` |
+| CI, `.ci/run` on a clean clone | 30 minutes on eight cores, under 90 minutes on two | 691 s on eight cores, 2,075 s on two | `.ci/run` |
+| idle power, one queue enabled and empty, typical corner, synthesized netlist | under 5 % of busy | idle 1.046 mW, busy 154.9 mW on back-to-back K = 6,144 decodes: 0.68 %, before layout (no clock tree or wire load) | `make power` |
+| energy of one K = 6,144 block, eight iterations (busy power times the block interval) | none specified | 60.6 uJ, against 40.7 uJ for the radix-2 engines of release 1.0 | `make power`, `fig_throughput` |
 
-Lint, elab, the six CI targets and the figures above were run on the committed design; the layout figures come from commits whose RTL for those units is the same. The layout is a miss, see `doc/known_issues.rst`. The decoding figures are also checked bit for bit against the reference model in every block.
+Lint, elab, the six CI targets and the figures above were run on the committed RTL; later commits changed only documents. The layout figures come from commits whose RTL for those units is the same. The layout is not closed, see `doc/known_issues.rst`. The decoding figures are also checked bit for bit against the reference model in every block.
