@@ -82,7 +82,7 @@ Each figure below was measured by the make target beside it, on the design as co
 | units alone after synthesis, 15.6 ns clock, setup at the slow corner with every fanout buffered | no negative slack | `kfec_siso` +5.62 ns, `kfec_turbo_dec` +6.13 ns, `kfec_turbo_mem` +5.68 ns, `kfec_llr_buf` +6.04 ns, `kfec_rate_recovery` +2.51 ns | `make synth TOP=<unit> LISTS=<list>` |
 | whole top after synthesis, 15.6 ns clock | no negative slack at either corner | 485,431 cells with 77 SRAM macros, 13.88 mm². Setup +5.62 ns slow and +6.13 ns fast with every fanout buffered, before placement (-76.1 ns slow unbuffered). Hold -0.71 ns slow and -0.26 ns fast before clock-tree synthesis, on SRAM macro inputs | `make synth TOP=kfec_top LISTS=kfec_top` |
 | gate-level check of the synthesized top | decode and encode end to end, control outputs known after reset from X | on the netlist of the radix-4 design, the flop, latch and clock-gate models match the library cells (`tb_cells`) and every control output is known after reset from X in Icarus. The top-level tests on that netlist in Verilator were not run: their build of the 485,000-cell netlist was stopped to leave memory for other runs. Release 1.0's netlist passed `gate_jobs` (turbo and convolutional encode and decode at K = 40), `smoke`, `turbo_dec` and `cc_dec` | `make gate` |
-| layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | `kfec_irq`, `kfec_desc_fetch`, `kfec_power_ctrl`, `kfec_queue_sched`, `kfec_rx_output`, `kfec_csr` and `kfec_tx_path` pass. `kfec_viterbi`, `kfec_dma_rd` and `kfec_dma_wr` are a miss after two attempts, their routing unfinished. The radix-4 units (`kfec_siso`, `kfec_turbo_mem`, `kfec_llr_buf`, `kfec_rate_recovery`) have not finished a first attempt. Figures in `doc/known_issues.rst` | `make pnr` |
+| layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | `kfec_irq`, `kfec_desc_fetch`, `kfec_power_ctrl`, `kfec_queue_sched`, `kfec_rx_output`, `kfec_csr`, `kfec_tx_path` and `kfec_dma_rd` pass. `kfec_viterbi` and `kfec_dma_wr` are a miss after two attempts, their routing unfinished. The radix-4 units (`kfec_siso`, `kfec_turbo_mem`, `kfec_llr_buf`, `kfec_rate_recovery`) have not finished a first attempt. Figures in `doc/known_issues.rst` | `make pnr` |
 | CI, `.ci/run` on a clean clone | 30 minutes on eight cores, under 90 minutes on two | 691 s on eight cores, 2,075 s on two | `.ci/run` |
 | idle power, one queue enabled and empty, typical corner, synthesized netlist | under 5 % of busy | idle 1.046 mW, busy 154.9 mW on back-to-back K = 6,144 decodes: 0.68 %, before layout (no clock tree or wire load) | `make power` |
 | energy of one K = 6,144 block, eight iterations (busy power times the block interval) | none specified | 60.6 uJ, against 40.7 uJ for the radix-2 engines of release 1.0 | `make power`, `fig_throughput` |
@@ -98,7 +98,8 @@ Unit layouts (`make pnr`), routed figures at the slow and fast corners:
 | `kfec_rx_output` | 5,555 | 74,708 um² | +2.15 / +5.42 ns | +0.46 / +0.16 ns | closed |
 | `kfec_csr` | 11,580 | 177,238 um² | +2.76 / +4.87 ns | +0.23 / +0.19 ns | closed |
 | `kfec_tx_path` | 21,222 | 357,600 um² and 5 macros | +2.98 / +9.01 ns | +0.058 / +0.026 ns | closed |
-| `kfec_viterbi`, `kfec_dma_rd`, `kfec_dma_wr` | 24,453, 25,275, 22,090 | | | | miss after two attempts, routing unfinished |
+| `kfec_dma_rd` | 25,325 | 409,523 um² and 2 macros | +3.83 / +8.20 ns | +0.37 / +0.19 ns | closed |
+| `kfec_viterbi`, `kfec_dma_wr` | 24,453, 22,090 | | | | miss after two attempts, routing unfinished |
 | `kfec_siso`, `kfec_turbo_mem`, `kfec_llr_buf`, `kfec_rate_recovery` | | | | | first attempt unfinished |
 
 Lint, elab, the six CI targets and the figures above were run on the committed RTL; later commits changed only documents. The layout figures come from commits whose RTL for those units is the same. The layout is not closed, see `doc/known_issues.rst`. The decoding figures are also checked bit for bit against the reference model in every block.
