@@ -25,6 +25,13 @@ export ADDITIONAL_FAST_LIBS = $(foreach macro,$(KFEC_MACROS),$(SRAM_DIR)/lib/$(m
 export CORE_UTILIZATION ?= 40
 export CORE_MARGIN = 20
 export PLACE_DENSITY ?= 0.60
+
+# The Viterbi butterfly wiring did not converge in detailed routing at the default
+# density, so that unit is spread over a larger core.
+ifeq ($(KFEC_TOP),kfec_viterbi)
+export CORE_UTILIZATION = 25
+export PLACE_DENSITY = 0.42
+endif
 # Wide channels along the long macro edges, where all of a macro's signal pins leave
 export MACRO_PLACE_HALO = 40 60
 export PDN_TCL = $(KFEC_ROOT)/syn/pdn.tcl
