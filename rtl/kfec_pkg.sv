@@ -165,6 +165,36 @@ package kfec_pkg;
   localparam int unsigned DESC_BYTES = 64;
   localparam int unsigned FLAG_COMBINE = 0;
   localparam int unsigned FLAG_ET_LSB = 1;  // flags[2:1]
+  localparam int unsigned FLAG_LOGMAP = 3;  // turbo decode only
+  localparam int unsigned FLAG_TABLE_LSB = 4;  // flags[5:4], turbo decode only
+
+  // LOG-MAP CORRECTION TABLE
+  // A table register holds entry i at bits 3i+2:3i and the index shift at bits 25:24,
+  // which is the packed layout of kfec_logmap_table_t.
+  localparam int unsigned LOGMAP_ENTRIES = 8;
+  localparam int unsigned LOGMAP_ENTRY_W = 3;
+  localparam int unsigned LOGMAP_SHIFT_W = 2;
+  localparam int unsigned NUM_LOGMAP_TABLES = 4;
+  localparam int unsigned LOGMAP_SEL_W = 2;
+
+  typedef struct packed {
+    logic [LOGMAP_SHIFT_W-1:0]                     shift;
+    logic [LOGMAP_ENTRIES-1:0][LOGMAP_ENTRY_W-1:0] entry;
+  } kfec_logmap_table_t;
+
+  localparam int unsigned LOGMAP_TABLE_W = $bits(kfec_logmap_table_t);
+
+  // Reset value of every table register, for channel LLRs at four times the true LLR
+  localparam kfec_logmap_table_t LOGMAP_TABLE_RESET = '{
+      shift: LOGMAP_SHIFT_W'(1),
+      entry: {3'd0, 3'd0, 3'd0, 3'd0, 3'd1, 3'd1, 3'd2, 3'd3}
+  };
+
+  // Decoding mode of a turbo block. The table is not used in max-log mode.
+  typedef struct packed {
+    logic               enable;
+    kfec_logmap_table_t correction;
+  } kfec_logmap_t;
 
   // COMPLETION ENTRY, 16 BYTES IN MEMORY
   typedef struct packed {
@@ -198,6 +228,7 @@ package kfec_pkg;
     kfec_opcode_e         opcode;
     logic                 combine;
     kfec_et_mode_e        et_mode;
+    kfec_logmap_t         logmap;       // copied from its table register at descriptor read
     logic [ITER_W-1:0]    max_iter;     // 1 to 8
     logic [A_W-1:0]       tb_size;      // A
     logic [CRC_W-1:0]     tb_crc_poly;
@@ -251,6 +282,7 @@ package kfec_pkg;
     kfec_crc_sel_e     crc_sel;
     logic [CRC_W-1:0]  crc_poly;  // polynomial of the selected CRC
     kfec_et_mode_e     et_mode;
+    kfec_logmap_t      logmap;
     logic [ITER_W-1:0] max_iter;
     logic [C_W-1:0]    cb_index;
     logic              first;
