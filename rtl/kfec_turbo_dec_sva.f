@@ -5,3 +5,4 @@ rtl/kfec_siso_lifo_checker.sv
 rtl/kfec_qpp_agen_checker.sv
 rtl/kfec_turbo_fetch_checker.sv
 rtl/kfec_turbo_dec_checker.sv
+rtl/kfec_turbo_mem_checker.sv

@@ -51,12 +51,17 @@ module kfec_turbo_mem
 
   localparam int unsigned BANK_DEPTH = MAX_K / 4;
   localparam int unsigned BANK_AW = $clog2(BANK_DEPTH);
-  localparam int unsigned HD_BYTE_W = HD_WORD_W / PAIR;  // bits of one parity in a word
-  localparam int unsigned HD_BYTE_BIT_W = HD_BIT_W - 1;
-  localparam int unsigned HD_COPY_WORDS = MAX_K / (2 * HD_WORD_W) + 1;  // per copy and bank
-  localparam int unsigned HD_BANK_DEPTH = 2 * HD_COPY_WORDS;  // copy 1 above copy 0
-  localparam int unsigned HD_BANK_AW = $clog2(HD_BANK_DEPTH);
-  localparam int unsigned HD_WORD_AW = M_W - HD_BIT_W;  // word index inside a bank
+  localparam int unsigned HD_HALF_W = HD_WORD_W / PAIR;  // offsets of one half in a RAM word
+  localparam int unsigned HD_RAM_W = 2 * HD_HALF_W;  // {half 1, half 0}
+  localparam int unsigned HD_OFFSET_BIT_W = $clog2(HD_HALF_W);
+  localparam int unsigned HD_SHIFT_W = HD_OFFSET_BIT_W;
+  localparam int unsigned HD_COPY_WORDS = (BANK_DEPTH + HD_HALF_W - 1) / HD_HALF_W;
+  localparam int unsigned HD_WORD_AW = $clog2(HD_COPY_WORDS);  // word inside a copy
+  localparam int unsigned HD_RAM_AW = HD_WORD_AW + 1;  // {copy, word}
+  localparam int unsigned HD_DEPTH = 2 ** HD_RAM_AW;
+  localparam int unsigned HD_LOWER_W = HD_HALF_W - 2;  // (K / 4) mod 8 is at most 6
+  localparam int unsigned HD_LOWER_WORDS = 3;  // words split to split + 2 of each copy
+  localparam logic [1:0] HD_LOWER_HELD = 2'(HD_LOWER_WORDS);  // lower bits from the last read
   localparam int unsigned NW_MAX = (MAX_K / 2 + WINDOW - 1) / WINDOW;
   localparam int unsigned NII_DEPTH = 2 * NW_MAX;
   localparam int unsigned NII_AW = $clog2(NII_DEPTH);
@@ -65,11 +70,15 @@ module kfec_turbo_mem
   localparam int unsigned PORT_CRC = 0;
   localparam int unsigned PORT_OUT = 1;
 
+  typedef logic [HD_LOWER_W-1:0] hd_lower_t;
+
   // Natural-order read of one hard-decision word.
   typedef struct packed {
-    logic [1:0]           use_half;
-    logic [HD_BYTE_W-1:0] half0_mask;  // pair bits taken from segment half 0
-    logic [HD_WORD_W-1:0] k_mask;      // positions below K
+    logic                  copy;
+    logic                  upper;      // the word lies at or above the split
+    logic [1:0]            lower_src;  // source of the bits below the shift
+    logic [HD_SHIFT_W-1:0] shift;      // (K / 4) mod 8
+    logic                  k_half;     // only the low byte lies below K
   } hd_read_t;
 
   // EXTRINSIC
@@ -83,38 +92,38 @@ module kfec_turbo_mem
   logic [LLR_BANKS-1:0] bank_engine;  // engine writing each bank
 
   // HARD DECISIONS
-  logic [HD_BYTE_BIT_W-1:0] hd_split_bit;  // (M / 2) mod 8
-  logic [LLR_BANKS-1:0] hd_wr_en;
-  logic [LLR_BANKS-1:0][HD_WORD_AW-1:0] hd_wr_word;
-  logic [LLR_BANKS-1:0][HD_BYTE_W-1:0] hd_wr_data;
-  logic [LLR_BANKS-1:0][HD_BYTE_W-1:0] hd_wr_mask;
+  logic [HD_ADDR_W-1:0] hd_split;  // first natural word that holds half 1
+  logic [HD_SHIFT_W-1:0] hd_shift;
+  logic [PAIR-1:0] hd_wr_en;  // [parity]
+  logic [PAIR-1:0][HD_RAM_AW-1:0] hd_wr_addr;
+  logic [PAIR-1:0][HD_RAM_W-1:0] hd_wr_data;
+  logic [PAIR-1:0][HD_RAM_W-1:0] hd_wr_mask;
+  logic [1:0][HD_LOWER_WORDS-1:0][PAIR-1:0][HD_LOWER_W-1:0] hd_lower_wr;  // [copy][word][parity]
+  hd_lower_t [HD_LOWER_WORDS-1:0][PAIR-1:0] hd_lower_wr_data;
+  hd_lower_t [1:0][HD_LOWER_WORDS-1:0][PAIR-1:0] hd_lower_q;
   logic [NUM_PORTS-1:0] port_en;
   logic [NUM_PORTS-1:0] port_copy;
   logic [NUM_PORTS-1:0][HD_ADDR_W-1:0] port_addr;
   hd_read_t [NUM_PORTS-1:0] port_read;
-  logic [NUM_PORTS-1:0][1:0][HD_WORD_AW-1:0] port_half_addr;
+  logic [NUM_PORTS-1:0][HD_WORD_AW-1:0] port_word;
   logic [NUM_PORTS-1:0] port_valid_s1;
   logic [NUM_PORTS-1:0] port_valid_s2;
   logic [NUM_PORTS-1:0] port_valid_s3;
   hd_read_t [NUM_PORTS-1:0] port_read_s1;
   hd_read_t [NUM_PORTS-1:0] port_read_s2;
+  hd_lower_t [NUM_PORTS-1:0][PAIR-1:0] port_held_q;  // lower bits for the next word
   logic [NUM_PORTS-1:0][HD_WORD_W-1:0] port_data_s3;
-  logic [LLR_BANKS-1:0] hd_rd_en;  // [bank]
-  logic [LLR_BANKS-1:0][HD_BANK_AW-1:0] hd_rd_addr;
-  logic [LLR_BANKS-1:0][HD_BYTE_W-1:0] hd_rd_data;
-  logic [LLR_BANKS-1:0] hd_rd_valid_q;
-  logic [LLR_BANKS-1:0][HD_BYTE_W-1:0] hd_rd_data_q;
+  logic hd_rd_en;
+  logic hd_rd_port;
+  logic [HD_RAM_AW-1:0] hd_rd_addr;
+  logic [PAIR-1:0][HD_RAM_W-1:0] hd_rd_data;
+  logic hd_rd_valid_q;
+  logic [PAIR-1:0][HD_RAM_W-1:0] hd_rd_data_q;
   logic [1:0][K_W-1:0] copy_k_q;  // block size each copy was written for
 
   // NII
   kfec_nii_vec_t [1:0] nii_alpha_q;  // [code]
   kfec_nii_vec_t [1:0] nii_beta_q;
-
-  // Address of a word of one copy in a hard-decision bank.
-  function automatic logic [HD_BANK_AW-1:0] hd_bank_address(input logic copy,
-                                                            input logic [HD_WORD_AW-1:0] word);
-    return copy ? HD_BANK_AW'(word) + HD_BANK_AW'(HD_COPY_WORDS) : HD_BANK_AW'(word);
-  endfunction
 
   // WRITE CROSSBAR
   // Per parity the engines write opposite segment halves at one offset, so bank (h, b)
@@ -134,26 +143,57 @@ module kfec_turbo_mem
     end
   end
 
-  // A position of half 1 is kept at its natural place in the pair word, so its offset
-  // is moved by (M / 2) mod 8 within the bank.
-  assign hd_split_bit = HD_BYTE_BIT_W'(ctrl_mem_k_i >> 2);
-
   always_comb begin
     for (int unsigned bank = 0; bank < LLR_BANKS; bank++) begin
       // The changed flag is for the iteration control only.
       /* verilator lint_off UNUSEDSIGNAL */
       kfec_siso_out_t out;
       /* verilator lint_on UNUSEDSIGNAL */
-      logic [M_W-1:0] pair_index;
       out                 = siso_mem_out_i[bank_engine[bank]][bank[0]];
       ext_wr_en[bank]     = siso_mem_out_valid_i[bank_engine[bank]];
       ext_wr_offset[bank] = out.offset;
       ext_wr_data[bank]   = {out.decision, out.decision, out.ext};
-      pair_index          = M_W'(out.offset) + (bank[1] ? M_W'(hd_split_bit) : '0);
-      hd_wr_en[bank]      = siso_mem_out_valid_i[bank_engine[bank]];
-      hd_wr_word[bank]    = HD_WORD_AW'(pair_index >> HD_BYTE_BIT_W);
-      hd_wr_data[bank]    = {HD_BYTE_W{out.decision}};
-      hd_wr_mask[bank]    = HD_BYTE_W'(1) << pair_index[HD_BYTE_BIT_W-1:0];
+    end
+  end
+
+  // HARD-DECISION WRITES
+  // Word a of a copy holds offsets 8a to 8a + 7 of both segment halves, half 0 in the low
+  // byte, so the two decisions of one parity in a cycle are one masked write.
+  assign hd_split = HD_ADDR_W'(ctrl_mem_k_i >> (HD_BIT_W + 1));
+  assign hd_shift = ctrl_mem_k_i[HD_BIT_W:2];
+
+  always_comb begin
+    hd_lower_wr      = '0;
+    hd_lower_wr_data = '0;
+    for (int unsigned b = 0; b < PAIR; b++) begin
+      logic [LLR_OFFSET_W-1:0] offset;
+      logic [             1:0] engine;  // [half]
+      logic [         M_W-1:0] shifted;  // offset of half 1 plus the shift
+      offset        = siso_mem_out_i[0][b].offset;
+      engine[0]     = siso_mem_out_i[0][b].half;
+      engine[1]     = !siso_mem_out_i[0][b].half;
+      hd_wr_en[b]   = |siso_mem_out_valid_i;
+      hd_wr_addr[b] = {ctrl_mem_copy_i, HD_WORD_AW'(offset >> HD_OFFSET_BIT_W)};
+      for (int unsigned h = 0; h < 2; h++) begin
+        hd_wr_data[b][h*HD_HALF_W+:HD_HALF_W] = {HD_HALF_W{siso_mem_out_i[engine[h]][b].decision}};
+        hd_wr_mask[b][h*HD_HALF_W+:HD_HALF_W] =
+            HD_HALF_W'(siso_mem_out_valid_i[engine[h]]) << offset[HD_OFFSET_BIT_W-1:0];
+      end
+
+      // LOWER BITS OF THE WORDS FROM THE SPLIT ON
+      if (siso_mem_out_valid_i[engine[0]] && (HD_ADDR_W'(offset >> HD_OFFSET_BIT_W) == hd_split)
+          && (offset[HD_OFFSET_BIT_W-1:0] < hd_shift)) begin
+        hd_lower_wr[ctrl_mem_copy_i][0][b][offset[HD_OFFSET_BIT_W-1:0]] = 1'b1;
+        hd_lower_wr_data[0][b] = {HD_LOWER_W{siso_mem_out_i[engine[0]][b].decision}};
+      end
+      shifted = M_W'(offset) + M_W'(hd_shift);
+      for (int unsigned word = 1; word < HD_LOWER_WORDS; word++) begin
+        if (siso_mem_out_valid_i[engine[1]] && ((shifted >> HD_OFFSET_BIT_W) == M_W'(word))
+            && (shifted[HD_OFFSET_BIT_W-1:0] < hd_shift)) begin
+          hd_lower_wr[ctrl_mem_copy_i][word][b][shifted[HD_OFFSET_BIT_W-1:0]] = 1'b1;
+          hd_lower_wr_data[word][b] = {HD_LOWER_W{siso_mem_out_i[engine[1]][b].decision}};
+        end
+      end
     end
   end
 
@@ -191,16 +231,33 @@ module kfec_turbo_mem
   assign mem_fetch_ext_rd_data_o = ext_rd_data_q;
 
   // HARD-DECISION READ MAPPING
-  // Bank (h, b) holds bit b of pair index q = x >> 1 of every position x of half h, eight
-  // pair indices to a word, so natural word w is pair word w of both parities. Half 1
-  // keeps each pair index at its natural bit, shifted down by whole words, so a natural
-  // word needs at most the split word of both halves. A copy keeps the size of the block
-  // it was written for, because the output unit reads it while the next block runs.
+  // Natural word w holds pair indices 8w to 8w + 7 of both parities. Below the split word
+  // (K / 32) it is the half-0 byte of RAM word w. From the split on, with u = w - split and
+  // s = (K / 4) mod 8, bit j >= s is bit j - s of the half-1 byte of RAM word u and bit
+  // j < s is bit j - s + 8 of word u - 1, which the same reader fetched with its previous
+  // word. The split word takes those bits from half 0 instead, and a reader may start up
+  // to two words past the split (F is at most 63), so the low s bits of words split to
+  // split + 2 of each copy are also kept in flops. A copy keeps the size of the block it
+  // was written for, because the output unit reads it while the next block runs.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       copy_k_q <= '0;
     end else if (ctrl_mem_copy_load_i) begin
       copy_k_q[ctrl_mem_copy_i] <= ctrl_mem_k_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned copy = 0; copy < 2; copy++) begin
+      for (int unsigned word = 0; word < HD_LOWER_WORDS; word++) begin
+        for (int unsigned b = 0; b < PAIR; b++) begin
+          for (int unsigned j = 0; j < HD_LOWER_W; j++) begin
+            if (hd_lower_wr[copy][word][b][j]) begin
+              hd_lower_q[copy][word][b][j] <= hd_lower_wr_data[word][b][j];
+            end
+          end
+        end
+      end
     end
   end
 
@@ -213,78 +270,57 @@ module kfec_turbo_mem
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      logic [          K_W-1:0] size;
-      logic [    HD_ADDR_W-1:0] word;
-      logic [    HD_ADDR_W-1:0] split;
-      logic [HD_BYTE_BIT_W-1:0] split_bit;
-      logic [    HD_ADDR_W-1:0] last_word;
-      size      = copy_k_q[port_copy[p]];
-      word      = port_addr[p];
-      split     = HD_ADDR_W'(size >> (HD_BIT_W + 1));
-      split_bit = size[HD_BIT_W:2];
-      last_word = HD_ADDR_W'((size - K_W'(1)) >> HD_BIT_W);
-      if (word < split) begin
-        port_read[p].use_half   = 2'b01;
-        port_read[p].half0_mask = '1;
-      end else if (word == split) begin
-        port_read[p].use_half   = (split_bit == '0) ? 2'b10 : 2'b11;
-        port_read[p].half0_mask = ~({HD_BYTE_W{1'b1}} << split_bit);
-      end else begin
-        port_read[p].use_half   = 2'b10;
-        port_read[p].half0_mask = '0;
-      end
-      if (word == last_word && size[HD_BIT_W-1]) begin
-        port_read[p].k_mask = HD_WORD_W'({(HD_WORD_W / 2) {1'b1}});
-      end else begin
-        port_read[p].k_mask = '1;
-      end
-      port_half_addr[p][0] = HD_WORD_AW'(word);
-      port_half_addr[p][1] = HD_WORD_AW'(word - split);
+      logic [      K_W-1:0] size;
+      logic [HD_ADDR_W-1:0] split;
+      logic [HD_ADDR_W-1:0] above;  // words past the split
+      logic [HD_ADDR_W-1:0] last_word;
+      size                   = copy_k_q[port_copy[p]];
+      split                  = HD_ADDR_W'(size >> (HD_BIT_W + 1));
+      above                  = port_addr[p] - split;
+      last_word              = HD_ADDR_W'((size - K_W'(1)) >> HD_BIT_W);
+      port_read[p].copy      = port_copy[p];
+      port_read[p].upper     = (port_addr[p] >= split);
+      port_read[p].lower_src = (above < HD_ADDR_W'(HD_LOWER_WORDS)) ? 2'(above) : HD_LOWER_HELD;
+      port_read[p].shift     = size[HD_BIT_W:2];
+      port_read[p].k_half    = (port_addr[p] == last_word) && size[HD_BIT_W-1];
+      port_word[p]           = HD_WORD_AW'(port_read[p].upper ? above : port_addr[p]);
     end
   end
 
-  // Both readers share the read port of a bank. The CRC reader never issues in a cycle
+  // Both readers share the read port of each RAM. The CRC reader never issues in a cycle
   // with an output read, so the output unit always sees its fixed latency.
-  always_comb begin
-    for (int unsigned bank = 0; bank < LLR_BANKS; bank++) begin
-      if (port_en[PORT_OUT]) begin
-        hd_rd_en[bank]   = port_read[PORT_OUT].use_half[bank[1]];
-        hd_rd_addr[bank] = hd_bank_address(port_copy[PORT_OUT], port_half_addr[PORT_OUT][bank[1]]);
-      end else begin
-        hd_rd_en[bank]   = port_en[PORT_CRC] && port_read[PORT_CRC].use_half[bank[1]];
-        hd_rd_addr[bank] = hd_bank_address(port_copy[PORT_CRC], port_half_addr[PORT_CRC][bank[1]]);
-      end
-    end
-  end
+  assign hd_rd_en   = port_en[PORT_OUT] || port_en[PORT_CRC];
+  assign hd_rd_port = port_en[PORT_OUT] ? 1'(PORT_OUT) : 1'(PORT_CRC);
+  assign hd_rd_addr = {port_copy[hd_rd_port], port_word[hd_rd_port]};
 
   // HARD-DECISION COPIES
-  for (genvar bank = 0; bank < LLR_BANKS; bank++) begin : g_hd_bank
+  for (genvar b = 0; b < PAIR; b++) begin : g_hd_ram
     kfec_ram_2p #(
-        .DEPTH(HD_BANK_DEPTH),
-        .WIDTH(HD_BYTE_W)
+        .DEPTH(HD_DEPTH),
+        .WIDTH(HD_RAM_W)
     ) u_hd_ram (
         .clk_i    (clk_i),
-        .rd_en_i  (hd_rd_en[bank]),
-        .rd_addr_i(hd_rd_addr[bank]),
-        .rd_data_o(hd_rd_data[bank]),
-        .wr_en_i  (hd_wr_en[bank]),
-        .wr_addr_i(hd_bank_address(ctrl_mem_copy_i, hd_wr_word[bank])),
-        .wr_data_i(hd_wr_data[bank]),
-        .wr_mask_i(hd_wr_mask[bank])
+        .rd_en_i  (hd_rd_en),
+        .rd_addr_i(hd_rd_addr),
+        .rd_data_o(hd_rd_data[b]),
+        .wr_en_i  (hd_wr_en[b]),
+        .wr_addr_i(hd_wr_addr[b]),
+        .wr_data_i(hd_wr_data[b]),
+        .wr_mask_i(hd_wr_mask[b])
     );
+  end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        hd_rd_valid_q[bank] <= 1'b0;
-      end else begin
-        hd_rd_valid_q[bank] <= hd_rd_en[bank];
-      end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hd_rd_valid_q <= 1'b0;
+    end else begin
+      hd_rd_valid_q <= hd_rd_en;
     end
+  end
 
-    always_ff @(posedge clk_i) begin
-      if (hd_rd_valid_q[bank]) begin
-        hd_rd_data_q[bank] <= hd_rd_data[bank];
-      end
+  always_ff @(posedge clk_i) begin
+    if (hd_rd_valid_q) begin
+      hd_rd_data_q <= hd_rd_data;
     end
   end
 
@@ -314,20 +350,43 @@ module kfec_turbo_mem
       end
     end
 
-    logic [HD_WORD_W-1:0] merged;
+    logic      [HD_WORD_W-1:0] merged;
+    logic      [HD_WORD_W-1:0] k_mask;
+    hd_lower_t [     PAIR-1:0] held;
 
     always_comb begin
-      for (int unsigned j = 0; j < HD_BYTE_W; j++) begin
-        for (int unsigned b = 0; b < PAIR; b++) begin
-          merged[PAIR*j+b] = port_read_s2[p].half0_mask[j] ? hd_rd_data_q[b][j]
-              : hd_rd_data_q[PAIR+b][j];
+      for (int unsigned b = 0; b < PAIR; b++) begin
+        logic      [HD_HALF_W-1:0] half0;
+        logic      [HD_HALF_W-1:0] half1;
+        logic      [HD_HALF_W-1:0] below;  // bits under the shift
+        logic      [HD_HALF_W-1:0] field;
+        hd_lower_t [          3:0] source;
+        half0     = hd_rd_data_q[b][HD_HALF_W-1:0];
+        half1     = hd_rd_data_q[b][HD_RAM_W-1:HD_HALF_W];
+        source[0] = hd_lower_q[port_read_s2[p].copy][0][b];
+        source[1] = hd_lower_q[port_read_s2[p].copy][1][b];
+        source[2] = hd_lower_q[port_read_s2[p].copy][2][b];
+        source[3] = port_held_q[p][b];
+        below     = ~({HD_HALF_W{1'b1}} << port_read_s2[p].shift);
+        if (port_read_s2[p].upper) begin
+          field = (half1 << port_read_s2[p].shift)
+              | (HD_HALF_W'(source[port_read_s2[p].lower_src]) & below);
+        end else begin
+          field = half0;
+        end
+        held[b] = hd_lower_t'(half1 >> (HD_OFFSET_BIT_W + 1)'(HD_HALF_W - port_read_s2[p].shift));
+        for (int unsigned j = 0; j < HD_HALF_W; j++) begin
+          merged[PAIR*j+b] = field[j];
         end
       end
     end
 
+    assign k_mask = port_read_s2[p].k_half ? HD_WORD_W'({HD_HALF_W{1'b1}}) : '1;
+
     always_ff @(posedge clk_i) begin
       if (port_valid_s2[p]) begin
-        port_data_s3[p] <= merged & port_read_s2[p].k_mask;
+        port_data_s3[p] <= merged & k_mask;
+        port_held_q[p]  <= held;
       end
     end
   end
