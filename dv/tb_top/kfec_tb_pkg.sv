@@ -65,4 +65,5 @@ package kfec_tb_pkg;
   `include "kfec_tb_audit_tests.svh"
   `include "kfec_tb_sweep_tests.svh"
   `include "kfec_tb_loader_tests.svh"
+  `include "kfec_tb_hd_tests.svh"
 endpackage

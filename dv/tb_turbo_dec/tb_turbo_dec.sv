@@ -175,8 +175,9 @@ module tb_turbo_dec;
 
   // INTERNAL EVENTS
   // Counted for the tests that must show they reached them: a read and a write of one
-  // extrinsic address in one cycle (a pair without a permutation), and a half-iteration
-  // abandoned while its pairs were still being issued.
+  // extrinsic address in one cycle (a pair without a permutation), a half-iteration
+  // abandoned while its pairs were still being issued, and the CRC check sharing the
+  // hard-decision read port with the output unit.
   logic [LLR_BANKS-1:0] ext_collision;
 
   for (genvar bank = 0; bank < LLR_BANKS; bank++) begin : g_ext_watch
@@ -205,6 +206,9 @@ module tb_turbo_dec;
     if (tb_if.rst_ni === 1'b1) begin
       if (ext_collision != '0) tb_if.ext_collisions++;
       if (u_dec.ctrl_dec_clear && u_dec.u_fetch.issue_active_q) tb_if.mid_half_clears++;
+      if (u_dec.crc_mem_hd_rd_en && (u_dec.u_ctrl.held_q != '0)) tb_if.hd_crc_reads_held++;
+      if (u_dec.u_crc_chk.issue_active_q && !u_dec.u_crc_chk.issue_rest_q && tb_if.out_dec_hd_rd_en)
+        tb_if.hd_crc_waits++;
     end
   end
 

@@ -851,6 +851,55 @@ class tb_env;
                       ));
   endtask
 
+  // SHARED HARD-DECISION READ PORT
+  // Each round hands out a K = 6144 block of one iteration only once the K = 40 block
+  // behind it is offered, and reads its copy with gaps, as an output unit under write
+  // back-pressure would. The K = 40 block then runs half-iteration 1, and its CRC check
+  // reads the other copy of the same RAMs while the output reads, waiting whenever an
+  // output read takes the port. The held copy is read again before its release.
+  task test_hd_port_share();
+    int unsigned rounds = (blocks_plusarg > 0) ? blocks_plusarg : 3;
+    int unsigned waits_before = vif.hd_crc_waits;
+    settings.read_gap_percent  = 25;
+    settings.release_delay_max = 300;
+    for (int unsigned round = 0; round < rounds; round++) begin
+      tb_block held;
+      tb_block checked;
+      int unsigned reads_before;
+      held =
+          stimulus.make(6144, 0, CRC_SEL_NONE, ET_OFF, 1, 1'b0, 1.0, "output under back-pressure");
+      checked =
+          stimulus.make(40, 0, CRC_SEL_CB, ET_CRC, 8, 1'b1, 0.0, "CRC check beside the output");
+      kfec_tb_log::check(checked.model.half_iters == 1 && checked.model.et_crc_pass, $sformatf(
+                         "%s: model does not stop at half-iteration 1", checked.describe()));
+      monitor.hold_ready_low = 1'b1;
+      queue(held);
+      queue(checked);
+      while (!(vif.dec_out_valid && vif.ldr_dec_cb_valid && vif.ldr_dec_cb.tag == checked.tag)) begin
+        @(posedge vif.clk_i);
+      end
+      reads_before = vif.hd_crc_reads_held;
+      monitor.hold_ready_low = 1'b0;
+      drain(2 * (round + 1));
+      kfec_tb_log::check(vif.hd_crc_reads_held > reads_before, $sformatf(
+                         "round %0d: no CRC read while the output unit held a copy", round));
+      kfec_tb_log::info($sformatf(
+                        "round %0d: %0d CRC reads of block %0d while the copy of block %0d was held",
+                        round,
+                        vif.hd_crc_reads_held - reads_before,
+                        checked.id,
+                        held.id
+                        ));
+    end
+    kfec_tb_log::check(vif.hd_crc_waits > waits_before,
+                       "no CRC read ever waited for an output read");
+    kfec_tb_log::info($sformatf(
+                      "shared read port: %0d rounds, the CRC check waited %0d cycles for output reads",
+                      rounds,
+                      vif.hd_crc_waits - waits_before
+                      ));
+  endtask
+
   `include "tb_turbo_dec_cover.svh"
 
   task count_reads();
@@ -962,6 +1011,7 @@ class tb_env;
       "random_pairs": test_random_pairs();
       "bad_qpp": test_bad_qpp();
       "et_mid_half": test_et_mid_half();
+      "hd_port_share": test_hd_port_share();
       default: kfec_tb_log::fatal($sformatf("unknown test %s", test_name));
     endcase
     if (scoreboard.expected.size() != 0) begin

@@ -8,6 +8,8 @@ interface tb_turbo_dec_if
   int unsigned reset_violations = 0;  // cycles in reset with a ready or valid high
   int unsigned ext_collisions = 0;  // cycles with an extrinsic read and write of one address
   int unsigned mid_half_clears = 0;  // half-iterations abandoned while pairs were issued
+  int unsigned hd_crc_reads_held = 0;  // CRC reads while the output unit holds a copy
+  int unsigned hd_crc_waits = 0;  // cycles in which an output read kept the CRC check waiting
   logic collision_waived;
   logic inject_conflict = 1'b0;  // move extrinsic writes onto reads, for undefined output
 
