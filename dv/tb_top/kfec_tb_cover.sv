@@ -7,6 +7,7 @@ module kfec_tb_cover (
   import kfec_pkg::*;
   import kfec_ref_pkg::*;
   import kfec_tb_pkg::kfec_tb_tx_probe;
+  import kfec_tb_pkg::kfec_tb_hd_probe;
 
   localparam int unsigned NUM_K = 188;  // rows of the QPP table
   localparam int unsigned CQE_BYTES = 16;
@@ -489,6 +490,22 @@ module kfec_tb_cover (
     if (sys.rst_ni && !sys.qreqn && !sys.qacceptn && sys.qactive
         && (axil.awvalid || axil.wvalid || axil.arvalid))
       qchannel_cover.sample(5);
+  end
+
+  // HARD-DECISION READ PORT
+  // The turbo decoder's CRC check and the decode output share the read port of the
+  // hard-decision RAMs.
+  always @(negedge clk) begin
+    if (sys.rst_ni) begin
+      if (tb_top.dut.u_rx_path.u_turbo_dec.dec_llr_claim_o) kfec_tb_hd_probe::claims++;
+      if (tb_top.dut.u_rx_path.u_turbo_dec.crc_mem_hd_rd_en
+          && (tb_top.dut.u_rx_path.u_turbo_dec.u_ctrl.held_q != '0))
+        kfec_tb_hd_probe::crc_reads_held++;
+      if (tb_top.dut.u_rx_path.u_turbo_dec.u_crc_chk.issue_active_q
+          && !tb_top.dut.u_rx_path.u_turbo_dec.u_crc_chk.issue_rest_q
+          && tb_top.dut.u_rx_path.u_turbo_dec.out_dec_hd_rd_en_i)
+        kfec_tb_hd_probe::crc_waits++;
+    end
   end
 
   // TRANSMIT JOB START
