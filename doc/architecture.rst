@@ -72,11 +72,15 @@ Turbo decoder
 
 Two engines split the block into two segments of ``M = K/2`` steps and run in lock-step, two trellis steps (``2k`` and ``2k + 1`` of the segment) per cycle each. Every memory that the engines address per step is split in four banks: position ``x`` lies in bank ``(h, b)`` with segment half ``h = [x >= M]`` and parity ``b = x mod 2``, at offset ``(x mod M) >> 1``. For QPP with ``f1`` odd and ``f2`` even, ``pi(x)`` has the parity of ``x`` and ``pi(x + M) = (pi(x) + M) mod K``. The four reads of a cycle therefore hit the four banks, and per parity the two engines use one offset in opposite halves. This holds for every pair that the descriptor check accepts, whether or not it permutes.
 
-One address generator serves both engines. It runs two recursions, for ``pi(2k)`` and ``pi(2k + 1)``, each stepping by two positions, with increments reduced once per block in four setup cycles, and it is started with every natural half-iteration so that it is ready for the interleaved one. One swap bit per parity steers the crossbar. The encoder uses the same module at one address per cycle. The extrinsic memory (extrinsic and the last decision of each code) and the two hard-decision copies use the four banks. A hard-decision bank keeps eight pair indices ``x >> 1`` to a word, with half 1 shifted so that each pair index stays at its natural bit, so the natural-order read of a 16-bit word takes one word from each bank of at most two halves and keeps its latency of three cycles.
+One address generator serves both engines. It runs two recursions, for ``pi(2k)`` and ``pi(2k + 1)``, each stepping by two positions, with increments reduced once per block in four setup cycles, and it is started with every natural half-iteration so that it is ready for the interleaved one. One swap bit per parity steers the crossbar. The encoder uses the same module at one address per cycle. The extrinsic memory (extrinsic and the last decision of each code) uses the four banks.
 
 Each engine runs a forward unit over window ``w`` while its backward unit works on window ``w - 1`` from a window LIFO. A window of 32 steps is 16 pairs. The LIFO carries one entry per pair: the branch inputs of both steps, the forward metrics of the even step relative to state 0, and both write positions, so the backward unit has the address of every extrinsic it writes. The forward unit computes alpha two steps on and the backward unit beta two steps back, each with a four-way add-compare-select per state. The four candidates of a state are grouped by the state between the two steps: the first level compares the two paths through one intermediate state, the second compares the two winners. Each comparison is then one that a radix-2 step makes, so the spread bound of the specification keeps the 10-bit modulo compare exact. A flat four-way compare is not exact in 10 bits, because candidates through different intermediate states can lie 635 apart. The two-step branch sums are registered ahead of each loop, so a loop is one add, two levels of compare and select, and the metric register. The metrics of the odd step are formed off the loops by one radix-2 step each, beta in the backward unit and alpha in the output unit from the LIFO entry, which keeps the entry at 124 bits. The output unit forms the outputs of both steps per cycle. Everything outside the loops (input saturation, branch metrics, the eight-state maximum trees and the 0.75 scaling) is pipelined. The half-iteration drains before the next one reads, so every extrinsic is read once and written once per half-iteration, and no bank sees two reads or two writes in one cycle.
 
 The iteration controller runs up to ``2 max_iter`` half-iterations and checks each finished hard-decision copy with the CRC unit, eight bits per cycle, while the next half-iteration runs. Two copies alternate. A copy handed to the output is not overwritten until the output releases it.
+
+Both hard-decision copies of one parity share a two-port RAM, copy ``c`` at words ``{c, a}``, which maps to one 512 x 16 SRAM macro per parity. Word ``a`` holds offsets ``8a`` to ``8a + 7`` of both segment halves, half 0 in the low byte. The two engines write one offset of opposite halves per parity in every cycle, so their decisions go in as one write with a bit mask. A natural-order read of a 16-bit word reads one word of both RAMs and registers it before any logic. Below the split word ``K/32`` the word is the half-0 byte. From the split on, half 1 is offset by ``s = (K/4) mod 8`` pair indices, so the low ``s`` bits of each natural word come from the word before it, which the same reader fetched last and keeps in flops. The split word and the two after it take those bits from flops written beside the RAM instead, because a reader may start there (the first word read is ``F >> 4``, at most 3). A reader therefore reads in natural order without gaps in its own stream, which the memory checker asserts, and the read latency stays three cycles.
+
+The CRC check and the decode output share the read port of the two RAMs. The output reads first and the CRC check waits, and the checker asserts one reader per cycle. The copies lie in separate address ranges, and a copy handed to the output or under a CRC check is never the one being written, so a read never meets a write of its own copy.
 
 Transmit path
 -------------

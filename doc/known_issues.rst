@@ -11,7 +11,7 @@ Targets not met or not measured
 
   - Routed with no router DRC violation and no negative slack at either corner: ``kfec_irq`` (1,920 nets, setup +8.27 ns slow and +9.90 ns fast, hold +0.44 ns and +0.19 ns), ``kfec_desc_fetch`` (6,132 nets, setup +7.45 and +9.58 ns, hold +0.47 and +0.17 ns), ``kfec_power_ctrl`` (75 nets, setup +5.93 and +6.11 ns, hold +0.49 and +0.20 ns), ``kfec_queue_sched`` (10,745 nets, setup +2.64 and +5.07 ns, hold +0.30 and +0.19 ns), ``kfec_rx_output`` (5,555 nets, 5,359 cells in 74,708 um², setup +2.15 and +5.42 ns, hold +0.46 and +0.16 ns), ``kfec_csr`` (11,580 nets, 11,070 cells in 177,238 um², setup +2.76 and +4.87 ns, hold +0.23 and +0.19 ns), ``kfec_tx_path`` (21,222 nets, 20,910 cells in 357,600 um² and 5 SRAM macros, setup +2.98 and +9.01 ns, hold +0.058 and +0.026 ns) and ``kfec_dma_rd`` (25,325 nets, 25,028 cells in 409,523 um² and 2 SRAM macros, setup +3.83 and +8.20 ns, hold +0.37 and +0.19 ns).
   - ``kfec_viterbi`` and ``kfec_dma_wr`` are a miss after two attempts. In each, global routing finished with positive slack (setup +4.06 and +2.25 ns, hold +0.20 ns each, at the worst corner). In ``kfec_dma_wr`` detailed routing reached zero violations, but the antenna repair and the reroute after it had not finished when the run was stopped, so no routed timing exists. ``kfec_viterbi`` still had 10,954 violations after its third detailed-routing pass. These runs shared eight cores with up to seven other layouts and the test runs, at two router threads each.
-  - ``kfec_siso``, ``kfec_turbo_mem``, ``kfec_llr_buf`` and ``kfec_rate_recovery`` are the units of the radix-4 decoder and its loader. Their first layout attempt did not finish. The best figures so far: ``kfec_siso`` (48,989 cells after clock-tree synthesis, setup +3.45 ns and hold +0.20 ns), ``kfec_llr_buf`` (13,834 nets after global routing, setup +1.83 ns, hold +0.20 ns) and ``kfec_rate_recovery`` (29,329 cells after clock-tree synthesis, setup +0.20 ns, hold +0.20 ns), each at the worst corner. ``kfec_turbo_mem`` (103,000 cells) was stopped during floorplanning to leave the machine to the others. After synthesis alone, with every fanout buffered, their setup slack at the slow corner is +5.62, +5.68, +6.04 and +2.51 ns. The old ``kfec_turbo_dec`` and ``kfec_llr_buf`` figures of release 1.0 no longer apply.
+  - ``kfec_siso``, ``kfec_turbo_mem``, ``kfec_llr_buf`` and ``kfec_rate_recovery`` are the units of the radix-4 decoder and its loader. Their first layout attempt did not finish. The best figures so far: ``kfec_siso`` (48,989 cells after clock-tree synthesis, setup +3.45 ns and hold +0.20 ns), ``kfec_llr_buf`` (13,834 nets after global routing, setup +1.83 ns, hold +0.20 ns) and ``kfec_rate_recovery`` (29,329 cells after clock-tree synthesis, setup +0.20 ns, hold +0.20 ns), each at the worst corner. ``kfec_turbo_mem`` was stopped during floorplanning to leave the machine to the others, at 103,000 cells, before its hard-decision copies moved into SRAM macros. After synthesis alone, with every fanout buffered, their setup slack at the slow corner is +5.62, +5.68, +6.04 and +2.51 ns. The old ``kfec_turbo_dec`` and ``kfec_llr_buf`` figures of release 1.0 no longer apply.
 * ``make gate`` was run in part on the netlist of the radix-4 design. The cell models match the library (``tb_cells``) and the netlist leaves reset with every control output known from X in Icarus, but the top-level tests on the netlist in Verilator were not run, because their build of the 485,000-cell netlist was stopped to leave memory for other runs.
 * The power figures (``make power``) are taken on the synthesized netlist before layout, so they have no clock tree and no wire load. The activity comes from RTL simulation of the same commit, matched by name to 33,905 of the 486,666 named nets of the netlist, and OpenSTA propagates the activity of the others. The SAIF activity of the turbo decoder's gated clock net reads 3.99e6 toggles per second in the busy window, far below the 1.28e8 of the LLR buffer's clock beside it, so the flops behind that gate are probably counted at too low a rate, and the busy figure is then low. Busy power is 154.9 mW against 52.29 mW in release 1.0 with the same method, and idle power 1.046 mW (0.68 % of busy, target under 5 %).
 * The radix-4 decoder takes more energy per block than the radix-2 one. Busy power times the block interval of ``fig_throughput`` gives 60.6 uJ for a K = 6,144 block at eight iterations (154.9 mW, 25,084 cycles of 15.6 ns), against 40.7 uJ in release 1.0 (52.29 mW, 49,941 cycles). The radix-4 aim was to decode faster so that the terminal sleeps sooner, and no energy target is specified, but the figure does not support a lower energy per block. We have not split the busy power by unit.
@@ -21,7 +21,7 @@ Weaknesses
 ----------
 
 * In a combine job the LLR gather and the HARQ gather share the 64-bit read port, 4,611 beats at K = 6,144 and rate 1/3, so the walk starts about 4,650 cycles into the block and the block takes 20,074 cycles to load, against 17,752 for new data (``loader_time``, budget 24,000). The clear takes 1,536 cycles and the write-back 3,084.
-* The hard-decision copies of the turbo decoder sit in flops, about 12,300 of them, because each of the four banks holds 3,072 bits with both copies, under the 4,096 bits from which the RAM wrapper uses a macro. Merging the two halves of one parity into one wider RAM would reach the macros, since the engines always write both halves at one offset, but we have not done it. The window LIFO of each engine (32 entries of 124 bits) is in flops for the same reason, and ``kfec_turbo_mem`` has 103,000 cells after synthesis.
+* The window LIFO of each engine (32 entries of 124 bits) sits in flops, under the 4,096 bits from which the RAM wrapper uses a macro. The hard-decision copies, which sat in 12,789 flops for the same reason, are in two 512 x 16 macros now, and ``kfec_turbo_mem`` has 2,806 cells, 496 flops and 18 SRAM macros in 1.68 mm² after ``make synth TOP=kfec_turbo_mem LISTS=kfec_turbo_dec`` (103,134 cells, 12,789 flops and 16 macros in 3.15 mm² before), with setup slack +5.68 ns at the slow corner with every fanout buffered, on the NII output path as before.
 * Each radix-4 engine has 76,000 cells and 1.07 mm² after synthesis, against 0.58 mm² and four 256x32 macros for a radix-2 engine.
 * The two-bank staging RAM maps to two 2048x64 macros where the single RAM used three 4096x16, about 22 % more macro area by the wrapper's footprint table, for the same number of bits.
 * The largest metric spread any test reached in the engines is 254. At that spread a flat four-way compare would also be exact, so the tests cannot tell the grouped compare from a flat one. Exactness rests on the grouping argument of the architecture notes and on the checker's spread assertion (at most 384 at every metric update).
