@@ -21,7 +21,7 @@ Weaknesses
 ----------
 
 * In a combine job the LLR gather and the HARQ gather share the 64-bit read port, 4,611 beats at K = 6,144 and rate 1/3, so the walk starts about 4,650 cycles into the block and the block takes 20,074 cycles to load, against 17,752 for new data (``loader_time``, budget 24,000). The clear takes 1,536 cycles and the write-back 3,084.
-* The window LIFO of each engine (32 entries of 124 bits) sits in flops, under the 4,096 bits from which the RAM wrapper uses a macro. The hard-decision copies, which sat in 12,789 flops for the same reason, are in two 512 x 16 macros now, and ``kfec_turbo_mem`` has 2,806 cells, 496 flops and 18 SRAM macros in 1.68 mm² after ``make synth TOP=kfec_turbo_mem LISTS=kfec_turbo_dec`` (103,134 cells, 12,789 flops and 16 macros in 3.15 mm² before), with setup slack +5.68 ns at the slow corner with every fanout buffered, on the NII output path as before.
+* The window LIFO of each engine (32 entries of 124 bits) sits in flops, under the 4,096 bits from which the RAM wrapper uses a macro. The hard-decision copies, which sat in 12,789 flops for the same reason, are in two 512 x 16 macros now, and ``kfec_turbo_mem`` has 2,816 cells, 496 flops and 18 SRAM macros in 1.68 mm² after ``make synth TOP=kfec_turbo_mem LISTS=kfec_turbo_dec`` (103,134 cells, 12,789 flops and 16 macros in 3.15 mm² before), with setup slack +5.68 ns at the slow corner with every fanout buffered, on the NII output path as before.
 * Each radix-4 engine has 76,000 cells and 1.07 mm² after synthesis, against 0.58 mm² and four 256x32 macros for a radix-2 engine.
 * The two-bank staging RAM maps to two 2048x64 macros where the single RAM used three 4096x16, about 22 % more macro area by the wrapper's footprint table, for the same number of bits.
 * The largest metric spread any test reached in the engines is 254. At that spread a flat four-way compare would also be exact, so the tests cannot tell the grouped compare from a flat one. Exactness rests on the grouping argument of the architecture notes and on the checker's spread assertion (at most 384 at every metric update).
