@@ -56,6 +56,9 @@ module kfec_csr
     input  logic              [NUM_QUEUES-1:0][ SQ_INDEX_W-1:0] sched_csr_err_index_i,
     input  logic              [NUM_QUEUES-1:0]                  sched_csr_err_valid_i,
 
+    // LOG-MAP CORRECTION TABLES
+    output kfec_logmap_table_t [NUM_LOGMAP_TABLES-1:0] csr_fetch_logmap_o,
+
     // INTERRUPT CONFIGURATION
     output logic [     IRQ_W-1:0]                   csr_irq_enable_o,
     output logic [     IRQ_W-1:0]                   csr_irq_clear_o,
@@ -87,6 +90,8 @@ module kfec_csr
   localparam logic [AXIL_ADDR_W-1:0] ADDR_VERSION = 12'h004;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h010;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_IRQ_ENABLE = 12'h014;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_LOGMAP_FIRST = 12'h020;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_LOGMAP_LAST = 12'h02C;
 
   // QUEUE OFFSETS
   localparam logic [QUEUE_OFFSET_W-1:0] OFFSET_SQ_BASE_LO = 7'h00;
@@ -144,13 +149,15 @@ module kfec_csr
     REG_ERR_ADDR_HI,
     REG_ERR_INFO,
     REG_STAT,
-    REG_STAT_CLEAR
+    REG_STAT_CLEAR,
+    REG_LOGMAP
   } kfec_reg_e;
 
   typedef struct packed {
     kfec_reg_e               name;
     logic [QUEUE_W-1:0]      queue_id;
-    logic [STAT_INDEX_W-1:0] stat;      // counter of REG_STAT
+    logic [STAT_INDEX_W-1:0] stat;          // counter of REG_STAT
+    logic [LOGMAP_SEL_W-1:0] logmap_index;  // table of REG_LOGMAP
   } kfec_reg_sel_t;
 
   function automatic kfec_reg_sel_t decode(input logic [AXIL_ADDR_W-1:2] word);
@@ -162,13 +169,16 @@ module kfec_csr
     sel.name = REG_NONE;
     sel.queue_id = {word_addr[9], word_addr[7]};
     sel.stat = STAT_INDEX_W'((offset - OFFSET_STAT_FIRST) >> 2);
+    sel.logmap_index = word[LOGMAP_SEL_W+1:2];
     if (word_addr[AXIL_ADDR_W-1:8] == 4'h0) begin
       case (word_addr)
         ADDR_ID: sel.name = REG_ID;
         ADDR_VERSION: sel.name = REG_VERSION;
         ADDR_IRQ_STATUS: sel.name = REG_IRQ_STATUS;
         ADDR_IRQ_ENABLE: sel.name = REG_IRQ_ENABLE;
-        default: sel.name = REG_NONE;
+        default:
+        sel.name = (word_addr >= ADDR_LOGMAP_FIRST && word_addr <= ADDR_LOGMAP_LAST) ? REG_LOGMAP
+            : REG_NONE;
       endcase
     end else if (word_addr[AXIL_ADDR_W-1:10] == 2'b00 && word_addr[9] != word_addr[8]) begin
       case (offset)
@@ -343,6 +353,7 @@ module kfec_csr
   logic [NUM_QUEUES-1:0][COAL_COUNT_W-1:0] coal_count_q;
   logic [NUM_QUEUES-1:0][COAL_TIMER_W-1:0] coal_timer_q;
   logic [IRQ_W-1:0] irq_enable_q;
+  kfec_logmap_table_t [NUM_LOGMAP_TABLES-1:0] logmap_q;
 
   // WRITE DECODE
   kfec_reg_sel_t write_sel;
@@ -360,6 +371,7 @@ module kfec_csr
   logic [NUM_QUEUES-1:0] ring_size_en;
   logic [NUM_QUEUES-1:0] coal_count_en;
   logic [NUM_QUEUES-1:0] coal_timer_en;
+  logic [NUM_LOGMAP_TABLES-1:0] logmap_en;
   logic [NUM_QUEUES-1:0][NUM_STATS-1:0] csr_stats_write;
   logic [NUM_QUEUES-1:0] csr_stats_clear;
 
@@ -378,7 +390,7 @@ module kfec_csr
     end else begin
       case (write_sel.name)
         REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_SQ_TAIL, REG_CQ_HEAD, REG_COAL_COUNT, REG_COAL_TIMER,
-            REG_STAT, REG_STAT_CLEAR:
+            REG_STAT, REG_STAT_CLEAR, REG_LOGMAP:
         write_error = 1'b0;
         REG_SQ_BASE_LO, REG_SQ_BASE_HI, REG_CQ_BASE_LO, REG_CQ_BASE_HI:
         write_error = write_state != QUEUE_IDLE;
@@ -405,6 +417,7 @@ module kfec_csr
     ring_size_en = '0;
     coal_count_en = '0;
     coal_timer_en = '0;
+    logmap_en = '0;
     csr_sched_sq_tail_write_o = '0;
     csr_sched_cq_head_write_o = '0;
     csr_sched_ctrl_write_o = '0;
@@ -426,6 +439,7 @@ module kfec_csr
         REG_COAL_TIMER: coal_timer_en[write_sel.queue_id] = 1'b1;
         REG_STAT: csr_stats_write[write_sel.queue_id][write_sel.stat] = 1'b1;
         REG_STAT_CLEAR: csr_stats_clear[write_sel.queue_id] = w_data_q[STAT_CLEAR_BIT];
+        REG_LOGMAP: logmap_en[write_sel.logmap_index] = 1'b1;
         default: ;
       endcase
     end
@@ -445,7 +459,7 @@ module kfec_csr
   logic bank_clk;
 
   assign bank_write = irq_enable_en || |sq_base_lo_en || |sq_base_hi_en || |cq_base_lo_en
-      || |cq_base_hi_en || |ring_size_en || |coal_count_en || |coal_timer_en;
+      || |cq_base_hi_en || |ring_size_en || |coal_count_en || |coal_timer_en || |logmap_en;
 
   kfec_unit_clock #(
       .HOLD(0)
@@ -529,6 +543,18 @@ module kfec_csr
     assign csr_sched_cq_base_o[q] = {cq_base_hi_q[q], cq_base_lo_q[q], CQ_ALIGN'(0)};
   end
 
+  // LOG-MAP TABLES
+  for (genvar t = 0; t < NUM_LOGMAP_TABLES; t++) begin : g_logmap
+    always_ff @(posedge bank_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        logmap_q[t] <= LOGMAP_TABLE_RESET;
+      end else if (logmap_en[t]) begin
+        logmap_q[t] <= kfec_logmap_table_t'(w_data_q[LOGMAP_TABLE_W-1:0]);
+      end
+    end
+  end
+
+  assign csr_fetch_logmap_o   = logmap_q;
   assign csr_sched_sq_log2_o  = sq_log2_q;
   assign csr_sched_cq_log2_o  = cq_log2_q;
   assign csr_irq_enable_o     = irq_enable_q;
@@ -600,6 +626,7 @@ module kfec_csr
       end
       REG_STAT: read_data = stats_csr_count[read_queue][read_sel.stat];
       REG_STAT_CLEAR: read_data = '0;
+      REG_LOGMAP: read_data[LOGMAP_TABLE_W-1:0] = logmap_q[read_sel.logmap_index];
       default: read_error = 1'b1;
     endcase
   end

@@ -33,7 +33,10 @@ module kfec_csr_checker
     input logic [ NUM_QUEUES-1:0] sched_commands_i,
     input logic [      IRQ_W-1:0] irq_clear_i,
     input logic                   bank_write_i,
-    input logic                   stats_write_i
+    input logic                   stats_write_i,
+
+    input kfec_logmap_table_t [NUM_LOGMAP_TABLES-1:0] logmap_i,
+    input logic                                       logmap_write_i
 );
 
   // CHECK WINDOW
@@ -180,6 +183,21 @@ module kfec_csr_checker
     !write_exec_i |-> sched_commands_i == '0 && irq_clear_i == '0 && !bank_write_i && !stats_write_i)
   else $error("queue command, status clear, bank or statistics write without a register write");
 
+  // LOG-MAP TABLES
+  // Checked in the first cycle after reset only, because the bank clock may first run at the
+  // second edge in reset when a simulation starts from random state.
+  a_logmap_reset :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+    rst_ni && !started_q |-> logmap_i == {NUM_LOGMAP_TABLES{LOGMAP_TABLE_RESET}})
+  else $error("log-MAP table registers do not hold their reset value after reset");
+
+  a_logmap_held :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !started_q)
+    !logmap_write_i |=> $stable(
+      logmap_i
+  ))
+  else $error("log-MAP table register changed without a write");
+
 endmodule
 
 bind kfec_csr kfec_csr_checker u_csr_checker (
@@ -215,5 +233,7 @@ bind kfec_csr kfec_csr_checker u_csr_checker (
         | csr_sched_cq_head_write_o | csr_sched_ctrl_write_o),
     .irq_clear_i(csr_irq_clear_o),
     .bank_write_i(bank_write),
-    .stats_write_i(|{csr_stats_write, csr_stats_clear})
+    .stats_write_i(|{csr_stats_write, csr_stats_clear}),
+    .logmap_i(logmap_q),
+    .logmap_write_i(|logmap_en)
 );

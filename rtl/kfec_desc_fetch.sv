@@ -29,7 +29,10 @@ module kfec_desc_fetch
     output logic                              fetch_rx_job_valid_o,
     input  logic                              rx_fetch_job_ready_i,
     output kfec_job_t                         fetch_rx_job_o,
-    output logic                              fetch_busy_o
+    output logic                              fetch_busy_o,
+
+    // LOG-MAP CORRECTION TABLES
+    input kfec_logmap_table_t [NUM_LOGMAP_TABLES-1:0] csr_fetch_logmap_i
 );
 
   localparam int unsigned DISP_DEPTH = 2;  // one descriptor read in flight behind the one held
@@ -37,6 +40,7 @@ module kfec_desc_fetch
   localparam int unsigned DISP_PTR_W = DISP_IDX_W + 1;
   localparam int unsigned DESC_BEATS = DESC_BYTES / AXI_STRB_W;
   localparam int unsigned BEAT_W = $clog2(DESC_BEATS);
+  localparam int unsigned FLAGS_LSB = 8;  // byte 1 of the first beat
 
   typedef enum logic [1:0] {
     FETCH_COLLECT,  // taking the beats of the oldest dispatch
@@ -213,6 +217,27 @@ module kfec_desc_fetch
   assign fetch_sched_result_valid_o = result_valid_q;
   assign fetch_sched_result_o = result_q;
 
+  // LOG-MAP TABLE COPY
+  // The table is copied when the first beat, which carries the opcode and the flags, is
+  // taken, so a later register write never reaches the job.
+  logic                            beat_turbo_decode;
+  logic                            beat_logmap;
+  logic         [LOGMAP_SEL_W-1:0] beat_table;
+  logic                            copy_en;
+  kfec_logmap_t                    logmap_q;
+
+  assign beat_turbo_decode = kfec_opcode_e'(dma_fetch_rd_beat_i.data[1:0]) == OP_TURBO_DEC;
+  assign beat_logmap = dma_fetch_rd_beat_i.data[FLAGS_LSB+FLAG_LOGMAP];
+  assign beat_table = dma_fetch_rd_beat_i.data[FLAGS_LSB+FLAG_TABLE_LSB+:LOGMAP_SEL_W];
+  assign copy_en = beat_handshake && beat_q == '0;
+
+  always_ff @(posedge clk_i) begin
+    if (copy_en) begin
+      logmap_q.enable <= beat_turbo_decode && beat_logmap;
+      logmap_q.correction <= beat_turbo_decode ? csr_fetch_logmap_i[beat_table] : '0;
+    end
+  end
+
   // JOB RECORD
   kfec_job_t job;
 
@@ -222,6 +247,7 @@ module kfec_desc_fetch
     job.opcode = kfec_opcode_e'(desc.opcode[1:0]);
     job.combine = desc.flags[FLAG_COMBINE];
     job.et_mode = kfec_et_mode_e'(desc.flags[FLAG_ET_LSB+:2]);
+    job.logmap = logmap_q;
     job.max_iter = ITER_W'(desc.max_iter);
     job.tb_size = A_W'(desc.tb_size);
     job.tb_crc_poly = desc.tb_crc_poly;

@@ -21,7 +21,10 @@ module kfec_desc_fetch_checker
     input kfec_job_t                         fetch_tx_job_o,
     input logic                              fetch_rx_job_valid_o,
     input logic                              rx_fetch_job_ready_i,
-    input kfec_job_t                         fetch_rx_job_o
+    input kfec_job_t                         fetch_rx_job_o,
+
+    input kfec_logmap_table_t [NUM_LOGMAP_TABLES-1:0] csr_fetch_logmap_i,
+    input logic               [                  7:0] desc_flags_i         // of the job offered
 );
 
   localparam int unsigned TRACK = 8;
@@ -210,6 +213,37 @@ module kfec_desc_fetch_checker
     result_ok |-> !kill_q[fetch_sched_result_o.tag])
   else $error("job of a killed tag offered");
 
+  // LOG-MAP TABLE
+  // Every table register is sampled when a descriptor's first beat is taken, and the job
+  // carries the one its flags select, so a later write must not reach it.
+  kfec_logmap_table_t [NUM_LOGMAP_TABLES-1:0] logmap_at_copy_q;
+  kfec_logmap_t                               rx_logmap_expected;
+
+  always_ff @(posedge clk_i) begin
+    if (beat_handshake && beat_q == '0) logmap_at_copy_q <= csr_fetch_logmap_i;
+  end
+
+  always_comb begin
+    rx_logmap_expected = '0;
+    if (fetch_rx_job_o.opcode == OP_TURBO_DEC) begin
+      rx_logmap_expected.enable = desc_flags_i[FLAG_LOGMAP];
+      rx_logmap_expected.correction = logmap_at_copy_q[desc_flags_i[FLAG_TABLE_LSB+:LOGMAP_SEL_W]];
+    end
+  end
+
+  a_rx_logmap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    fetch_rx_job_valid_o |-> fetch_rx_job_o.logmap == rx_logmap_expected)
+  else
+    $error(
+        "RX job carries log-MAP mode %h, expected %h", fetch_rx_job_o.logmap, rx_logmap_expected
+    );
+
+  a_tx_logmap_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    fetch_tx_job_valid_o |-> fetch_tx_job_o.logmap == '0)
+  else $error("TX job carries a log-MAP mode");
+
 endmodule
 
 bind kfec_desc_fetch kfec_desc_fetch_checker u_desc_fetch_checker (
@@ -232,5 +266,7 @@ bind kfec_desc_fetch kfec_desc_fetch_checker u_desc_fetch_checker (
     .fetch_tx_job_o            (fetch_tx_job_o),
     .fetch_rx_job_valid_o      (fetch_rx_job_valid_o),
     .rx_fetch_job_ready_i      (rx_fetch_job_ready_i),
-    .fetch_rx_job_o            (fetch_rx_job_o)
+    .fetch_rx_job_o            (fetch_rx_job_o),
+    .csr_fetch_logmap_i        (csr_fetch_logmap_i),
+    .desc_flags_i              (desc.flags)
 );

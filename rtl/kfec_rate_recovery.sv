@@ -682,6 +682,7 @@ module kfec_rate_recovery
         cb_q.f2       <= blk_f2_q;
         cb_q.filler   <= blk_q.filler;
         cb_q.et_mode  <= blk_job_q.et_mode;
+        cb_q.logmap   <= blk_job_q.logmap;
         cb_q.max_iter <= blk_job_q.max_iter;
         if (blk_job_q.c > C_W'(1)) begin
           cb_q.crc_sel  <= CRC_SEL_CB;

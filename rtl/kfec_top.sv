@@ -90,58 +90,59 @@ module kfec_top
   end
 
   // REGISTER BANK AND QUEUES
-  logic                                                  csr_port_idle;
-  logic                                                  csr_access_pending;
-  logic               [NUM_QUEUES-1:0][      ADDR_W-1:0] csr_sched_sq_base;
-  logic               [NUM_QUEUES-1:0][      ADDR_W-1:0] csr_sched_cq_base;
-  logic               [NUM_QUEUES-1:0][ RING_LOG2_W-1:0] csr_sched_sq_log2;
-  logic               [NUM_QUEUES-1:0][ RING_LOG2_W-1:0] csr_sched_cq_log2;
-  logic               [NUM_QUEUES-1:0]                   csr_sched_ring_write;
-  logic               [NUM_QUEUES-1:0]                   csr_sched_sq_tail_write;
-  logic               [NUM_QUEUES-1:0]                   csr_sched_cq_head_write;
-  logic               [SQ_INDEX_W-1:0]                   csr_sched_index;
-  logic               [NUM_QUEUES-1:0]                   csr_sched_ctrl_write;
-  logic                                                  csr_sched_ctrl_enable;
-  logic                                                  csr_sched_ctrl_abort;
-  kfec_queue_state_e  [NUM_QUEUES-1:0]                   sched_csr_state;
-  logic               [NUM_QUEUES-1:0][  SQ_INDEX_W-1:0] sched_csr_sq_head;
-  logic               [NUM_QUEUES-1:0][  SQ_INDEX_W-1:0] sched_csr_sq_tail;
-  logic               [NUM_QUEUES-1:0][  SQ_INDEX_W-1:0] sched_csr_cq_head;
-  logic               [NUM_QUEUES-1:0][  SQ_INDEX_W-1:0] sched_csr_cq_tail;
-  logic               [NUM_QUEUES-1:0][ IN_FLIGHT_W-1:0] sched_csr_in_flight;
-  logic               [NUM_QUEUES-1:0][   DROPPED_W-1:0] sched_csr_dropped;
-  logic               [NUM_QUEUES-1:0]                   sched_csr_phase;
-  logic               [NUM_QUEUES-1:0][      ADDR_W-1:0] sched_csr_err_addr;
-  logic               [NUM_QUEUES-1:0][  ERR_KIND_W-1:0] sched_csr_err_kind;
-  logic               [NUM_QUEUES-1:0][  SQ_INDEX_W-1:0] sched_csr_err_index;
-  logic               [NUM_QUEUES-1:0]                   sched_csr_err_valid;
-  logic               [     IRQ_W-1:0]                   csr_irq_enable;
-  logic               [     IRQ_W-1:0]                   csr_irq_clear;
-  logic               [NUM_QUEUES-1:0][COAL_COUNT_W-1:0] csr_irq_coal_count;
-  logic               [NUM_QUEUES-1:0][COAL_TIMER_W-1:0] csr_irq_coal_timer;
-  logic               [     IRQ_W-1:0]                   irq_csr_status;
-  logic               [NUM_QUEUES-1:0]                   sched_irq_entry;
-  logic               [NUM_QUEUES-1:0]                   sched_irq_entry_error;
-  logic               [NUM_QUEUES-1:0]                   sched_irq_queue_error;
-  logic                                                  sched_jobs_in_flight;
-  logic                                                  sched_work_pending;
-  logic                                                  irq_timer_running;
-  logic                                                  sched_csr_retire_valid;
-  logic               [   QUEUE_W-1:0]                   sched_csr_retire_queue;
-  kfec_cqe_t                                             sched_csr_retire_entry;
+  logic                                                         csr_port_idle;
+  logic                                                         csr_access_pending;
+  logic               [       NUM_QUEUES-1:0][      ADDR_W-1:0] csr_sched_sq_base;
+  logic               [       NUM_QUEUES-1:0][      ADDR_W-1:0] csr_sched_cq_base;
+  logic               [       NUM_QUEUES-1:0][ RING_LOG2_W-1:0] csr_sched_sq_log2;
+  logic               [       NUM_QUEUES-1:0][ RING_LOG2_W-1:0] csr_sched_cq_log2;
+  logic               [       NUM_QUEUES-1:0]                   csr_sched_ring_write;
+  logic               [       NUM_QUEUES-1:0]                   csr_sched_sq_tail_write;
+  logic               [       NUM_QUEUES-1:0]                   csr_sched_cq_head_write;
+  logic               [       SQ_INDEX_W-1:0]                   csr_sched_index;
+  logic               [       NUM_QUEUES-1:0]                   csr_sched_ctrl_write;
+  logic                                                         csr_sched_ctrl_enable;
+  logic                                                         csr_sched_ctrl_abort;
+  kfec_queue_state_e  [       NUM_QUEUES-1:0]                   sched_csr_state;
+  logic               [       NUM_QUEUES-1:0][  SQ_INDEX_W-1:0] sched_csr_sq_head;
+  logic               [       NUM_QUEUES-1:0][  SQ_INDEX_W-1:0] sched_csr_sq_tail;
+  logic               [       NUM_QUEUES-1:0][  SQ_INDEX_W-1:0] sched_csr_cq_head;
+  logic               [       NUM_QUEUES-1:0][  SQ_INDEX_W-1:0] sched_csr_cq_tail;
+  logic               [       NUM_QUEUES-1:0][ IN_FLIGHT_W-1:0] sched_csr_in_flight;
+  logic               [       NUM_QUEUES-1:0][   DROPPED_W-1:0] sched_csr_dropped;
+  logic               [       NUM_QUEUES-1:0]                   sched_csr_phase;
+  logic               [       NUM_QUEUES-1:0][      ADDR_W-1:0] sched_csr_err_addr;
+  logic               [       NUM_QUEUES-1:0][  ERR_KIND_W-1:0] sched_csr_err_kind;
+  logic               [       NUM_QUEUES-1:0][  SQ_INDEX_W-1:0] sched_csr_err_index;
+  logic               [       NUM_QUEUES-1:0]                   sched_csr_err_valid;
+  logic               [            IRQ_W-1:0]                   csr_irq_enable;
+  logic               [            IRQ_W-1:0]                   csr_irq_clear;
+  logic               [       NUM_QUEUES-1:0][COAL_COUNT_W-1:0] csr_irq_coal_count;
+  logic               [       NUM_QUEUES-1:0][COAL_TIMER_W-1:0] csr_irq_coal_timer;
+  logic               [            IRQ_W-1:0]                   irq_csr_status;
+  kfec_logmap_table_t [NUM_LOGMAP_TABLES-1:0]                   csr_fetch_logmap;
+  logic               [       NUM_QUEUES-1:0]                   sched_irq_entry;
+  logic               [       NUM_QUEUES-1:0]                   sched_irq_entry_error;
+  logic               [       NUM_QUEUES-1:0]                   sched_irq_queue_error;
+  logic                                                         sched_jobs_in_flight;
+  logic                                                         sched_work_pending;
+  logic                                                         irq_timer_running;
+  logic                                                         sched_csr_retire_valid;
+  logic               [          QUEUE_W-1:0]                   sched_csr_retire_queue;
+  kfec_cqe_t                                                    sched_csr_retire_entry;
 
-  logic                                                  sched_fetch_valid;
-  logic                                                  fetch_sched_ready;
-  kfec_dispatch_t                                        sched_fetch_dispatch;
-  logic                                                  fetch_sched_result_valid;
-  kfec_fetch_result_t                                    fetch_sched_result;
-  logic                                                  tx_sched_result_valid;
-  kfec_result_t                                          tx_sched_result;
-  logic                                                  rx_sched_result_valid;
-  kfec_result_t                                          rx_sched_result;
-  logic               [  NUM_TAGS-1:0]                   job_kill;
+  logic                                                         sched_fetch_valid;
+  logic                                                         fetch_sched_ready;
+  kfec_dispatch_t                                               sched_fetch_dispatch;
+  logic                                                         fetch_sched_result_valid;
+  kfec_fetch_result_t                                           fetch_sched_result;
+  logic                                                         tx_sched_result_valid;
+  kfec_result_t                                                 tx_sched_result;
+  logic                                                         rx_sched_result_valid;
+  kfec_result_t                                                 rx_sched_result;
+  logic               [         NUM_TAGS-1:0]                   job_kill;
 
-  logic                                                  power_port_close;
+  logic                                                         power_port_close;
 
   kfec_csr u_csr (
       .clk_i                    (clk_i),
@@ -191,6 +192,7 @@ module kfec_top
       .sched_csr_err_kind_i     (sched_csr_err_kind),
       .sched_csr_err_index_i    (sched_csr_err_index),
       .sched_csr_err_valid_i    (sched_csr_err_valid),
+      .csr_fetch_logmap_o       (csr_fetch_logmap),
       .csr_irq_enable_o         (csr_irq_enable),
       .csr_irq_clear_o          (csr_irq_clear),
       .csr_irq_coal_count_o     (csr_irq_coal_count),
@@ -334,6 +336,7 @@ module kfec_top
       .dma_fetch_rd_beat_valid_i (dma_client_rd_beat_valid[RD_CLIENT_DESC]),
       .fetch_dma_rd_beat_ready_o (client_dma_rd_beat_ready[RD_CLIENT_DESC]),
       .dma_fetch_rd_beat_i       (dma_client_rd_beat[RD_CLIENT_DESC]),
+      .csr_fetch_logmap_i        (csr_fetch_logmap),
       .fetch_sched_result_valid_o(fetch_sched_result_valid),
       .fetch_sched_result_o      (fetch_sched_result),
       .fetch_tx_job_valid_o      (fetch_tx_job_valid),

@@ -131,6 +131,12 @@ module tb_dma;
   assign rd_req = {tb_rd_req, fetch_req};
   assign rd_beat_ready = {tb_rd_beat_ready, fetch_beat_ready};
 
+  // LOG-MAP TABLE REGISTERS
+  // They are rewritten at random from a generator of their own, so that the rest of the
+  // stimulus stays as it was.
+  logmap_tables_t logmap_tables = {NUM_LOGMAP_TABLES{LOGMAP_TABLE_RESET}};
+  bit [31:0] logmap_rng = 32'h2545_f491;
+
   // DESIGN UNDER TEST
   kfec_dma_rd u_dma_rd (
       .clk_i                     (clk),
@@ -216,6 +222,7 @@ module tb_dma;
       .dma_fetch_rd_beat_valid_i (rd_beat_valid[RD_CLIENT_DESC]),
       .fetch_dma_rd_beat_ready_o (fetch_beat_ready),
       .dma_fetch_rd_beat_i       (rd_beat[RD_CLIENT_DESC]),
+      .csr_fetch_logmap_i        (logmap_tables),
       .fetch_sched_result_valid_o(result_valid),
       .fetch_sched_result_o      (result),
       .fetch_tx_job_valid_o      (tx_valid),
@@ -256,6 +263,8 @@ module tb_dma;
   int unsigned desc_status_count[8] = '{default: 0};
   bit stall_client[NUM_RD_CLIENTS] = '{default: 1'b0};
   bit draining[NUM_TAGS] = '{default: 1'b0};
+  int unsigned desc_beat = 0;  // beat of the descriptor being read
+  logmap_tables_t logmap_copies[$];  // at each descriptor's first beat, in read order
 
   // STIMULUS
   function automatic int unsigned random_len();
@@ -485,7 +494,9 @@ module tb_dma;
   endfunction
 
   function automatic void check_job(tb_dma_disp entry, kfec_job_t got, bit tx);
-    kfec_job_t expected = tb_dma_desc::expand(entry.desc, entry.tag, entry.queue_id);
+    kfec_job_t expected = tb_dma_desc::expand(
+        entry.desc, entry.tag, entry.queue_id, entry.logmap_tables
+    );
     bit expect_tx = entry.desc.opcode[0];
     if (tx != expect_tx) fail($sformatf("job '%s' sent to the wrong path", entry.name));
     if (got !== expected) begin
@@ -544,6 +555,8 @@ module tb_dma;
     foreach (job_owed[i]) disp_tag_used[job_owed[i].tag] = 1'b0;
     disp_open.delete();
     job_owed.delete();
+    desc_beat = 0;
+    logmap_copies.delete();
     draining = '{default: 1'b0};
     arready <= 1'b0;
     awready <= 1'b0;
@@ -696,10 +709,11 @@ module tb_dma;
       // dispatch is exposed to the kills from the edge after it to the edge of its result.
       if (result_valid) begin
         results_seen++;
-        if (disp_open.size() == 0) begin
-          fail("fetch result without a dispatch");
+        if (disp_open.size() == 0 || logmap_copies.size() == 0) begin
+          fail("fetch result without a dispatch and its descriptor read");
         end else begin
           tb_dma_disp entry = disp_open.pop_front();
+          entry.logmap_tables = logmap_copies.pop_front();
           check_result(entry, result);
           if (result.status == STATUS_OK) job_owed.push_back(entry);
           else disp_tag_used[entry.tag] = 1'b0;
@@ -717,6 +731,19 @@ module tb_dma;
       end
       foreach (disp_open[i]) begin
         if (job_kill[disp_open[i].tag]) disp_open[i].kill_seen = 1'b1;
+      end
+
+      // A job takes the table registers as they are in the cycle in which its descriptor's
+      // first beat is taken.
+      if (rd_beat_valid[RD_CLIENT_DESC] && fetch_beat_ready) begin
+        if (desc_beat == 0) logmap_copies.push_back(logmap_tables);
+        desc_beat = (desc_beat + 1) % (DESC_BYTES / AXI_STRB_W);
+      end
+      logmap_rng ^= logmap_rng << 13;
+      logmap_rng ^= logmap_rng >> 17;
+      logmap_rng ^= logmap_rng << 5;
+      if (logmap_rng[2:0] == '0) begin
+        logmap_tables[logmap_rng[4:3]] <= kfec_logmap_table_t'(logmap_rng[31:6]);
       end
       if (disp_valid && disp_ready) begin
         tb_dma_disp entry = disp_todo.pop_front();

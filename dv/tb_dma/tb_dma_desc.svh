@@ -54,7 +54,7 @@ class tb_dma_desc;
   endfunction
 
   static function kfec_pkg::kfec_job_t expand(kfec_pkg::kfec_desc_t d, bit [1:0] tag,
-                                              bit [1:0] queue_id);
+                                              bit [1:0] queue_id, logmap_tables_t logmap_tables);
     kfec_pkg::kfec_job_t job;
     job.tag = tag;
     job.queue_id = queue_id;
@@ -82,6 +82,12 @@ class tb_dma_desc;
     job.input_addr = d.input_addr;
     job.output_addr = d.output_addr;
     job.harq_addr = d.harq_addr;
+    // flags[3] and flags[5:4] count for a turbo decode job only
+    job.logmap = '0;
+    if (d.opcode == 8'd0) begin
+      job.logmap.enable = d.flags[3];
+      job.logmap.correction = logmap_tables[d.flags[5:4]];
+    end
     return job;
   endfunction
 

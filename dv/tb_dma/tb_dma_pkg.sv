@@ -1,6 +1,8 @@
 // Classes of the DMA and descriptor fetch testbench.
 package tb_dma_pkg;
 
+  typedef kfec_pkg::kfec_logmap_table_t [kfec_pkg::NUM_LOGMAP_TABLES-1:0] logmap_tables_t;
+
   // One client request and what was seen of it.
   class tb_dma_req;
     int unsigned client;
@@ -28,6 +30,7 @@ package tb_dma_pkg;
     bit                         directed;
     bit                         bus_error;  // the descriptor sits in an error range
     bit                         kill_seen;
+    logmap_tables_t             logmap_tables;  // at the descriptor's first beat
   endclass
 
   `include "tb_dma_mem.svh"

@@ -47,6 +47,7 @@ module tb_plat;
   logic sched_csr_retire_valid;
   logic [QUEUE_W-1:0] sched_csr_retire_queue;
   kfec_cqe_t sched_csr_retire_entry;
+  kfec_logmap_table_t [NUM_LOGMAP_TABLES-1:0] csr_fetch_logmap;
 
   kfec_csr u_csr (
       .clk_i                    (clk),
@@ -96,6 +97,7 @@ module tb_plat;
       .sched_csr_err_kind_i     (sched_csr_err_kind),
       .sched_csr_err_index_i    (sched_csr_err_index),
       .sched_csr_err_valid_i    (sched_csr_err_valid),
+      .csr_fetch_logmap_o       (csr_fetch_logmap),
       .csr_irq_enable_o         (csr_irq_enable),
       .csr_irq_clear_o          (csr_irq_clear),
       .csr_irq_coal_count_o     (csr_irq_coal_count),

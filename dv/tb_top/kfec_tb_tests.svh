@@ -220,9 +220,14 @@ class kfec_tb_tests;
     int unsigned bad_sizes[4] = '{0, 9, 12, 15};
     bit [11:0] ring_regs[5] = '{Q_SQ_BASE_LO, Q_SQ_BASE_HI, Q_CQ_BASE_LO, Q_CQ_BASE_HI, Q_RING_SIZE};
     bit [3:0] strobes[5] = '{4'b0000, 4'b0001, 4'b0111, 4'b1110, 4'b1000};
+    bit [11:0] logmap_regs[4] = '{12'h020, 12'h024, 12'h028, 12'h02c};
+    bit [31:0] logmap_reset = 32'h0100_0253;
+    bit [31:0] logmap_mask = 32'h03ff_ffff;
 
     // RESET VALUES
     check_reset_values();
+    foreach (logmap_regs[i])
+      env.reg_expect(logmap_regs[i], logmap_reset, '1, $sformatf("LOGMAP%0d after reset", i));
 
     // READ-WRITE FIELDS
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
@@ -305,6 +310,18 @@ class kfec_tb_tests;
     env.reg_write(REG_IRQ_STATUS, 32'hffff_ffff);
     env.reg_expect(REG_IRQ_STATUS, 0, '1, "IRQ_STATUS after writing ones");
 
+    // LOG-MAP TABLES
+    repeat (3) begin
+      bit [31:0] values[4];
+      foreach (logmap_regs[i]) begin
+        values[i] = rng.word32();
+        env.reg_write(logmap_regs[i], values[i]);
+      end
+      foreach (logmap_regs[i])
+        env.reg_expect(logmap_regs[i], values[i] & logmap_mask, '1,
+                       $sformatf("LOGMAP%0d read back", i));
+    end
+
     // READ-ONLY REGISTERS
     read_only = '{REG_ID, REG_VERSION};
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
@@ -327,7 +344,7 @@ class kfec_tb_tests;
         check_stats_word(q, offset, "before any job");
 
     // UNMAPPED ADDRESSES
-    unmapped = '{12'h008, 12'h00c, 12'h018, 12'h01c, 12'h020, 12'h0fc, 12'h300, 12'h304, 12'h7fc,
+    unmapped = '{12'h008, 12'h00c, 12'h018, 12'h01c, 12'h030, 12'h0fc, 12'h300, 12'h304, 12'h7fc,
                  12'hffc};
     repeat (8) unmapped.push_back(12'h300 + 12'(4 * rng.range(0, 12'h33f)));
     foreach (unmapped[i]) begin
@@ -345,6 +362,9 @@ class kfec_tb_tests;
       env.reg_read(REG_IRQ_ENABLE, old_value);
       env.reg_write(REG_IRQ_ENABLE, ~old_value, AXI_RESP_SLVERR, strb);
       env.reg_expect(REG_IRQ_ENABLE, old_value, '1, "IRQ_ENABLE after a partial strobe");
+      env.reg_read(logmap_regs[i % 4], old_value);
+      env.reg_write(logmap_regs[i % 4], ~old_value, AXI_RESP_SLVERR, strb);
+      env.reg_expect(logmap_regs[i % 4], old_value, '1, "LOGMAP after a partial strobe");
     end
 
     // READ AND WRITE IN ONE CYCLE
@@ -368,6 +388,7 @@ class kfec_tb_tests;
                                 same_cycle_hits));
     env.reg_write(REG_IRQ_ENABLE, 0);
     for (int q = 0; q < NUM_QUEUES; q++) env.reg_write(queue_reg(q, Q_COAL_TIMER), 0);
+    foreach (logmap_regs[i]) env.reg_write(logmap_regs[i], logmap_reset);
 
     // The block still works after all of this.
     env.setup(2, 3, 3);
