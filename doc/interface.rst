@@ -59,16 +59,41 @@ Register map
 Global registers
 ~~~~~~~~~~~~~~~~
 
-=======  ==============  ======  =========================================================
+=======  ==============  ======  ==========================================================
 offset   name            access  fields
-=======  ==============  ======  =========================================================
+=======  ==============  ======  ==========================================================
 0x000    ``ID``          RO      ``0x4B464543``
 0x004    ``VERSION``     RO      ``0x00010000``
 0x010    ``IRQ_STATUS``  W1C     [3:0] ``CQ_DONE`` per queue, [7:4] ``Q_ERROR`` per queue
 0x014    ``IRQ_ENABLE``  RW      [7:0], same layout
-=======  ==============  ======  =========================================================
+0x020    ``LOGMAP0``     RW      [23:0] ``T[0]`` to ``T[7]``, 3 bits each, [25:24] ``S``
+0x024    ``LOGMAP1``     RW      same layout
+0x028    ``LOGMAP2``     RW      same layout
+0x02C    ``LOGMAP3``     RW      same layout
+=======  ==============  ======  ==========================================================
 
 ``irq_o`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. A hardware set and a software clear of the same bit in one cycle leave the bit set.
+
+Log-MAP correction tables
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each ``LOGMAP`` register holds one correction table of the turbo decoder's log-MAP mode:
+
+=========  ========  ==============================================
+bits       field     meaning
+=========  ========  ==============================================
+3i+2:3i    ``T[i]``  correction entry i (0 to 7), unsigned
+25:24      ``S``     index shift
+31:26                ignored on a write, read zero
+=========  ========  ==============================================
+
+Every write with a full strobe is accepted. All four registers reset to ``0x01000253`` (``S`` = 1, ``T`` = 3, 2, 1, 1, 0, 0, 0, 0), the table for the channel LLR scale of the specification, so a job needs only ``flags[3]`` to use it. The specification says how the decoder applies a table.
+
+A turbo decode job whose descriptor has ``flags[3]`` set is decoded in log-MAP mode with the table of ``LOGMAP0`` to ``LOGMAP3`` that ``flags[5:4]`` selects. The descriptor fetch copies that register into the job in the copy cycle, which is the cycle in which it takes the descriptor's first eight bytes (``opcode`` and ``flags``) from the read engine. The job keeps its copy to the end, and later writes never change it. A register write takes effect at the clock edge at which its write response becomes valid, and ``s_axil_bvalid_o`` is first high two cycles after the cycle of the later of the write's ``AW`` and ``W`` handshakes. A job sees exactly the writes whose ``s_axil_bvalid_o`` was first high in the copy cycle or in an earlier cycle.
+
+The copy cycle is the fourth cycle after the cycle in which the first beat of the descriptor's read burst (``rid`` 0) is accepted on ``m_axi_r``, when no other read data is waiting in the block and the descriptor fetch holds no earlier descriptor. Otherwise it is later, because the read engine may pass on beats of other reads first and the fetch takes a descriptor only after the job before it has gone to its path. It always comes before ``SQ_HEAD`` moves past the descriptor and before the first read of the job's LLRs.
+
+Software cannot know when a queued descriptor will be read. To use another table for new jobs, it writes a register that no queued descriptor selects, and only then submits the descriptors that select it. Once ``SQ_HEAD`` has moved past every descriptor that selects a register, a write to that register no longer reaches any of their jobs.
 
 Queue registers
 ~~~~~~~~~~~~~~~
@@ -96,7 +121,7 @@ offset   name              access     fields
 0x3C     ``ERR_INFO``      RO         [7:0] SQ index of the failing job, [10:8] kind, [31] valid
 =======  ================  =========  ======================================================
 
-Every register resets to zero except ``ID``, ``VERSION``, ``RING_SIZE`` (``0x101``, the smallest legal rings) and ``STATUS.PHASE`` (1). ``STATE`` is 0 IDLE, 1 ENABLED, 2 DRAINING or 3 ERROR. The ``ERR_INFO`` kind is 1 for a descriptor fetch, 2 for a data read, 3 for a data write and 4 for a completion write. Offsets 0x40 to 0x7F hold the statistics below.
+Every register resets to zero except ``ID``, ``VERSION``, the four ``LOGMAP`` registers (``0x01000253``), ``RING_SIZE`` (``0x101``, the smallest legal rings) and ``STATUS.PHASE`` (1). ``STATE`` is 0 IDLE, 1 ENABLED, 2 DRAINING or 3 ERROR. The ``ERR_INFO`` kind is 1 for a descriptor fetch, 2 for a data read, 3 for a data write and 4 for a completion write. Offsets 0x40 to 0x7F hold the statistics below.
 
 Statistics
 ~~~~~~~~~~
@@ -157,7 +182,8 @@ A descriptor is 64 bytes, little-endian, aligned to 64 bytes.
 byte    bits   field                  meaning
 ======  =====  =====================  ===================================================================
 0       8      ``opcode``             0 turbo decode, 1 turbo encode, 2 convolutional decode, 3 convolutional encode
-1       8      ``flags``              [0] combine (HARQ), [2:1] early termination: 0 off, 1 CRC, 2 unchanged decisions
+1       8      ``flags``              [0] combine (HARQ), [2:1] early termination: 0 off, 1 CRC, 2 unchanged decisions,
+                                      [3] log-MAP mode, [5:4] its table register (turbo decode)
 2       8      ``max_iter``           1 to 8 iterations (turbo decode)
 4-7     32     ``sw_tag``             returned in the completion entry
 8-11    32     ``tb_size``            A, TB payload bits
@@ -182,7 +208,7 @@ byte    bits   field                  meaning
 56-63   64     ``harq_addr``          HARQ buffer (turbo decode)
 ======  =====  =====================  ===================================================================
 
-Bytes 3, 19 and 39 are reserved and ignored. The checks that a descriptor must pass are in the specification.
+Bytes 3, 19 and 39 and ``flags[7:6]`` are reserved and ignored. Every opcode but turbo decode ignores ``flags[5:3]``, and no value of these bits fails a descriptor. The checks that a descriptor must pass are in the specification.
 
 Completion entry
 ----------------
@@ -255,5 +281,6 @@ bus error and abort of the same job                            BUS_ERROR
 two completion-ready jobs                                      dispatch order
 statistics write or clear and an update in one cycle           written value (zero for a clear) plus the update, saturated
 doorbell accepted in the cycle the Q-channel request is seen   the descriptor counts as pending work and the request is denied
+``LOGMAP`` write and the read of a descriptor that selects it  the job has the new table if the write's ``s_axil_bvalid_o`` was first high in the copy cycle or earlier (see `Log-MAP correction tables`_)
 ``qreqn_i`` falls with a HARQ write-back burst outstanding      denied, the burst finishes normally
 =============================================================  ===============================================================

@@ -9,6 +9,11 @@
 #define KFEC_VERSION                0x004u
 #define KFEC_IRQ_STATUS             0x010u
 #define KFEC_IRQ_ENABLE             0x014u
+#define KFEC_LOGMAP0                0x020u
+#define KFEC_LOGMAP1                0x024u
+#define KFEC_LOGMAP2                0x028u
+#define KFEC_LOGMAP3                0x02Cu
+#define KFEC_LOGMAP(t)              (KFEC_LOGMAP0 + 4u * (t))
 
 #define KFEC_ID_VALUE               0x4B464543u
 #define KFEC_VERSION_VALUE          0x00010000u
@@ -20,6 +25,20 @@
 #define KFEC_IRQ_Q_ERROR_MASK       0x000000F0u
 #define KFEC_IRQ_CQ_DONE(q)         (1u << (KFEC_IRQ_CQ_DONE_SHIFT + (q)))
 #define KFEC_IRQ_Q_ERROR(q)         (1u << (KFEC_IRQ_Q_ERROR_SHIFT + (q)))
+
+#define KFEC_NUM_LOGMAP_TABLES      4u
+#define KFEC_LOGMAP_ENTRIES         8u
+#define KFEC_LOGMAP_T_MAX           7u
+#define KFEC_LOGMAP_T_SHIFT(i)      (3u * (i))
+#define KFEC_LOGMAP_T_MASK(i)       (0x7u << KFEC_LOGMAP_T_SHIFT(i))
+#define KFEC_LOGMAP_S_MAX           3u
+#define KFEC_LOGMAP_S_SHIFT         24u
+#define KFEC_LOGMAP_S_MASK          0x03000000u
+#define KFEC_LOGMAP_MASK            0x03FFFFFFu
+#define KFEC_LOGMAP_T(i, value)     (((uint32_t)(value) & KFEC_LOGMAP_T_MAX) << KFEC_LOGMAP_T_SHIFT(i))
+#define KFEC_LOGMAP_S(value)        (((uint32_t)(value) & KFEC_LOGMAP_S_MAX) << KFEC_LOGMAP_S_SHIFT)
+/* S 1, T = 3, 2, 1, 1, 0, 0, 0, 0: the table for channel LLRs at four times the true LLR */
+#define KFEC_LOGMAP_RESET           0x01000253u
 
 /* QUEUE REGISTERS */
 #define KFEC_QUEUE_BASE             0x100u
@@ -113,6 +132,10 @@
 #define KFEC_ET_OFF                 0u
 #define KFEC_ET_CRC                 1u
 #define KFEC_ET_UNCHANGED           2u
+#define KFEC_DESC_FLAG_LOGMAP       0x08u  /* turbo decode only */
+#define KFEC_DESC_TABLE_SHIFT       4u     /* turbo decode only */
+#define KFEC_DESC_TABLE_MASK        0x30u
+#define KFEC_DESC_TABLE(t)          ((uint8_t)(((t) << KFEC_DESC_TABLE_SHIFT) & KFEC_DESC_TABLE_MASK))
 
 #define KFEC_TB_CRC_POLY_MASK       0x00FFFFFFu
 #define KFEC_TB_CRC_LEN_SHIFT       24u
