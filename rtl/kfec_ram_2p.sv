@@ -1,8 +1,12 @@
 // Two-port RAM with one read and one write port, built from flops or SRAM macros.
 module kfec_ram_2p #(
-    parameter  int unsigned DEPTH  = 64,
-    parameter  int unsigned WIDTH  = 8,
-    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH      = 64,
+    parameter  int unsigned WIDTH      = 8,
+    // A clock gate draws about two thirds of a flop's clock-pin energy in every cycle and
+    // takes half a flop's area. Words narrower than 8 bits share a gate, so that its own
+    // load stays under a tenth of the clock load it switches off.
+    parameter  int unsigned GATE_WORDS = 1 << $clog2((8 + WIDTH - 1) / WIDTH),  // a power of two
+    localparam int unsigned ADDR_W     = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
     input  logic              rd_en_i,
@@ -88,26 +92,65 @@ module kfec_ram_2p #(
   localparam int unsigned PADDED_W = TILES_WIDE * MACRO_WIDTH;
   localparam int unsigned MACRO_COUNT = USE_MACRO ? TILES_DEEP * TILES_WIDE : 1;
   localparam int unsigned MACRO_ROW = USE_MACRO ? TILES_WIDE : 0;  // macros per access
+  localparam int unsigned GATE_LOG = $clog2(GATE_WORDS);
+  localparam int unsigned GATE_COUNT = USE_MACRO ? 1 : (DEPTH + GATE_WORDS - 1) >> GATE_LOG;
+
+  if ((GATE_WORDS & (GATE_WORDS - 1)) != 0 || GATE_WORDS == 0) begin : g_gate_words_check
+    $error("GATE_WORDS must be a power of two, not %0d", GATE_WORDS);
+  end
 
   logic [MACRO_COUNT-1:0] macro_rd_enable;
   logic [MACRO_COUNT-1:0] macro_wr_enable;
+  logic [ GATE_COUNT-1:0] gate_enable;
+  logic [ GATE_COUNT-1:0] gate_clk;
 
   if (!USE_MACRO) begin : g_flop
 
-    // FLOP ARRAY
-    logic [WIDTH-1:0] memory_q  [DEPTH];
-    logic [WIDTH-1:0] rd_data_q;
+    logic [ WIDTH-1:0] memory    [DEPTH];
+    logic [ADDR_W-1:0] wr_group;
+    logic [ADDR_W-1:0] wr_offset;
+    logic [ WIDTH-1:0] rd_data_q;
 
-    always_ff @(posedge clk_i) begin
-      if (wr_en_i) begin
-        for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index++) begin
-          if (wr_mask_i[bit_index]) memory_q[wr_addr_i][bit_index] <= wr_data_i[bit_index];
-        end
-      end
+    assign wr_offset = wr_addr_i & ADDR_W'(GATE_WORDS - 1);
+
+    if (GATE_COUNT > 1) begin : g_group_select
+      assign wr_group = wr_addr_i >> GATE_LOG;
+    end else begin : g_one_group
+      assign wr_group = '0;
     end
 
+    // WORD GATES
+    // A group of words is clocked only at the edge that writes one of them.
+    for (genvar group = 0; group < GATE_COUNT; group++) begin : g_gate
+      assign gate_enable[group] = wr_en_i && wr_group == ADDR_W'(group);
+
+      kfec_clock_gate u_gate (
+          .clk_i    (clk_i),
+          .en_i     (gate_enable[group]),
+          .test_en_i(1'b0),                // the block has no scan port yet
+          .clk_o    (gate_clk[group])
+      );
+    end
+
+    // FLOP ARRAY
+    for (genvar word = 0; word < DEPTH; word++) begin : g_word
+      logic [WIDTH-1:0] word_q;
+      logic             word_select;
+
+      assign word_select = wr_offset == ADDR_W'(word & (GATE_WORDS - 1));
+
+      always_ff @(posedge gate_clk[word>>GATE_LOG]) begin
+        for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index++) begin
+          if (word_select && wr_mask_i[bit_index]) word_q[bit_index] <= wr_data_i[bit_index];
+        end
+      end
+
+      assign memory[word] = word_q;
+    end
+
+    // READ PORT
     always_ff @(posedge clk_i) begin
-      if (rd_en_i) rd_data_q <= memory_q[rd_addr_i];
+      if (rd_en_i) rd_data_q <= memory[rd_addr_i];
     end
 
     assign rd_data_o = rd_data_q;
@@ -127,6 +170,9 @@ module kfec_ram_2p #(
     logic [  TILES_DEEP-1:0]               tile_rd_select_q;
     logic [  TILES_DEEP-1:0][PADDED_W-1:0] tile_rd_data;
     logic [       WIDTH-1:0]               rd_data;
+
+    assign gate_enable = '0;
+    assign gate_clk    = '0;
 
     // ADDRESS DECODE
     if (TILES_DEEP > 1) begin : g_tile_decode

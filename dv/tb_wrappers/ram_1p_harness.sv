@@ -1,4 +1,4 @@
-// Random traffic on one kfec_ram_1p, checked against a golden array.
+// Directed and random traffic on one kfec_ram_1p, checked against a golden array.
 module ram_1p_harness #(
     parameter int unsigned DEPTH        = 64,
     parameter int unsigned WIDTH        = 8,
@@ -7,7 +7,9 @@ module ram_1p_harness #(
     parameter int unsigned EXPECT_DEPTH = 0,     // macro words
     parameter int unsigned EXPECT_WIDTH = 0,     // macro bits
     parameter int unsigned EXPECT_FOLD  = 1,     // words per macro row
-    parameter int unsigned EXPECT_COUNT = 1      // macros
+    parameter int unsigned EXPECT_COUNT = 1,     // macros
+    parameter int unsigned GATE_WORDS   = 0,     // words per clock gate, 0 for the default
+    parameter int unsigned EXPECT_GATE  = 1      // words per clock gate that the flops use
 ) (
     input  logic        clk_i,
     output logic        done_o,
@@ -23,18 +25,48 @@ module ram_1p_harness #(
   logic [ WIDTH-1:0] wr_mask;
   logic [ WIDTH-1:0] rd_data;
 
-  kfec_ram_1p #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
-  ) u_dut (
-      .clk_i    (clk_i),
-      .en_i     (en),
-      .we_i     (we),
-      .addr_i   (addr),
-      .wr_data_i(wr_data),
-      .wr_mask_i(wr_mask),
-      .rd_data_o(rd_data)
-  );
+  // The two branches share a name, so that one hierarchical path reaches the RAM.
+  if (GATE_WORDS == 0) begin : g_dut
+    kfec_ram_1p #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_dut (
+        .clk_i    (clk_i),
+        .en_i     (en),
+        .we_i     (we),
+        .addr_i   (addr),
+        .wr_data_i(wr_data),
+        .wr_mask_i(wr_mask),
+        .rd_data_o(rd_data)
+    );
+  end else begin : g_dut
+    kfec_ram_1p #(
+        .DEPTH     (DEPTH),
+        .WIDTH     (WIDTH),
+        .GATE_WORDS(GATE_WORDS)
+    ) u_dut (
+        .clk_i    (clk_i),
+        .en_i     (en),
+        .we_i     (we),
+        .addr_i   (addr),
+        .wr_data_i(wr_data),
+        .wr_mask_i(wr_mask),
+        .rd_data_o(rd_data)
+    );
+  end
+
+  // GATED CLOCK PULSES
+  // Every write of a flop array must pulse one word clock, and nothing else may.
+  localparam int unsigned GATE_COUNT = (DEPTH + EXPECT_GATE - 1) / EXPECT_GATE;
+
+  int unsigned gate_pulses;
+  int unsigned writes_issued;
+
+  if (!EXPECT_MACRO) begin : g_pulses
+    for (genvar group = 0; group < GATE_COUNT; group++) begin : g_group
+      always @(posedge g_dut.u_dut.gate_clk[group]) gate_pulses++;
+    end
+  end
 
   // STIMULUS SETTINGS
   int unsigned             seed;
@@ -42,6 +74,7 @@ module ram_1p_harness #(
   int unsigned             read_pct;
   string                   mask_mode;
   bit                      fill;
+  bit                      directed;
 
   // GOLDEN ARRAY
   logic        [WIDTH-1:0] golden        [DEPTH];
@@ -99,6 +132,7 @@ module ram_1p_harness #(
     wr_mask            = mask;
     golden[write_addr] = (golden[write_addr] & ~mask) | (data & mask);
     golden_known[write_addr] |= mask;
+    writes_issued++;
   endtask
 
   task automatic issue_read(logic [ADDR_W-1:0] read_addr);
@@ -119,6 +153,65 @@ module ram_1p_harness #(
     wr_mask = random_word();
   endtask
 
+  // Ends a cycle at the falling edge, checks the read data and idles the port.
+  task automatic next_cycle();
+    @(negedge clk_i);
+    check_output();
+    idle_port();
+  endtask
+
+  // DIRECTED SEQUENCES
+  // Every word is written in turn with a full mask, so that consecutive writes cross every
+  // group boundary, and read back. Then the two words at each boundary get partial masks
+  // back to back, and are read back.
+  task automatic boundary_writes();
+    for (int unsigned word = 0; word < DEPTH; word++) begin
+      issue_write(ADDR_W'(word), random_word(), '1);
+      next_cycle();
+    end
+    for (int unsigned word = 0; word < DEPTH; word++) begin
+      issue_read(ADDR_W'(word));
+      next_cycle();
+    end
+    for (int unsigned word = EXPECT_GATE; word < DEPTH; word += EXPECT_GATE) begin
+      issue_write(ADDR_W'(word - 1), random_word(), random_word());
+      next_cycle();
+      issue_write(ADDR_W'(word), random_word(), random_word());
+      next_cycle();
+      issue_read(ADDR_W'(word - 1));
+      next_cycle();
+      issue_read(ADDR_W'(word));
+      next_cycle();
+    end
+  endtask
+
+  // Four writes in a row to one word, each with its own mask, then a read of the word and
+  // of its neighbours.
+  task automatic repeated_writes(int unsigned word);
+    for (int unsigned count = 0; count < 4; count++) begin
+      issue_write(ADDR_W'(word), random_word(), random_mask());
+      next_cycle();
+    end
+    issue_read(ADDR_W'(word));
+    next_cycle();
+    if (word > 0) begin
+      issue_read(ADDR_W'(word - 1));
+      next_cycle();
+    end
+    if (word + 1 < DEPTH) begin
+      issue_read(ADDR_W'(word + 1));
+      next_cycle();
+    end
+  endtask
+
+  task automatic directed_sequences();
+    int unsigned words[$] = '{0, DEPTH - 1, DEPTH / 2};
+    if (EXPECT_GATE < DEPTH) words.push_back(EXPECT_GATE - 1);
+    if (EXPECT_GATE < DEPTH) words.push_back(EXPECT_GATE);
+    if (!EXPECT_MACRO) boundary_writes();
+    foreach (words[index]) repeated_writes(words[index]);
+  endtask
+
   // TRAFFIC
   initial begin
     done_o = 1'b0;
@@ -132,18 +225,28 @@ module ram_1p_harness #(
     if (!$value$plusargs("read_pct=%d", read_pct)) read_pct = 50;
     if (!$value$plusargs("mask=%s", mask_mode)) mask_mode = "random";
     fill = $test$plusargs("fill");
+    directed = $test$plusargs("directed");
+    gate_pulses = 0;
+    writes_issued = 0;
     rng_state = seed * 32'h9E37_79B9 + INSTANCE * 32'h85EB_CA6B + 1;
     for (int unsigned addr = 0; addr < DEPTH; addr++) golden_known[addr] = '0;
 
     // MAPPING
-    if (u_dut.USE_MACRO != EXPECT_MACRO || (EXPECT_MACRO && (u_dut.MACRO_DEPTH != EXPECT_DEPTH ||
-        u_dut.MACRO_WIDTH != EXPECT_WIDTH || u_dut.FOLD != EXPECT_FOLD ||
-        u_dut.MACRO_COUNT != EXPECT_COUNT))) begin
+    if (g_dut.u_dut.USE_MACRO != EXPECT_MACRO || (EXPECT_MACRO && (g_dut.u_dut.MACRO_DEPTH !=
+        EXPECT_DEPTH || g_dut.u_dut.MACRO_WIDTH != EXPECT_WIDTH || g_dut.u_dut.FOLD != EXPECT_FOLD ||
+        g_dut.u_dut.MACRO_COUNT != EXPECT_COUNT))) begin
       errors_o++;
       $display(
           "%m: %0dx%0d mapped to macro %0d, %0dx%0d, fold %0d, %0d macros; expected %0d, %0dx%0d, fold %0d, %0d",
-          DEPTH, WIDTH, u_dut.USE_MACRO, u_dut.MACRO_DEPTH, u_dut.MACRO_WIDTH, u_dut.FOLD,
-          u_dut.MACRO_COUNT, EXPECT_MACRO, EXPECT_DEPTH, EXPECT_WIDTH, EXPECT_FOLD, EXPECT_COUNT);
+          DEPTH, WIDTH, g_dut.u_dut.USE_MACRO, g_dut.u_dut.MACRO_DEPTH, g_dut.u_dut.MACRO_WIDTH,
+          g_dut.u_dut.FOLD, g_dut.u_dut.MACRO_COUNT, EXPECT_MACRO, EXPECT_DEPTH, EXPECT_WIDTH,
+          EXPECT_FOLD, EXPECT_COUNT);
+    end
+    if (!EXPECT_MACRO && (g_dut.u_dut.GATE_WORDS != EXPECT_GATE ||
+        g_dut.u_dut.GATE_COUNT != GATE_COUNT)) begin
+      errors_o++;
+      $display("%m: %0dx%0d has %0d clock gates of %0d words; expected %0d of %0d", DEPTH, WIDTH,
+               g_dut.u_dut.GATE_COUNT, g_dut.u_dut.GATE_WORDS, GATE_COUNT, EXPECT_GATE);
     end
 
     idle_port();
@@ -155,6 +258,8 @@ module ram_1p_harness #(
         @(negedge clk_i);
       end
     end
+
+    if (directed) directed_sequences();
 
     // Reads take read_pct of the cycles, writes half of the rest.
     for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
@@ -174,8 +279,14 @@ module ram_1p_harness #(
       @(negedge clk_i);
     end
 
-    $display("%m: %0dx%0d, %0d reads, %0d bit checks, %0d errors", DEPTH, WIDTH, reads_checked,
-             bits_checked, errors_o);
+    if (!EXPECT_MACRO && gate_pulses != writes_issued) begin
+      errors_o++;
+      $display("%m: %0d word clock pulses for %0d writes", gate_pulses, writes_issued);
+    end
+
+    $display(
+        "%m: %0dx%0d, %0d reads, %0d bit checks, %0d writes, %0d word clock pulses, %0d errors",
+        DEPTH, WIDTH, reads_checked, bits_checked, writes_issued, gate_pulses, errors_o);
     if (bits_checked == 0) begin
       errors_o++;
       $display("%m: no read data was checked");

@@ -1,4 +1,4 @@
-// Random traffic on one kfec_ram_2p, checked against a golden array.
+// Directed and random traffic on one kfec_ram_2p, checked against a golden array.
 module ram_2p_harness #(
     parameter int unsigned DEPTH        = 64,
     parameter int unsigned WIDTH        = 8,
@@ -6,7 +6,9 @@ module ram_2p_harness #(
     parameter bit          EXPECT_MACRO = 1'b0,
     parameter int unsigned EXPECT_DEPTH = 0,     // macro words
     parameter int unsigned EXPECT_WIDTH = 0,     // macro bits
-    parameter int unsigned EXPECT_COUNT = 1      // macros
+    parameter int unsigned EXPECT_COUNT = 1,     // macros
+    parameter int unsigned GATE_WORDS   = 0,     // words per clock gate, 0 for the default
+    parameter int unsigned EXPECT_GATE  = 1      // words per clock gate that the flops use
 ) (
     input  logic        clk_i,
     output logic        done_o,
@@ -23,19 +25,50 @@ module ram_2p_harness #(
   logic [ WIDTH-1:0] wr_data;
   logic [ WIDTH-1:0] wr_mask;
 
-  kfec_ram_2p #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
-  ) u_dut (
-      .clk_i    (clk_i),
-      .rd_en_i  (rd_en),
-      .rd_addr_i(rd_addr),
-      .rd_data_o(rd_data),
-      .wr_en_i  (wr_en),
-      .wr_addr_i(wr_addr),
-      .wr_data_i(wr_data),
-      .wr_mask_i(wr_mask)
-  );
+  // The two branches share a name, so that one hierarchical path reaches the RAM.
+  if (GATE_WORDS == 0) begin : g_dut
+    kfec_ram_2p #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_dut (
+        .clk_i    (clk_i),
+        .rd_en_i  (rd_en),
+        .rd_addr_i(rd_addr),
+        .rd_data_o(rd_data),
+        .wr_en_i  (wr_en),
+        .wr_addr_i(wr_addr),
+        .wr_data_i(wr_data),
+        .wr_mask_i(wr_mask)
+    );
+  end else begin : g_dut
+    kfec_ram_2p #(
+        .DEPTH     (DEPTH),
+        .WIDTH     (WIDTH),
+        .GATE_WORDS(GATE_WORDS)
+    ) u_dut (
+        .clk_i    (clk_i),
+        .rd_en_i  (rd_en),
+        .rd_addr_i(rd_addr),
+        .rd_data_o(rd_data),
+        .wr_en_i  (wr_en),
+        .wr_addr_i(wr_addr),
+        .wr_data_i(wr_data),
+        .wr_mask_i(wr_mask)
+    );
+  end
+
+  // GATED CLOCK PULSES
+  // Every write of a flop array must pulse one word clock, and nothing else may.
+  localparam int unsigned GATE_COUNT = (DEPTH + EXPECT_GATE - 1) / EXPECT_GATE;
+
+  int unsigned gate_pulses;
+  int unsigned writes_issued;
+
+  if (!EXPECT_MACRO) begin : g_pulses
+    for (genvar group = 0; group < GATE_COUNT; group++) begin : g_group
+      always @(posedge g_dut.u_dut.gate_clk[group]) gate_pulses++;
+    end
+  end
 
   // STIMULUS SETTINGS
   int unsigned             seed;
@@ -44,6 +77,8 @@ module ram_2p_harness #(
   int unsigned             write_pct;
   string                   mask_mode;
   bit                      fill;
+  bit                      directed;
+  bit                      collide;
 
   // GOLDEN ARRAY
   logic        [WIDTH-1:0] golden        [DEPTH];
@@ -100,11 +135,15 @@ module ram_2p_harness #(
     wr_mask = mask;
     golden[addr] = (golden[addr] & ~mask) | (data & mask);
     golden_known[addr] |= mask;
+    writes_issued++;
   endtask
 
+  // A read issued before a write in the same cycle expects the word before that write.
   task automatic issue_read(logic [ADDR_W-1:0] addr);
-    rd_en   = 1'b1;
+    rd_en = 1'b1;
     rd_addr = addr;
+    expect_data = golden[addr];
+    expect_known = golden_known[addr];
     reads_checked++;
   endtask
 
@@ -116,6 +155,77 @@ module ram_2p_harness #(
     wr_addr = random_addr();
     wr_data = random_word();
     wr_mask = random_word();
+  endtask
+
+  // Ends a cycle at the falling edge, checks the read data and idles the ports.
+  task automatic next_cycle();
+    @(negedge clk_i);
+    check_output();
+    idle_ports();
+  endtask
+
+  // DIRECTED SEQUENCES
+  // Every word is written in turn with a full mask while the word before it is read, so
+  // that consecutive writes cross every group boundary. Then the two words at each boundary
+  // get partial masks back to back, and are read back.
+  task automatic boundary_writes();
+    for (int unsigned word = 0; word < DEPTH; word++) begin
+      if (word > 0) issue_read(ADDR_W'(word - 1));
+      issue_write(ADDR_W'(word), random_word(), '1);
+      next_cycle();
+    end
+    for (int unsigned word = EXPECT_GATE; word < DEPTH; word += EXPECT_GATE) begin
+      issue_write(ADDR_W'(word - 1), random_word(), random_word());
+      next_cycle();
+      issue_write(ADDR_W'(word), random_word(), random_word());
+      issue_read(ADDR_W'(word - 1));
+      next_cycle();
+      issue_read(ADDR_W'(word));
+      next_cycle();
+    end
+  endtask
+
+  // Four writes in a row to one word, each with its own mask, then a read of the word and
+  // of its neighbours. With collide set, the word is also read in each of those cycles.
+  task automatic repeated_writes(int unsigned word);
+    for (int unsigned count = 0; count < 4; count++) begin
+      if (collide) issue_read(ADDR_W'(word));
+      issue_write(ADDR_W'(word), random_word(), random_mask());
+      next_cycle();
+    end
+    issue_read(ADDR_W'(word));
+    next_cycle();
+    if (word > 0) begin
+      issue_read(ADDR_W'(word - 1));
+      next_cycle();
+    end
+    if (word + 1 < DEPTH) begin
+      issue_read(ADDR_W'(word + 1));
+      next_cycle();
+    end
+  endtask
+
+  // A read of a word in the cycle that writes another word of the same group, whose clock
+  // then runs, or the word itself when collide is set.
+  task automatic group_neighbour_reads();
+    for (int unsigned count = 0; count < 4 * DEPTH; count++) begin
+      int unsigned write_word = next_random() % DEPTH;
+      int unsigned read_word = write_word - write_word % EXPECT_GATE + next_random() % EXPECT_GATE;
+      if (read_word < DEPTH && (read_word != write_word || collide)) begin
+        issue_read(ADDR_W'(read_word));
+      end
+      issue_write(ADDR_W'(write_word), random_word(), random_mask());
+      next_cycle();
+    end
+  endtask
+
+  task automatic directed_sequences();
+    int unsigned words[$] = '{0, DEPTH - 1, DEPTH / 2};
+    if (EXPECT_GATE < DEPTH) words.push_back(EXPECT_GATE - 1);
+    if (EXPECT_GATE < DEPTH) words.push_back(EXPECT_GATE);
+    if (!EXPECT_MACRO) boundary_writes();
+    foreach (words[index]) repeated_writes(words[index]);
+    if (!EXPECT_MACRO && DEPTH > 1) group_neighbour_reads();
   endtask
 
   // TRAFFIC
@@ -132,16 +242,32 @@ module ram_2p_harness #(
     if (!$value$plusargs("write_pct=%d", write_pct)) write_pct = 50;
     if (!$value$plusargs("mask=%s", mask_mode)) mask_mode = "random";
     fill = $test$plusargs("fill");
+    directed = $test$plusargs("directed");
+
+    // The read data of a flop array in a cycle that writes the same word is the word before
+    // the write. A macro leaves it undefined.
+    collide = $test$plusargs("collide") && !EXPECT_MACRO;
+    if (collide) g_dut.u_dut.u_ram_checker.collision_waived = 1'b1;
+    gate_pulses = 0;
+    writes_issued = 0;
     rng_state = seed * 32'h9E37_79B9 + INSTANCE * 32'h85EB_CA6B + 1;
     for (int unsigned addr = 0; addr < DEPTH; addr++) golden_known[addr] = '0;
 
     // MAPPING
-    if (u_dut.USE_MACRO != EXPECT_MACRO || (EXPECT_MACRO && (u_dut.MACRO_DEPTH != EXPECT_DEPTH ||
-        u_dut.MACRO_WIDTH != EXPECT_WIDTH || u_dut.MACRO_COUNT != EXPECT_COUNT))) begin
+    if (g_dut.u_dut.USE_MACRO != EXPECT_MACRO || (EXPECT_MACRO && (g_dut.u_dut.MACRO_DEPTH !=
+        EXPECT_DEPTH || g_dut.u_dut.MACRO_WIDTH != EXPECT_WIDTH ||
+        g_dut.u_dut.MACRO_COUNT != EXPECT_COUNT))) begin
       errors_o++;
       $display("%m: %0dx%0d mapped to macro %0d, %0dx%0d, %0d macros; expected %0d, %0dx%0d, %0d",
-               DEPTH, WIDTH, u_dut.USE_MACRO, u_dut.MACRO_DEPTH, u_dut.MACRO_WIDTH,
-               u_dut.MACRO_COUNT, EXPECT_MACRO, EXPECT_DEPTH, EXPECT_WIDTH, EXPECT_COUNT);
+               DEPTH, WIDTH, g_dut.u_dut.USE_MACRO, g_dut.u_dut.MACRO_DEPTH,
+               g_dut.u_dut.MACRO_WIDTH, g_dut.u_dut.MACRO_COUNT, EXPECT_MACRO, EXPECT_DEPTH,
+               EXPECT_WIDTH, EXPECT_COUNT);
+    end
+    if (!EXPECT_MACRO && (g_dut.u_dut.GATE_WORDS != EXPECT_GATE ||
+        g_dut.u_dut.GATE_COUNT != GATE_COUNT)) begin
+      errors_o++;
+      $display("%m: %0dx%0d has %0d clock gates of %0d words; expected %0d of %0d", DEPTH, WIDTH,
+               g_dut.u_dut.GATE_COUNT, g_dut.u_dut.GATE_WORDS, GATE_COUNT, EXPECT_GATE);
     end
 
     idle_ports();
@@ -155,6 +281,8 @@ module ram_2p_harness #(
       end
     end
 
+    if (directed) directed_sequences();
+
     for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
       logic [ADDR_W-1:0] read_addr;
       logic [ADDR_W-1:0] write_addr;
@@ -162,13 +290,11 @@ module ram_2p_harness #(
       idle_ports();
       read_addr  = random_addr();
       write_addr = random_addr();
-      if (next_random() % 100 < read_pct) begin
-        issue_read(read_addr);
-        expect_data  = golden[read_addr];
-        expect_known = golden_known[read_addr];
-      end
+      if (next_random() % 100 < read_pct) issue_read(read_addr);
       if (next_random() % 100 < write_pct) begin
-        if (rd_en && write_addr == read_addr) write_addr = ADDR_W'((32'(write_addr) + 1) % DEPTH);
+        if (rd_en && write_addr == read_addr && !collide) begin
+          write_addr = ADDR_W'((32'(write_addr) + 1) % DEPTH);
+        end
         issue_write(write_addr, random_word(), random_mask());
       end
       @(negedge clk_i);
@@ -181,8 +307,14 @@ module ram_2p_harness #(
       @(negedge clk_i);
     end
 
-    $display("%m: %0dx%0d, %0d reads, %0d bit checks, %0d errors", DEPTH, WIDTH, reads_checked,
-             bits_checked, errors_o);
+    if (!EXPECT_MACRO && gate_pulses != writes_issued) begin
+      errors_o++;
+      $display("%m: %0d word clock pulses for %0d writes", gate_pulses, writes_issued);
+    end
+
+    $display(
+        "%m: %0dx%0d, %0d reads, %0d bit checks, %0d writes, %0d word clock pulses, %0d errors",
+        DEPTH, WIDTH, reads_checked, bits_checked, writes_issued, gate_pulses, errors_o);
     if (bits_checked == 0) begin
       errors_o++;
       $display("%m: no read data was checked");
