@@ -2,10 +2,11 @@
 module kfec_ram_2p #(
     parameter  int unsigned DEPTH      = 64,
     parameter  int unsigned WIDTH      = 8,
-    // A clock gate draws about two thirds of a flop's clock-pin energy in every cycle and
-    // takes half a flop's area. Words narrower than 8 bits share a gate, so that its own
-    // load stays under a tenth of the clock load it switches off.
-    parameter  int unsigned GATE_WORDS = 1 << $clog2((8 + WIDTH - 1) / WIDTH),  // a power of two
+    // Every gate's clock pin switches in every cycle, at about two thirds of a flop's clock
+    // load, and a write clocks the whole group. With a write in every cycle the clock load of
+    // 2 DEPTH / (3 GATE_WORDS) + GATE_WORDS WIDTH flops is least at GATE_WORDS near
+    // sqrt(2 DEPTH / (3 WIDTH)), so the default is a power of two near that.
+    parameter  int unsigned GATE_WORDS = 1 << ($clog2(2 * DEPTH / (3 * WIDTH) + 1) / 2),
     localparam int unsigned ADDR_W     = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,

@@ -17,7 +17,7 @@ module kfec_ram_checker #(
     input logic [      WIDTH-1:0] wr_mask_i,
     input logic [MACRO_COUNT-1:0] macro_rd_enable_i,
     input logic [MACRO_COUNT-1:0] macro_wr_enable_i,
-    input logic [ GATE_COUNT-1:0] gate_clk_i
+    input logic [ GATE_COUNT-1:0] gate_enable_i
 );
 
   localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(DEPTH - 1);
@@ -91,54 +91,20 @@ module kfec_ram_checker #(
   else $error("SRAM macro write enables do not match the access");
 
   // WORD GATES
-  // A flop array has a gated clock per group of words, which must pulse at exactly the
-  // edges that write one of its words. Each gated clock toggles a flag of its own, and the
-  // flag is compared at the falling edges of the RAM clock, when no clock moves. The check
-  // starts a cycle after the others, once the flag has been seen at one falling edge.
+  // A flop array has a clock gate per group of GATE_WORDS words, a power of two, and the
+  // gate must be enabled in exactly the cycles that write one of its words. That the gate
+  // then passes exactly the next rising edge is checked in the clock gate's own testbench.
   if (WORD_GATES) begin : g_word_gates
-    bit gate_checks_on = 1'b0;
+    logic [GATE_COUNT-1:0] group_written;
 
-    initial begin
-      @(posedge clk_i);
-      @(negedge clk_i);
-      @(negedge clk_i);
-      gate_checks_on = 1'b1;
+    always_comb begin
+      group_written = '0;
+      if (wr_en_i) group_written[32'(wr_addr_i)>>$clog2(GATE_WORDS)] = 1'b1;
     end
 
-    for (genvar group = 0; group < GATE_COUNT; group++) begin : g_group
-      localparam int unsigned FIRST = group * GATE_WORDS;
-      localparam int unsigned LAST = (FIRST + GATE_WORDS < DEPTH) ? FIRST + GATE_WORDS - 1
-          : DEPTH - 1;
-
-      logic group_written;
-      logic written_q;  // the last rising edge wrote the group
-      bit   pulse_flag;  // toggled by each pulse of the group's clock
-      bit   pulse_seen;  // the flag at the last falling edge
-
-      always_comb begin
-        group_written = 1'b0;
-        for (int unsigned word = FIRST; word <= LAST; word++) begin
-          if (wr_en_i && wr_addr_i == ADDR_W'(word)) group_written = 1'b1;
-        end
-      end
-
-      always_ff @(posedge clk_i) begin
-        written_q <= group_written;
-      end
-
-      always_ff @(posedge gate_clk_i[group]) begin
-        pulse_flag <= !pulse_flag;
-      end
-
-      always_ff @(negedge clk_i) begin
-        pulse_seen <= pulse_flag;
-      end
-
-      a_gate_open :
-      assert property (@(negedge clk_i) disable iff (!gate_checks_on)
-        (pulse_flag != pulse_seen) == written_q)
-      else $error("clock gate of words %0d to %0d does not follow their writes", FIRST, LAST);
-    end
+    a_gate_enable :
+    assert property (@(posedge clk_i) disable iff (!checks_on) gate_enable_i == group_written)
+    else $error("word clock gates enabled %h for writes to %h", gate_enable_i, group_written);
   end
 
 endmodule
@@ -160,7 +126,7 @@ bind kfec_ram_2p kfec_ram_checker #(
     .wr_mask_i        (wr_mask_i),
     .macro_rd_enable_i(macro_rd_enable),
     .macro_wr_enable_i(macro_wr_enable),
-    .gate_clk_i       (gate_clk)
+    .gate_enable_i    (gate_enable)
 );
 
 bind kfec_ram_1p kfec_ram_checker #(
@@ -180,5 +146,5 @@ bind kfec_ram_1p kfec_ram_checker #(
     .wr_mask_i        (wr_mask_i),
     .macro_rd_enable_i(macro_enable & {MACRO_COUNT{!we_i}}),
     .macro_wr_enable_i(macro_enable & {MACRO_COUNT{we_i}}),
-    .gate_clk_i       (gate_clk)
+    .gate_enable_i    (gate_enable)
 );

@@ -58,15 +58,38 @@ module ram_2p_harness #(
   end
 
   // GATED CLOCK PULSES
-  // Every write of a flop array must pulse one word clock, and nothing else may.
+  // The rising edge that takes a write of a flop array must pulse the word clock of the
+  // written group, and no other. Pulses are gathered per group and compared at the falling
+  // edge with the write seen at the rising edge.
   localparam int unsigned GATE_COUNT = (DEPTH + EXPECT_GATE - 1) / EXPECT_GATE;
 
-  int unsigned gate_pulses;
-  int unsigned writes_issued;
+  int unsigned                  gate_pulses;
+  int unsigned                  writes_issued;
+  logic        [GATE_COUNT-1:0] group_pulsed;
+  logic        [GATE_COUNT-1:0] group_written;
 
   if (!EXPECT_MACRO) begin : g_pulses
     for (genvar group = 0; group < GATE_COUNT; group++) begin : g_group
-      always @(posedge g_dut.u_dut.gate_clk[group]) gate_pulses++;
+      always @(posedge g_dut.u_dut.gate_clk[group]) begin
+        group_pulsed[group] = 1'b1;
+        gate_pulses++;
+      end
+    end
+
+    always @(posedge clk_i) begin
+      group_written = '0;
+      if (wr_en) group_written[32'(wr_addr)/EXPECT_GATE] = 1'b1;
+    end
+
+    always @(negedge clk_i) begin
+      if (group_pulsed != group_written) begin
+        errors_o++;
+        if (errors_o <= 10) begin
+          $display("%m: word clocks pulsed %h for a write to %h at %0t", group_pulsed,
+                   group_written, $time);
+        end
+      end
+      group_pulsed = '0;
     end
   end
 
@@ -250,6 +273,8 @@ module ram_2p_harness #(
     if (collide) g_dut.u_dut.u_ram_checker.collision_waived = 1'b1;
     gate_pulses = 0;
     writes_issued = 0;
+    group_pulsed = '0;
+    group_written = '0;
     rng_state = seed * 32'h9E37_79B9 + INSTANCE * 32'h85EB_CA6B + 1;
     for (int unsigned addr = 0; addr < DEPTH; addr++) golden_known[addr] = '0;
 

@@ -6,8 +6,8 @@ module tb_wrappers;
   // macro depth, macro width, words per macro row and macro count, then the words per
   // clock gate asked for (0 for the default) and those a flop array must use. Together
   // the rows select every macro shape that the wrappers can pick, and flop arrays with
-  // one word per gate, narrow words grouped by default, groups asked for, a last group
-  // cut short by the depth and a group wider than the array.
+  // one word per gate, words grouped by default, groups asked for, a last group cut short
+  // by the depth and a group wider than the array.
   typedef struct packed {
     int unsigned depth;
     int unsigned width;
@@ -25,15 +25,15 @@ module tb_wrappers;
   localparam int unsigned HARNESS_COUNT = RAM_2P_COUNT + RAM_1P_COUNT + 1;
 
   localparam ram_config_t RAM_2P_CONFIGS[RAM_2P_COUNT] = '{
-      '{64, 8, 0, 0, 0, 1, 1, 0, 1},
-      '{100, 13, 0, 0, 0, 1, 1, 0, 1},
+      '{64, 8, 0, 0, 0, 1, 1, 0, 2},
+      '{100, 13, 0, 0, 0, 1, 1, 0, 2},
       '{32, 124, 0, 0, 0, 1, 1, 0, 1},
       '{32, 124, 0, 0, 0, 1, 1, 4, 4},
       '{37, 3, 0, 0, 0, 1, 1, 0, 4},
       '{40, 5, 0, 0, 0, 1, 1, 0, 2},
       '{16, 64, 0, 0, 0, 1, 1, 2, 2},
-      '{386, 8, 0, 0, 0, 1, 1, 0, 1},
-      '{5, 1, 0, 0, 0, 1, 1, 0, 8},
+      '{386, 8, 0, 0, 0, 1, 1, 0, 8},
+      '{5, 1, 0, 0, 0, 1, 1, 8, 8},
       '{3072, 6, 1, 512, 8, 1, 6, 0, 1},
       '{96, 80, 1, 256, 32, 1, 3, 0, 1},
       '{1200, 40, 1, 512, 16, 1, 9, 0, 1},
@@ -45,10 +45,10 @@ module tb_wrappers;
   };
 
   localparam ram_config_t RAM_1P_CONFIGS[RAM_1P_COUNT] = '{
-      '{200, 16, 0, 0, 0, 1, 1, 0, 1},
+      '{200, 16, 0, 0, 0, 1, 1, 0, 4},
       '{32, 124, 0, 0, 0, 1, 1, 0, 1},
       '{32, 124, 0, 0, 0, 1, 1, 8, 8},
-      '{33, 1, 0, 0, 0, 1, 1, 0, 8},
+      '{33, 1, 0, 0, 0, 1, 1, 0, 4},
       '{24, 7, 0, 0, 0, 1, 1, 0, 2},
       '{12, 20, 0, 0, 0, 1, 1, 4, 4},
       '{6144, 1, 1, 512, 16, 16, 1, 0, 1},
