@@ -137,17 +137,17 @@ module kfec_ram_1p #(
   logic wr_access;
   logic [MACRO_COUNT-1:0] macro_enable;
   logic [GATE_COUNT-1:0] gate_enable;
-  logic [GATE_COUNT-1:0] gate_clk;
 
   assign rd_access = en_i && !we_i;
   assign wr_access = en_i && we_i;
 
   if (!USE_MACRO) begin : g_flop
 
-    logic [ WIDTH-1:0] memory    [DEPTH];
-    logic [ADDR_W-1:0] wr_group;
-    logic [ADDR_W-1:0] wr_offset;
-    logic [ WIDTH-1:0] rd_data_q;
+    logic [GATE_COUNT-1:0] gate_clk;
+    logic [     WIDTH-1:0] memory    [DEPTH];
+    logic [    ADDR_W-1:0] wr_group;
+    logic [    ADDR_W-1:0] wr_offset;
+    logic [     WIDTH-1:0] rd_data_q;
 
     assign wr_offset = addr_i & ADDR_W'(GATE_WORDS - 1);
 
@@ -208,7 +208,6 @@ module kfec_ram_1p #(
     logic [    FOLDED_W-1:0]               rd_row_data;
 
     assign gate_enable = '0;
-    assign gate_clk    = '0;
 
     // ADDRESS DECODE
     if (TILES_DEEP > 1) begin : g_tile_decode

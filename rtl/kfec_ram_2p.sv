@@ -103,14 +103,14 @@ module kfec_ram_2p #(
   logic [MACRO_COUNT-1:0] macro_rd_enable;
   logic [MACRO_COUNT-1:0] macro_wr_enable;
   logic [ GATE_COUNT-1:0] gate_enable;
-  logic [ GATE_COUNT-1:0] gate_clk;
 
   if (!USE_MACRO) begin : g_flop
 
-    logic [ WIDTH-1:0] memory    [DEPTH];
-    logic [ADDR_W-1:0] wr_group;
-    logic [ADDR_W-1:0] wr_offset;
-    logic [ WIDTH-1:0] rd_data_q;
+    logic [GATE_COUNT-1:0] gate_clk;
+    logic [     WIDTH-1:0] memory    [DEPTH];
+    logic [    ADDR_W-1:0] wr_group;
+    logic [    ADDR_W-1:0] wr_offset;
+    logic [     WIDTH-1:0] rd_data_q;
 
     assign wr_offset = wr_addr_i & ADDR_W'(GATE_WORDS - 1);
 
@@ -173,7 +173,6 @@ module kfec_ram_2p #(
     logic [       WIDTH-1:0]               rd_data;
 
     assign gate_enable = '0;
-    assign gate_clk    = '0;
 
     // ADDRESS DECODE
     if (TILES_DEEP > 1) begin : g_tile_decode

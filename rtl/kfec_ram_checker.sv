@@ -94,18 +94,17 @@ module kfec_ram_checker #(
   // A flop array has a clock gate per group of GATE_WORDS words, a power of two, and the
   // gate must be enabled in exactly the cycles that write one of its words. That the gate
   // then passes exactly the next rising edge is checked in the clock gate's own testbench.
-  if (WORD_GATES) begin : g_word_gates
-    logic [GATE_COUNT-1:0] group_written;
+  // A macro array has no gate.
+  logic [GATE_COUNT-1:0] group_written;
 
-    always_comb begin
-      group_written = '0;
-      if (wr_en_i) group_written[32'(wr_addr_i)>>$clog2(GATE_WORDS)] = 1'b1;
-    end
-
-    a_gate_enable :
-    assert property (@(posedge clk_i) disable iff (!checks_on) gate_enable_i == group_written)
-    else $error("word clock gates enabled %h for writes to %h", gate_enable_i, group_written);
+  always_comb begin
+    group_written = '0;
+    if (WORD_GATES && wr_en_i) group_written[32'(wr_addr_i)>>$clog2(GATE_WORDS)] = 1'b1;
   end
+
+  a_gate_enable :
+  assert property (@(posedge clk_i) disable iff (!checks_on) gate_enable_i == group_written)
+  else $error("word clock gates enabled %h for writes to %h", gate_enable_i, group_written);
 
 endmodule
 

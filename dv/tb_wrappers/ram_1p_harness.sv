@@ -68,7 +68,7 @@ module ram_1p_harness #(
 
   if (!EXPECT_MACRO) begin : g_pulses
     for (genvar group = 0; group < GATE_COUNT; group++) begin : g_group
-      always @(posedge g_dut.u_dut.gate_clk[group]) begin
+      always @(posedge g_dut.u_dut.g_flop.gate_clk[group]) begin
         group_pulsed[group] = 1'b1;
         gate_pulses++;
       end
