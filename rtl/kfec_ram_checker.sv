@@ -4,6 +4,9 @@ module kfec_ram_checker #(
     parameter  int unsigned WIDTH       = 8,
     parameter  int unsigned MACRO_COUNT = 1,
     parameter  int unsigned MACRO_ROW   = 0,
+    parameter  bit          WORD_GATES  = 1'b0,
+    parameter  int unsigned GATE_WORDS  = 1,
+    parameter  int unsigned GATE_COUNT  = 1,
     localparam int unsigned ADDR_W      = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic                   clk_i,
@@ -13,7 +16,8 @@ module kfec_ram_checker #(
     input logic [     ADDR_W-1:0] wr_addr_i,
     input logic [      WIDTH-1:0] wr_mask_i,
     input logic [MACRO_COUNT-1:0] macro_rd_enable_i,
-    input logic [MACRO_COUNT-1:0] macro_wr_enable_i
+    input logic [MACRO_COUNT-1:0] macro_wr_enable_i,
+    input logic [ GATE_COUNT-1:0] gate_enable_i
 );
 
   localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(DEPTH - 1);
@@ -86,13 +90,32 @@ module kfec_ram_checker #(
   ) == (wr_en_i ? MACRO_ROW : 0))
   else $error("SRAM macro write enables do not match the access");
 
+  // WORD GATES
+  // A flop array has a clock gate per group of GATE_WORDS words, a power of two, and the
+  // gate must be enabled in exactly the cycles that write one of its words. That the gate
+  // then passes exactly the next rising edge is checked in the clock gate's own testbench.
+  // A macro array has no gate.
+  logic [GATE_COUNT-1:0] group_written;
+
+  always_comb begin
+    group_written = '0;
+    if (WORD_GATES && wr_en_i) group_written[32'(wr_addr_i)>>$clog2(GATE_WORDS)] = 1'b1;
+  end
+
+  a_gate_enable :
+  assert property (@(posedge clk_i) disable iff (!checks_on) gate_enable_i == group_written)
+  else $error("word clock gates enabled %h for writes to %h", gate_enable_i, group_written);
+
 endmodule
 
 bind kfec_ram_2p kfec_ram_checker #(
     .DEPTH      (DEPTH),
     .WIDTH      (WIDTH),
     .MACRO_COUNT(MACRO_COUNT),
-    .MACRO_ROW  (MACRO_ROW)
+    .MACRO_ROW  (MACRO_ROW),
+    .WORD_GATES (!USE_MACRO),
+    .GATE_WORDS (GATE_WORDS),
+    .GATE_COUNT (GATE_COUNT)
 ) u_ram_checker (
     .clk_i            (clk_i),
     .rd_en_i          (rd_en_i),
@@ -101,14 +124,18 @@ bind kfec_ram_2p kfec_ram_checker #(
     .wr_addr_i        (wr_addr_i),
     .wr_mask_i        (wr_mask_i),
     .macro_rd_enable_i(macro_rd_enable),
-    .macro_wr_enable_i(macro_wr_enable)
+    .macro_wr_enable_i(macro_wr_enable),
+    .gate_enable_i    (gate_enable)
 );
 
 bind kfec_ram_1p kfec_ram_checker #(
     .DEPTH      (DEPTH),
     .WIDTH      (WIDTH),
     .MACRO_COUNT(MACRO_COUNT),
-    .MACRO_ROW  (MACRO_ROW)
+    .MACRO_ROW  (MACRO_ROW),
+    .WORD_GATES (!USE_MACRO),
+    .GATE_WORDS (GATE_WORDS),
+    .GATE_COUNT (GATE_COUNT)
 ) u_ram_checker (
     .clk_i            (clk_i),
     .rd_en_i          (rd_access),
@@ -117,5 +144,6 @@ bind kfec_ram_1p kfec_ram_checker #(
     .wr_addr_i        (addr_i),
     .wr_mask_i        (wr_mask_i),
     .macro_rd_enable_i(macro_enable & {MACRO_COUNT{!we_i}}),
-    .macro_wr_enable_i(macro_enable & {MACRO_COUNT{we_i}})
+    .macro_wr_enable_i(macro_enable & {MACRO_COUNT{we_i}}),
+    .gate_enable_i    (gate_enable)
 );
