@@ -3,43 +3,25 @@ module kfec_llr_buf
   import kfec_pkg::*;
   import kfec_turbo_pkg::PAIR;
 #(
-    parameter  int unsigned MAX_K        = K_MAX,
-    localparam int unsigned TAIL_INDEX_W = $clog2(TAIL_LLRS)
+    parameter int unsigned MAX_K = K_MAX
 ) (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
     // loader side
-    output logic [             1:0]                   llr_ldr_free_o,
-    input  logic                                      ldr_llr_half_i,
-    input  logic [   LLR_BANKS-1:0]                   ldr_llr_sys_wr_en_i,
-    input  logic [   LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_sys_wr_offset_i,
-    input  logic [   LLR_BANKS-1:0][       LLR_W-1:0] ldr_llr_sys_wr_data_i,
-    input  logic [   LLR_BANKS-1:0]                   ldr_llr_sys_rd_en_i,
-    input  logic [   LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_sys_rd_offset_i,
-    output logic [   LLR_BANKS-1:0][       LLR_W-1:0] llr_ldr_sys_rd_data_o,
-    input  logic [   LLR_BANKS-1:0]                   ldr_llr_par_wr_en_i,
-    input  logic [   LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_par_wr_offset_i,
-    input  logic [   LLR_BANKS-1:0][     2*LLR_W-1:0] ldr_llr_par_wr_data_i,
-    input  logic [   LLR_BANKS-1:0][             1:0] ldr_llr_par_wr_mask_i,
-    input  logic [   LLR_BANKS-1:0]                   ldr_llr_par_rd_en_i,
-    input  logic [   LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_par_rd_offset_i,
-    output logic [   LLR_BANKS-1:0][     2*LLR_W-1:0] llr_ldr_par_rd_data_o,
-    input  logic [        PAIR-1:0]                   ldr_llr_tail_wr_en_i,
-    input  logic [        PAIR-1:0][TAIL_INDEX_W-1:0] ldr_llr_tail_wr_index_i,
-    input  logic [        PAIR-1:0][       LLR_W-1:0] ldr_llr_tail_wr_data_i,
-    output logic [   TAIL_LLRS-1:0][       LLR_W-1:0] llr_ldr_tail_o,
+    input  kfec_llr_req_t                                      ldr_llr_req_i,
+    output kfec_llr_rsp_t                                      llr_ldr_rsp_o,
     // decoder side
-    input  logic                                      dec_llr_claim_i,
-    input  logic                                      dec_llr_claim_half_i,
-    input  logic                                      dec_llr_release_i,
-    input  logic                                      dec_llr_release_half_i,
-    input  logic                                      dec_llr_rd_en_i,
-    input  logic                                      dec_llr_rd_half_i,
-    input  logic [        PAIR-1:0][LLR_OFFSET_W-1:0] dec_llr_rd_sys_offset_i,
-    input  logic [LLR_OFFSET_W-1:0]                   dec_llr_rd_par_offset_i,
-    output logic [   LLR_BANKS-1:0][       LLR_W-1:0] llr_dec_rd_sys_data_o,
-    output logic [   LLR_BANKS-1:0][     2*LLR_W-1:0] llr_dec_rd_par_data_o,
-    output logic [   TAIL_LLRS-1:0][       LLR_W-1:0] llr_dec_tail_o
+    input  logic                                               dec_llr_claim_i,
+    input  logic                                               dec_llr_claim_half_i,
+    input  logic                                               dec_llr_release_i,
+    input  logic                                               dec_llr_release_half_i,
+    input  logic                                               dec_llr_rd_en_i,
+    input  logic                                               dec_llr_rd_half_i,
+    input  logic          [        PAIR-1:0][LLR_OFFSET_W-1:0] dec_llr_rd_sys_offset_i,
+    input  logic          [LLR_OFFSET_W-1:0]                   dec_llr_rd_par_offset_i,
+    output logic          [   LLR_BANKS-1:0][       LLR_W-1:0] llr_dec_rd_sys_data_o,
+    output logic          [   LLR_BANKS-1:0][     2*LLR_W-1:0] llr_dec_rd_par_data_o,
+    output logic          [   TAIL_LLRS-1:0][       LLR_W-1:0] llr_dec_tail_o
 );
 
   // Banks hold a quarter of the larger of the turbo and the convolutional maximum K, so a
@@ -93,13 +75,15 @@ module kfec_llr_buf
     end
   end
 
-  assign llr_ldr_free_o = ~dec_owned_q;
+  assign llr_ldr_rsp_o.free = ~dec_owned_q;
 
   // PORT STEERING
   // Each half is read by its owner only, so the owner flag selects the read port.
   always_comb begin
     for (int unsigned j = 0; j < LLR_BANKS; j++) begin
-      par_wr_mask[j] = {{LLR_W{ldr_llr_par_wr_mask_i[j][1]}}, {LLR_W{ldr_llr_par_wr_mask_i[j][0]}}};
+      par_wr_mask[j] = {
+        {LLR_W{ldr_llr_req_i.par_wr_mask[j][1]}}, {LLR_W{ldr_llr_req_i.par_wr_mask[j][0]}}
+      };
     end
   end
 
@@ -107,7 +91,7 @@ module kfec_llr_buf
     for (int unsigned h = 0; h < 2; h++) begin
       logic ldr_here;
       logic dec_here;
-      ldr_here = (ldr_llr_half_i == h[0]);
+      ldr_here = (ldr_llr_req_i.half == h[0]);
       dec_here = dec_llr_rd_en_i && (dec_llr_rd_half_i == h[0]);
       for (int unsigned j = 0; j < LLR_BANKS; j++) begin
         if (dec_owned_q[h]) begin
@@ -116,13 +100,13 @@ module kfec_llr_buf
           sys_rd_addr[h][j] = dec_llr_rd_sys_offset_i[j%PAIR][BANK_AW-1:0];
           par_rd_addr[h][j] = dec_llr_rd_par_offset_i[BANK_AW-1:0];
         end else begin
-          sys_rd_en[h][j]   = ldr_here && ldr_llr_sys_rd_en_i[j];
-          par_rd_en[h][j]   = ldr_here && ldr_llr_par_rd_en_i[j];
-          sys_rd_addr[h][j] = ldr_llr_sys_rd_offset_i[j][BANK_AW-1:0];
-          par_rd_addr[h][j] = ldr_llr_par_rd_offset_i[j][BANK_AW-1:0];
+          sys_rd_en[h][j]   = ldr_here && ldr_llr_req_i.sys_rd_en[j];
+          par_rd_en[h][j]   = ldr_here && ldr_llr_req_i.par_rd_en[j];
+          sys_rd_addr[h][j] = ldr_llr_req_i.sys_rd_offset[j][BANK_AW-1:0];
+          par_rd_addr[h][j] = ldr_llr_req_i.par_rd_offset[j][BANK_AW-1:0];
         end
-        sys_wr_en[h][j] = ldr_here && ldr_llr_sys_wr_en_i[j];
-        par_wr_en[h][j] = ldr_here && ldr_llr_par_wr_en_i[j];
+        sys_wr_en[h][j] = ldr_here && ldr_llr_req_i.sys_wr_en[j];
+        par_wr_en[h][j] = ldr_here && ldr_llr_req_i.par_wr_en[j];
       end
     end
   end
@@ -139,8 +123,8 @@ module kfec_llr_buf
           .rd_addr_i(sys_rd_addr[h][j]),
           .rd_data_o(sys_rd_data[h][j]),
           .wr_en_i  (sys_wr_en[h][j]),
-          .wr_addr_i(ldr_llr_sys_wr_offset_i[j][BANK_AW-1:0]),
-          .wr_data_i(ldr_llr_sys_wr_data_i[j]),
+          .wr_addr_i(ldr_llr_req_i.sys_wr_offset[j][BANK_AW-1:0]),
+          .wr_data_i(ldr_llr_req_i.sys_wr_data[j]),
           .wr_mask_i({LLR_W{1'b1}})
       );
 
@@ -153,8 +137,8 @@ module kfec_llr_buf
           .rd_addr_i(par_rd_addr[h][j]),
           .rd_data_o(par_rd_data[h][j]),
           .wr_en_i  (par_wr_en[h][j]),
-          .wr_addr_i(ldr_llr_par_wr_offset_i[j][BANK_AW-1:0]),
-          .wr_data_i(ldr_llr_par_wr_data_i[j]),
+          .wr_addr_i(ldr_llr_req_i.par_wr_offset[j][BANK_AW-1:0]),
+          .wr_data_i(ldr_llr_req_i.par_wr_data[j]),
           .wr_mask_i(par_wr_mask[j])
       );
     end
@@ -164,17 +148,17 @@ module kfec_llr_buf
   always_ff @(posedge clk_i) begin
     for (int unsigned h = 0; h < 2; h++) begin
       for (int unsigned i = 0; i < TAIL_LLRS; i++) begin
-        for (int unsigned p = 0; p < PAIR; p++) begin
-          if (ldr_llr_tail_wr_en_i[p] && (ldr_llr_half_i == h[0])
-              && (ldr_llr_tail_wr_index_i[p] == TAIL_INDEX_W'(i))) begin
-            tail_q[h][i] <= ldr_llr_tail_wr_data_i[p];
+        for (int unsigned p = 0; p < LLR_TAIL_PORTS; p++) begin
+          if (ldr_llr_req_i.tail_wr_en[p] && (ldr_llr_req_i.half == h[0])
+              && (ldr_llr_req_i.tail_wr_index[p] == TAIL_INDEX_W'(i))) begin
+            tail_q[h][i] <= ldr_llr_req_i.tail_wr_data[p];
           end
         end
       end
     end
   end
 
-  assign llr_ldr_tail_o = tail_q[ldr_llr_half_i];
+  assign llr_ldr_rsp_o.tail = tail_q[ldr_llr_req_i.half];
   assign llr_dec_tail_o = tail_q[dec_llr_rd_half_i];
 
   // LOADER READ DATA
@@ -184,14 +168,14 @@ module kfec_llr_buf
       ldr_sys_rd_valid_q <= '0;
       ldr_par_rd_valid_q <= '0;
     end else begin
-      ldr_sys_rd_valid_q <= ldr_llr_sys_rd_en_i;
-      ldr_par_rd_valid_q <= ldr_llr_par_rd_en_i;
+      ldr_sys_rd_valid_q <= ldr_llr_req_i.sys_rd_en;
+      ldr_par_rd_valid_q <= ldr_llr_req_i.par_rd_en;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if ((|ldr_llr_sys_rd_en_i) || (|ldr_llr_par_rd_en_i)) begin
-      ldr_rd_half_q <= ldr_llr_half_i;
+    if ((|ldr_llr_req_i.sys_rd_en) || (|ldr_llr_req_i.par_rd_en)) begin
+      ldr_rd_half_q <= ldr_llr_req_i.half;
     end
   end
 
@@ -202,8 +186,8 @@ module kfec_llr_buf
     end
   end
 
-  assign llr_ldr_sys_rd_data_o = ldr_sys_data_q;
-  assign llr_ldr_par_rd_data_o = ldr_par_data_q;
+  assign llr_ldr_rsp_o.sys_rd_data = ldr_sys_data_q;
+  assign llr_ldr_rsp_o.par_rd_data = ldr_par_data_q;
 
   // DECODER READ DATA
   always_ff @(posedge clk_i or negedge rst_ni) begin

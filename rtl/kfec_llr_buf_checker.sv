@@ -3,41 +3,33 @@ module kfec_llr_buf_checker
   import kfec_pkg::*;
   import kfec_turbo_pkg::PAIR;
 #(
-    parameter  int unsigned BANK_DEPTH   = K_MAX / LLR_BANKS,
-    localparam int unsigned TAIL_INDEX_W = $clog2(TAIL_LLRS)
+    parameter int unsigned BANK_DEPTH = K_MAX / LLR_BANKS
 ) (
-    input logic                                      clk_i,
-    input logic                                      rst_ni,
-    input logic [             1:0]                   dec_owned_q,
-    input logic                                      ldr_llr_half_i,
-    input logic [   LLR_BANKS-1:0]                   ldr_llr_sys_wr_en_i,
-    input logic [   LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_sys_wr_offset_i,
-    input logic [   LLR_BANKS-1:0]                   ldr_llr_sys_rd_en_i,
-    input logic [   LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_sys_rd_offset_i,
-    input logic [   LLR_BANKS-1:0]                   ldr_llr_par_wr_en_i,
-    input logic [   LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_par_wr_offset_i,
-    input logic [   LLR_BANKS-1:0][             1:0] ldr_llr_par_wr_mask_i,
-    input logic [   LLR_BANKS-1:0]                   ldr_llr_par_rd_en_i,
-    input logic [   LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_par_rd_offset_i,
-    input logic [        PAIR-1:0]                   ldr_llr_tail_wr_en_i,
-    input logic [        PAIR-1:0][TAIL_INDEX_W-1:0] ldr_llr_tail_wr_index_i,
-    input logic                                      dec_llr_claim_i,
-    input logic                                      dec_llr_claim_half_i,
-    input logic                                      dec_llr_release_i,
-    input logic                                      dec_llr_release_half_i,
-    input logic                                      dec_llr_rd_en_i,
-    input logic                                      dec_llr_rd_half_i,
-    input logic [        PAIR-1:0][LLR_OFFSET_W-1:0] dec_llr_rd_sys_offset_i,
-    input logic [LLR_OFFSET_W-1:0]                   dec_llr_rd_par_offset_i,
-    input logic [             1:0][   LLR_BANKS-1:0] sys_rd_en,
-    input logic [             1:0][   LLR_BANKS-1:0] par_rd_en
+    input logic                                               clk_i,
+    input logic                                               rst_ni,
+    input logic          [             1:0]                   dec_owned_q,
+    // The write data of the request is not checked.
+    // verilator lint_off UNUSEDSIGNAL
+    input kfec_llr_req_t                                      ldr_llr_req_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                                               dec_llr_claim_i,
+    input logic                                               dec_llr_claim_half_i,
+    input logic                                               dec_llr_release_i,
+    input logic                                               dec_llr_release_half_i,
+    input logic                                               dec_llr_rd_en_i,
+    input logic                                               dec_llr_rd_half_i,
+    input logic          [        PAIR-1:0][LLR_OFFSET_W-1:0] dec_llr_rd_sys_offset_i,
+    input logic          [LLR_OFFSET_W-1:0]                   dec_llr_rd_par_offset_i,
+    input logic          [             1:0][   LLR_BANKS-1:0] sys_rd_en,
+    input logic          [             1:0][   LLR_BANKS-1:0] par_rd_en
 );
 
   logic ldr_writes;
   logic ldr_reads;
 
-  assign ldr_writes = (|ldr_llr_sys_wr_en_i) || (|ldr_llr_par_wr_en_i) || (|ldr_llr_tail_wr_en_i);
-  assign ldr_reads  = (|ldr_llr_sys_rd_en_i) || (|ldr_llr_par_rd_en_i);
+  assign ldr_writes = (|ldr_llr_req_i.sys_wr_en) || (|ldr_llr_req_i.par_wr_en)
+      || (|ldr_llr_req_i.tail_wr_en);
+  assign ldr_reads = (|ldr_llr_req_i.sys_rd_en) || (|ldr_llr_req_i.par_rd_en);
 
   // CHECK ENABLE
   // Flops behind an internal reset net keep their random initial values until the first
@@ -55,11 +47,11 @@ module kfec_llr_buf_checker
   a_controls_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) !$isunknown(
       {
-        ldr_llr_sys_wr_en_i,
-        ldr_llr_sys_rd_en_i,
-        ldr_llr_par_wr_en_i,
-        ldr_llr_par_rd_en_i,
-        ldr_llr_tail_wr_en_i,
+        ldr_llr_req_i.sys_wr_en,
+        ldr_llr_req_i.sys_rd_en,
+        ldr_llr_req_i.par_wr_en,
+        ldr_llr_req_i.par_rd_en,
+        ldr_llr_req_i.tail_wr_en,
         dec_llr_claim_i,
         dec_llr_release_i,
         dec_llr_rd_en_i
@@ -70,7 +62,7 @@ module kfec_llr_buf_checker
   a_loader_half_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     ldr_writes || ldr_reads |-> !$isunknown(
-      ldr_llr_half_i
+      ldr_llr_req_i.half
   ))
   else $error("loader half is unknown");
 
@@ -84,13 +76,13 @@ module kfec_llr_buf_checker
   // HALF OWNERSHIP
   a_loader_write_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    ldr_writes |-> !dec_owned_q[ldr_llr_half_i])
-  else $error("loader writes LLR half %0d owned by the decoder", ldr_llr_half_i);
+    ldr_writes |-> !dec_owned_q[ldr_llr_req_i.half])
+  else $error("loader writes LLR half %0d owned by the decoder", ldr_llr_req_i.half);
 
   a_loader_read_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    ldr_reads |-> !dec_owned_q[ldr_llr_half_i])
-  else $error("loader reads LLR half %0d owned by the decoder", ldr_llr_half_i);
+    ldr_reads |-> !dec_owned_q[ldr_llr_req_i.half])
+  else $error("loader reads LLR half %0d owned by the decoder", ldr_llr_req_i.half);
 
   a_decoder_read_owned :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
@@ -110,57 +102,58 @@ module kfec_llr_buf_checker
 
   a_no_claim_under_loader :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    dec_llr_claim_i && (ldr_writes || ldr_reads) |-> dec_llr_claim_half_i != ldr_llr_half_i)
+    dec_llr_claim_i && (ldr_writes || ldr_reads) |-> dec_llr_claim_half_i != ldr_llr_req_i.half)
   else $error("decoder claims LLR half %0d while the loader accesses it", dec_llr_claim_half_i);
 
   // TAIL WRITES
   a_tail_index :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    (!ldr_llr_tail_wr_en_i[0] || ldr_llr_tail_wr_index_i[0] < TAIL_INDEX_W'(TAIL_LLRS))
-      && (!ldr_llr_tail_wr_en_i[1] || ldr_llr_tail_wr_index_i[1] < TAIL_INDEX_W'(TAIL_LLRS)))
+    (!ldr_llr_req_i.tail_wr_en[0] || ldr_llr_req_i.tail_wr_index[0] < TAIL_INDEX_W'(TAIL_LLRS))
+      && (!ldr_llr_req_i.tail_wr_en[1]
+        || ldr_llr_req_i.tail_wr_index[1] < TAIL_INDEX_W'(TAIL_LLRS)))
   else $error("tail write index past the tail");
 
   a_tail_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    &ldr_llr_tail_wr_en_i |-> ldr_llr_tail_wr_index_i[0] != ldr_llr_tail_wr_index_i[1])
-  else $error("two tail writes to index %0d in one cycle", ldr_llr_tail_wr_index_i[0]);
+    &ldr_llr_req_i.tail_wr_en |-> ldr_llr_req_i.tail_wr_index[0] != ldr_llr_req_i.tail_wr_index[1])
+  else $error("two tail writes to index %0d in one cycle", ldr_llr_req_i.tail_wr_index[0]);
 
   for (genvar j = 0; j < LLR_BANKS; j++) begin : g_bank
     // LOADER OFFSETS
     // The RAM checker sees the same hazard per macro; this one names the loader's bank.
     a_sys_read_write_apart :
     assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-      ldr_llr_sys_rd_en_i[j] && ldr_llr_sys_wr_en_i[j] |->
-        ldr_llr_sys_rd_offset_i[j] != ldr_llr_sys_wr_offset_i[j])
+      ldr_llr_req_i.sys_rd_en[j] && ldr_llr_req_i.sys_wr_en[j] |->
+        ldr_llr_req_i.sys_rd_offset[j] != ldr_llr_req_i.sys_wr_offset[j])
     else
       $error(
           "loader reads and writes systematic bank %0d offset %0d in one cycle",
           j,
-          ldr_llr_sys_wr_offset_i[j]
+          ldr_llr_req_i.sys_wr_offset[j]
       );
 
     a_par_read_write_apart :
     assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-      ldr_llr_par_rd_en_i[j] && ldr_llr_par_wr_en_i[j] |->
-        ldr_llr_par_rd_offset_i[j] != ldr_llr_par_wr_offset_i[j])
+      ldr_llr_req_i.par_rd_en[j] && ldr_llr_req_i.par_wr_en[j] |->
+        ldr_llr_req_i.par_rd_offset[j] != ldr_llr_req_i.par_wr_offset[j])
     else
       $error(
           "loader reads and writes parity bank %0d offset %0d in one cycle",
           j,
-          ldr_llr_par_wr_offset_i[j]
+          ldr_llr_req_i.par_wr_offset[j]
       );
 
     a_offset_in_bank :
     assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-      (!ldr_llr_sys_wr_en_i[j] || 32'(ldr_llr_sys_wr_offset_i[j]) < BANK_DEPTH)
-        && (!ldr_llr_sys_rd_en_i[j] || 32'(ldr_llr_sys_rd_offset_i[j]) < BANK_DEPTH)
-        && (!ldr_llr_par_wr_en_i[j] || 32'(ldr_llr_par_wr_offset_i[j]) < BANK_DEPTH)
-        && (!ldr_llr_par_rd_en_i[j] || 32'(ldr_llr_par_rd_offset_i[j]) < BANK_DEPTH))
+      (!ldr_llr_req_i.sys_wr_en[j] || 32'(ldr_llr_req_i.sys_wr_offset[j]) < BANK_DEPTH)
+        && (!ldr_llr_req_i.sys_rd_en[j] || 32'(ldr_llr_req_i.sys_rd_offset[j]) < BANK_DEPTH)
+        && (!ldr_llr_req_i.par_wr_en[j] || 32'(ldr_llr_req_i.par_wr_offset[j]) < BANK_DEPTH)
+        && (!ldr_llr_req_i.par_rd_en[j] || 32'(ldr_llr_req_i.par_rd_offset[j]) < BANK_DEPTH))
     else $error("loader offset past the depth of bank %0d", j);
 
     a_par_mask :
     assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-      ldr_llr_par_wr_en_i[j] |-> ldr_llr_par_wr_mask_i[j] != '0)
+      ldr_llr_req_i.par_wr_en[j] |-> ldr_llr_req_i.par_wr_mask[j] != '0)
     else $error("parity write of bank %0d with an empty mask", j);
 
     // RAM READ ENABLES
@@ -171,8 +164,8 @@ module kfec_llr_buf_checker
       logic ldr_par_asks;
 
       assign dec_asks = dec_llr_rd_en_i && (dec_llr_rd_half_i == h[0]);
-      assign ldr_sys_asks = ldr_llr_sys_rd_en_i[j] && (ldr_llr_half_i == h[0]);
-      assign ldr_par_asks = ldr_llr_par_rd_en_i[j] && (ldr_llr_half_i == h[0]);
+      assign ldr_sys_asks = ldr_llr_req_i.sys_rd_en[j] && (ldr_llr_req_i.half == h[0]);
+      assign ldr_par_asks = ldr_llr_req_i.par_rd_en[j] && (ldr_llr_req_i.half == h[0]);
 
       a_sys_read_owner :
       assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
@@ -204,18 +197,7 @@ bind kfec_llr_buf kfec_llr_buf_checker #(
     .clk_i                  (clk_i),
     .rst_ni                 (rst_ni),
     .dec_owned_q            (dec_owned_q),
-    .ldr_llr_half_i         (ldr_llr_half_i),
-    .ldr_llr_sys_wr_en_i    (ldr_llr_sys_wr_en_i),
-    .ldr_llr_sys_wr_offset_i(ldr_llr_sys_wr_offset_i),
-    .ldr_llr_sys_rd_en_i    (ldr_llr_sys_rd_en_i),
-    .ldr_llr_sys_rd_offset_i(ldr_llr_sys_rd_offset_i),
-    .ldr_llr_par_wr_en_i    (ldr_llr_par_wr_en_i),
-    .ldr_llr_par_wr_offset_i(ldr_llr_par_wr_offset_i),
-    .ldr_llr_par_wr_mask_i  (ldr_llr_par_wr_mask_i),
-    .ldr_llr_par_rd_en_i    (ldr_llr_par_rd_en_i),
-    .ldr_llr_par_rd_offset_i(ldr_llr_par_rd_offset_i),
-    .ldr_llr_tail_wr_en_i   (ldr_llr_tail_wr_en_i),
-    .ldr_llr_tail_wr_index_i(ldr_llr_tail_wr_index_i),
+    .ldr_llr_req_i          (ldr_llr_req_i),
     .dec_llr_claim_i        (dec_llr_claim_i),
     .dec_llr_claim_half_i   (dec_llr_claim_half_i),
     .dec_llr_release_i      (dec_llr_release_i),

@@ -49,6 +49,36 @@ package kfec_pkg;
   // i mod 2 = b, at offset i >> 1; bank index 2 h + b.
   localparam int unsigned LLR_BANKS = 4;
   localparam int unsigned LLR_OFFSET_W = M_W - 1;  // up to K_MAX / 4
+  localparam int unsigned TAIL_INDEX_W = $clog2(TAIL_LLRS);
+  localparam int unsigned LLR_TAIL_PORTS = 2;  // tail writes per cycle
+
+  // LLR INPUT BUFFER, LOADER PORT
+  // The loader reaches one half at a time, every bank at once. Read data follows its
+  // enable by two cycles.
+  typedef struct packed {
+    logic                                        half;
+    logic [LLR_BANKS-1:0]                        sys_wr_en;
+    logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0]      sys_wr_offset;
+    logic [LLR_BANKS-1:0][LLR_W-1:0]             sys_wr_data;
+    logic [LLR_BANKS-1:0]                        sys_rd_en;
+    logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0]      sys_rd_offset;
+    logic [LLR_BANKS-1:0]                        par_wr_en;
+    logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0]      par_wr_offset;
+    logic [LLR_BANKS-1:0][2*LLR_W-1:0]           par_wr_data;    // {parity 2, parity 1}
+    logic [LLR_BANKS-1:0][1:0]                   par_wr_mask;
+    logic [LLR_BANKS-1:0]                        par_rd_en;
+    logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0]      par_rd_offset;
+    logic [LLR_TAIL_PORTS-1:0]                   tail_wr_en;
+    logic [LLR_TAIL_PORTS-1:0][TAIL_INDEX_W-1:0] tail_wr_index;
+    logic [LLR_TAIL_PORTS-1:0][LLR_W-1:0]        tail_wr_data;
+  } kfec_llr_req_t;
+
+  typedef struct packed {
+    logic [1:0]                        free;         // per half, not held by a decoder
+    logic [LLR_BANKS-1:0][LLR_W-1:0]   sys_rd_data;
+    logic [LLR_BANKS-1:0][2*LLR_W-1:0] par_rd_data;
+    logic [TAIL_LLRS-1:0][LLR_W-1:0]   tail;         // of the loader's half
+  } kfec_llr_rsp_t;
 
   // REGISTER FIELDS
   localparam int unsigned RING_LOG2_W = 4;

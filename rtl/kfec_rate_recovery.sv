@@ -2,7 +2,6 @@
 module kfec_rate_recovery
   import kfec_pkg::*;
   import kfec_rx_pkg::*;
-  import kfec_turbo_pkg::PAIR;
 #(
     parameter  int unsigned MAX_E            = E_MAX,
     localparam int unsigned STAGE_BANK_DEPTH = ((MAX_E + 1) / 2 + STAGE_LLRS - 1) / STAGE_LLRS,
@@ -42,25 +41,8 @@ module kfec_rate_recovery
     input kfec_dma_wr_done_t dma_rx_harq_wr_done_i,
     // verilator lint_on UNUSEDSIGNAL
     // LLR buffer, loader side
-    input logic [1:0] llr_ldr_free_i,
-    output logic ldr_llr_half_o,
-    output logic [LLR_BANKS-1:0] ldr_llr_sys_wr_en_o,
-    output logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_sys_wr_offset_o,
-    output logic [LLR_BANKS-1:0][LLR_W-1:0] ldr_llr_sys_wr_data_o,
-    output logic [LLR_BANKS-1:0] ldr_llr_sys_rd_en_o,
-    output logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_sys_rd_offset_o,
-    input logic [LLR_BANKS-1:0][LLR_W-1:0] llr_ldr_sys_rd_data_i,
-    output logic [LLR_BANKS-1:0] ldr_llr_par_wr_en_o,
-    output logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_par_wr_offset_o,
-    output logic [LLR_BANKS-1:0][2*LLR_W-1:0] ldr_llr_par_wr_data_o,
-    output logic [LLR_BANKS-1:0][1:0] ldr_llr_par_wr_mask_o,
-    output logic [LLR_BANKS-1:0] ldr_llr_par_rd_en_o,
-    output logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_par_rd_offset_o,
-    input logic [LLR_BANKS-1:0][2*LLR_W-1:0] llr_ldr_par_rd_data_i,
-    output logic [PAIR-1:0] ldr_llr_tail_wr_en_o,
-    output logic [PAIR-1:0][TAIL_INDEX_W-1:0] ldr_llr_tail_wr_index_o,
-    output logic [PAIR-1:0][LLR_W-1:0] ldr_llr_tail_wr_data_o,
-    input logic [TAIL_LLRS-1:0][LLR_W-1:0] llr_ldr_tail_i,
+    output kfec_llr_req_t ldr_llr_req_o,
+    input kfec_llr_rsp_t llr_ldr_rsp_i,
     // code blocks to the decoder
     output logic ldr_dec_cb_valid_o,
     input logic dec_ldr_cb_ready_i,
@@ -170,34 +152,8 @@ module kfec_rate_recovery
   logic                                                   walk_busy;
 
   // LLR BUFFER PORTS OF THE UNITS
-  logic              [  LLR_BANKS-1:0]                    walk_llr_sys_wr_en;
-  logic              [  LLR_BANKS-1:0][ LLR_OFFSET_W-1:0] walk_llr_sys_wr_offset;
-  logic              [  LLR_BANKS-1:0][        LLR_W-1:0] walk_llr_sys_wr_data;
-  logic              [  LLR_BANKS-1:0]                    walk_llr_sys_rd_en;
-  logic              [  LLR_BANKS-1:0][ LLR_OFFSET_W-1:0] walk_llr_sys_rd_offset;
-  logic              [  LLR_BANKS-1:0]                    walk_llr_par_wr_en;
-  logic              [  LLR_BANKS-1:0][ LLR_OFFSET_W-1:0] walk_llr_par_wr_offset;
-  logic              [  LLR_BANKS-1:0][      2*LLR_W-1:0] walk_llr_par_wr_data;
-  logic              [  LLR_BANKS-1:0][              1:0] walk_llr_par_wr_mask;
-  logic              [  LLR_BANKS-1:0]                    walk_llr_par_rd_en;
-  logic              [  LLR_BANKS-1:0][ LLR_OFFSET_W-1:0] walk_llr_par_rd_offset;
-  logic              [       PAIR-1:0]                    walk_llr_tail_wr_en;
-  logic              [       PAIR-1:0][ TAIL_INDEX_W-1:0] walk_llr_tail_wr_index;
-  logic              [       PAIR-1:0][        LLR_W-1:0] walk_llr_tail_wr_data;
-  logic              [  LLR_BANKS-1:0]                    harq_llr_sys_wr_en;
-  logic              [  LLR_BANKS-1:0][ LLR_OFFSET_W-1:0] harq_llr_sys_wr_offset;
-  logic              [  LLR_BANKS-1:0][        LLR_W-1:0] harq_llr_sys_wr_data;
-  logic              [  LLR_BANKS-1:0]                    harq_llr_sys_rd_en;
-  logic              [  LLR_BANKS-1:0][ LLR_OFFSET_W-1:0] harq_llr_sys_rd_offset;
-  logic              [  LLR_BANKS-1:0]                    harq_llr_par_wr_en;
-  logic              [  LLR_BANKS-1:0][ LLR_OFFSET_W-1:0] harq_llr_par_wr_offset;
-  logic              [  LLR_BANKS-1:0][      2*LLR_W-1:0] harq_llr_par_wr_data;
-  logic              [  LLR_BANKS-1:0][              1:0] harq_llr_par_wr_mask;
-  logic              [  LLR_BANKS-1:0]                    harq_llr_par_rd_en;
-  logic              [  LLR_BANKS-1:0][ LLR_OFFSET_W-1:0] harq_llr_par_rd_offset;
-  logic              [       PAIR-1:0]                    harq_llr_tail_wr_en;
-  logic              [       PAIR-1:0][ TAIL_INDEX_W-1:0] harq_llr_tail_wr_index;
-  logic              [       PAIR-1:0][        LLR_W-1:0] harq_llr_tail_wr_data;
+  kfec_llr_req_t                                          walk_llr_req;
+  kfec_llr_req_t                                          harq_llr_req;
 
   // RECORD
   logic                                                   cb_valid_q;
@@ -383,7 +339,7 @@ module kfec_rate_recovery
   assign blk_take   = (blk_state_q == BLK_IDLE) && gth_valid_q && !gth_taken_q;
   assign blk_drop   = drop_q[blk_job_q.tag] || job_kill_i[blk_job_q.tag];
   assign blk_last   = (blk_index_q == blk_job_q.c - C_W'(1));
-  assign half_ready = llr_ldr_free_i[blk_half_q] && !(cb_valid_q && (cb_q.half == blk_half_q));
+  assign half_ready = llr_ldr_rsp_i.free[blk_half_q] && !(cb_valid_q && (cb_q.half == blk_half_q));
 
   always_comb begin
     blk_state_d     = blk_state_q;
@@ -559,88 +515,60 @@ module kfec_rate_recovery
       .rx_dma_harq_wr_beat_valid_o(rx_dma_harq_wr_beat_valid_o),
       .dma_rx_harq_wr_beat_ready_i(dma_rx_harq_wr_beat_ready_i),
       .rx_dma_harq_wr_beat_o      (rx_dma_harq_wr_beat_o),
-      .harq_llr_sys_wr_en_o       (harq_llr_sys_wr_en),
-      .harq_llr_sys_wr_offset_o   (harq_llr_sys_wr_offset),
-      .harq_llr_sys_wr_data_o     (harq_llr_sys_wr_data),
-      .harq_llr_sys_rd_en_o       (harq_llr_sys_rd_en),
-      .harq_llr_sys_rd_offset_o   (harq_llr_sys_rd_offset),
-      .llr_harq_sys_rd_data_i     (llr_ldr_sys_rd_data_i),
-      .harq_llr_par_wr_en_o       (harq_llr_par_wr_en),
-      .harq_llr_par_wr_offset_o   (harq_llr_par_wr_offset),
-      .harq_llr_par_wr_data_o     (harq_llr_par_wr_data),
-      .harq_llr_par_wr_mask_o     (harq_llr_par_wr_mask),
-      .harq_llr_par_rd_en_o       (harq_llr_par_rd_en),
-      .harq_llr_par_rd_offset_o   (harq_llr_par_rd_offset),
-      .llr_harq_par_rd_data_i     (llr_ldr_par_rd_data_i),
-      .harq_llr_tail_wr_en_o      (harq_llr_tail_wr_en),
-      .harq_llr_tail_wr_index_o   (harq_llr_tail_wr_index),
-      .harq_llr_tail_wr_data_o    (harq_llr_tail_wr_data),
-      .llr_harq_tail_i            (llr_ldr_tail_i)
+      .harq_llr_req_o             (harq_llr_req),
+      .llr_harq_rsp_i             (llr_ldr_rsp_i)
   );
 
   kfec_rr_walk #(
       .MAX_E(MAX_E)
   ) u_walk (
-      .clk_i                   (clk_i),
-      .rst_ni                  (rst_ni),
-      .walk_start_i            (walk_start),
-      .block_i                 (blk_q),
-      .drop_i                  (blk_drop),
-      .walk_done_o             (walk_done),
-      .walk_busy_o             (walk_busy),
-      .walk_stage_rd_en_o      (walk_stage_rd_en),
-      .walk_stage_rd_index_o   (walk_stage_rd_index),
-      .stage_walk_rd_data_i    (stage_walk_rd_data),
-      .walk_llr_sys_rd_en_o    (walk_llr_sys_rd_en),
-      .walk_llr_sys_rd_offset_o(walk_llr_sys_rd_offset),
-      .llr_walk_sys_rd_data_i  (llr_ldr_sys_rd_data_i),
-      .walk_llr_par_rd_en_o    (walk_llr_par_rd_en),
-      .walk_llr_par_rd_offset_o(walk_llr_par_rd_offset),
-      .llr_walk_par_rd_data_i  (llr_ldr_par_rd_data_i),
-      .walk_llr_sys_wr_en_o    (walk_llr_sys_wr_en),
-      .walk_llr_sys_wr_offset_o(walk_llr_sys_wr_offset),
-      .walk_llr_sys_wr_data_o  (walk_llr_sys_wr_data),
-      .walk_llr_par_wr_en_o    (walk_llr_par_wr_en),
-      .walk_llr_par_wr_offset_o(walk_llr_par_wr_offset),
-      .walk_llr_par_wr_data_o  (walk_llr_par_wr_data),
-      .walk_llr_par_wr_mask_o  (walk_llr_par_wr_mask),
-      .walk_llr_tail_wr_en_o   (walk_llr_tail_wr_en),
-      .walk_llr_tail_wr_index_o(walk_llr_tail_wr_index),
-      .walk_llr_tail_wr_data_o (walk_llr_tail_wr_data),
-      .llr_walk_tail_i         (llr_ldr_tail_i)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .walk_start_i         (walk_start),
+      .block_i              (blk_q),
+      .drop_i               (blk_drop),
+      .walk_done_o          (walk_done),
+      .walk_busy_o          (walk_busy),
+      .walk_stage_rd_en_o   (walk_stage_rd_en),
+      .walk_stage_rd_index_o(walk_stage_rd_index),
+      .stage_walk_rd_data_i (stage_walk_rd_data),
+      .walk_llr_req_o       (walk_llr_req),
+      .llr_walk_rsp_i       (llr_ldr_rsp_i)
   );
 
   // LLR BUFFER PORTS
-  // The walk and the HARQ unit never run at once, so each bank's enables select.
-  assign ldr_llr_half_o = blk_half_q;
-
+  // The walk and the HARQ unit never run at once, so each bank's enables select. The
+  // half comes from the block sequence.
   always_comb begin
+    ldr_llr_req_o      = walk_llr_req;
+    ldr_llr_req_o.half = blk_half_q;
     for (int unsigned j = 0; j < LLR_BANKS; j++) begin
-      ldr_llr_sys_wr_en_o[j] = walk_llr_sys_wr_en[j] || harq_llr_sys_wr_en[j];
-      ldr_llr_sys_wr_offset_o[j] = walk_llr_sys_wr_en[j] ? walk_llr_sys_wr_offset[j]
-          : harq_llr_sys_wr_offset[j];
-      ldr_llr_sys_wr_data_o[j] = walk_llr_sys_wr_en[j] ? walk_llr_sys_wr_data[j]
-          : harq_llr_sys_wr_data[j];
-      ldr_llr_sys_rd_en_o[j] = walk_llr_sys_rd_en[j] || harq_llr_sys_rd_en[j];
-      ldr_llr_sys_rd_offset_o[j] = walk_llr_sys_rd_en[j] ? walk_llr_sys_rd_offset[j]
-          : harq_llr_sys_rd_offset[j];
-      ldr_llr_par_wr_en_o[j] = walk_llr_par_wr_en[j] || harq_llr_par_wr_en[j];
-      ldr_llr_par_wr_offset_o[j] = walk_llr_par_wr_en[j] ? walk_llr_par_wr_offset[j]
-          : harq_llr_par_wr_offset[j];
-      ldr_llr_par_wr_data_o[j] = walk_llr_par_wr_en[j] ? walk_llr_par_wr_data[j]
-          : harq_llr_par_wr_data[j];
-      ldr_llr_par_wr_mask_o[j] = walk_llr_par_wr_en[j] ? walk_llr_par_wr_mask[j]
-          : harq_llr_par_wr_mask[j];
-      ldr_llr_par_rd_en_o[j] = walk_llr_par_rd_en[j] || harq_llr_par_rd_en[j];
-      ldr_llr_par_rd_offset_o[j] = walk_llr_par_rd_en[j] ? walk_llr_par_rd_offset[j]
-          : harq_llr_par_rd_offset[j];
+      ldr_llr_req_o.sys_wr_en[j] = walk_llr_req.sys_wr_en[j] || harq_llr_req.sys_wr_en[j];
+      if (!walk_llr_req.sys_wr_en[j]) begin
+        ldr_llr_req_o.sys_wr_offset[j] = harq_llr_req.sys_wr_offset[j];
+        ldr_llr_req_o.sys_wr_data[j]   = harq_llr_req.sys_wr_data[j];
+      end
+      ldr_llr_req_o.sys_rd_en[j] = walk_llr_req.sys_rd_en[j] || harq_llr_req.sys_rd_en[j];
+      if (!walk_llr_req.sys_rd_en[j]) begin
+        ldr_llr_req_o.sys_rd_offset[j] = harq_llr_req.sys_rd_offset[j];
+      end
+      ldr_llr_req_o.par_wr_en[j] = walk_llr_req.par_wr_en[j] || harq_llr_req.par_wr_en[j];
+      if (!walk_llr_req.par_wr_en[j]) begin
+        ldr_llr_req_o.par_wr_offset[j] = harq_llr_req.par_wr_offset[j];
+        ldr_llr_req_o.par_wr_data[j]   = harq_llr_req.par_wr_data[j];
+        ldr_llr_req_o.par_wr_mask[j]   = harq_llr_req.par_wr_mask[j];
+      end
+      ldr_llr_req_o.par_rd_en[j] = walk_llr_req.par_rd_en[j] || harq_llr_req.par_rd_en[j];
+      if (!walk_llr_req.par_rd_en[j]) begin
+        ldr_llr_req_o.par_rd_offset[j] = harq_llr_req.par_rd_offset[j];
+      end
     end
-    for (int unsigned p = 0; p < PAIR; p++) begin
-      ldr_llr_tail_wr_en_o[p] = walk_llr_tail_wr_en[p] || harq_llr_tail_wr_en[p];
-      ldr_llr_tail_wr_index_o[p] = walk_llr_tail_wr_en[p] ? walk_llr_tail_wr_index[p]
-          : harq_llr_tail_wr_index[p];
-      ldr_llr_tail_wr_data_o[p] = walk_llr_tail_wr_en[p] ? walk_llr_tail_wr_data[p]
-          : harq_llr_tail_wr_data[p];
+    for (int unsigned p = 0; p < LLR_TAIL_PORTS; p++) begin
+      ldr_llr_req_o.tail_wr_en[p] = walk_llr_req.tail_wr_en[p] || harq_llr_req.tail_wr_en[p];
+      if (!walk_llr_req.tail_wr_en[p]) begin
+        ldr_llr_req_o.tail_wr_index[p] = harq_llr_req.tail_wr_index[p];
+        ldr_llr_req_o.tail_wr_data[p]  = harq_llr_req.tail_wr_data[p];
+      end
     end
   end
 

@@ -4,24 +4,14 @@
 module kfec_rate_recovery_checker
   import kfec_pkg::*;
   import kfec_rx_pkg::*;
-  import kfec_turbo_pkg::PAIR;
 #(
     parameter int unsigned STAGE_INDEX_W = 11,
     localparam int unsigned WB_COUNT_W = 5
 ) (
     input logic                                                clk_i,
     input logic                                                rst_ni,
-    input logic           [            1:0]                    llr_ldr_free_i,
-    input logic                                                ldr_llr_half_o,
-    input logic           [  LLR_BANKS-1:0]                    ldr_llr_sys_wr_en_o,
-    input logic           [  LLR_BANKS-1:0][ LLR_OFFSET_W-1:0] ldr_llr_sys_wr_offset_o,
-    input logic           [  LLR_BANKS-1:0]                    ldr_llr_sys_rd_en_o,
-    input logic           [  LLR_BANKS-1:0][ LLR_OFFSET_W-1:0] ldr_llr_sys_rd_offset_o,
-    input logic           [  LLR_BANKS-1:0]                    ldr_llr_par_wr_en_o,
-    input logic           [  LLR_BANKS-1:0][ LLR_OFFSET_W-1:0] ldr_llr_par_wr_offset_o,
-    input logic           [  LLR_BANKS-1:0]                    ldr_llr_par_rd_en_o,
-    input logic           [  LLR_BANKS-1:0][ LLR_OFFSET_W-1:0] ldr_llr_par_rd_offset_o,
-    input logic           [       PAIR-1:0]                    ldr_llr_tail_wr_en_o,
+    input kfec_llr_req_t                                       ldr_llr_req_o,
+    input kfec_llr_rsp_t                                       llr_ldr_rsp_i,
     input logic                                                ldr_dec_cb_valid_o,
     input logic                                                dec_ldr_cb_ready_i,
     input kfec_cb_t                                            ldr_dec_cb_o,
@@ -36,16 +26,8 @@ module kfec_rate_recovery_checker
     input logic                                                blk_empty_q,
     input logic                                                walk_busy,
     input logic                                                harq_busy,
-    input logic           [  LLR_BANKS-1:0]                    walk_llr_sys_wr_en,
-    input logic           [  LLR_BANKS-1:0]                    walk_llr_sys_rd_en,
-    input logic           [  LLR_BANKS-1:0]                    walk_llr_par_wr_en,
-    input logic           [  LLR_BANKS-1:0]                    walk_llr_par_rd_en,
-    input logic           [       PAIR-1:0]                    walk_llr_tail_wr_en,
-    input logic           [  LLR_BANKS-1:0]                    harq_llr_sys_wr_en,
-    input logic           [  LLR_BANKS-1:0]                    harq_llr_sys_rd_en,
-    input logic           [  LLR_BANKS-1:0]                    harq_llr_par_wr_en,
-    input logic           [  LLR_BANKS-1:0]                    harq_llr_par_rd_en,
-    input logic           [       PAIR-1:0]                    harq_llr_tail_wr_en,
+    input kfec_llr_req_t                                       walk_llr_req,
+    input kfec_llr_req_t                                       harq_llr_req,
     input logic                                                gather_stage_wr_valid,
     input logic           [STAGE_BANKS-1:0]                    walk_stage_rd_en,
     input logic           [STAGE_BANKS-1:0][STAGE_INDEX_W-1:0] walk_stage_rd_index,
@@ -65,13 +47,13 @@ module kfec_rate_recovery_checker
   assign blk_offsets = (((blk_q.k + K_W'(1)) >> 1) + K_W'(1)) >> 1;
   assign empty_offsets = K_W'(EMPTY_K / 4);
   assign wr_offsets = blk_empty_q ? empty_offsets : blk_offsets;
-  assign ldr_llr_wr_any = (|ldr_llr_sys_wr_en_o) || (|ldr_llr_par_wr_en_o)
-      || (|ldr_llr_tail_wr_en_o);
-  assign ldr_llr_rd_any = (|ldr_llr_sys_rd_en_o) || (|ldr_llr_par_rd_en_o);
-  assign walk_llr_any = (|walk_llr_sys_wr_en) || (|walk_llr_sys_rd_en) || (|walk_llr_par_wr_en)
-      || (|walk_llr_par_rd_en) || (|walk_llr_tail_wr_en);
-  assign harq_llr_any = (|harq_llr_sys_wr_en) || (|harq_llr_sys_rd_en) || (|harq_llr_par_wr_en)
-      || (|harq_llr_par_rd_en) || (|harq_llr_tail_wr_en);
+  assign ldr_llr_wr_any = (|ldr_llr_req_o.sys_wr_en) || (|ldr_llr_req_o.par_wr_en)
+      || (|ldr_llr_req_o.tail_wr_en);
+  assign ldr_llr_rd_any = (|ldr_llr_req_o.sys_rd_en) || (|ldr_llr_req_o.par_rd_en);
+  assign walk_llr_any = (|walk_llr_req.sys_wr_en) || (|walk_llr_req.sys_rd_en)
+      || (|walk_llr_req.par_wr_en) || (|walk_llr_req.par_rd_en) || (|walk_llr_req.tail_wr_en);
+  assign harq_llr_any = (|harq_llr_req.sys_wr_en) || (|harq_llr_req.sys_rd_en)
+      || (|harq_llr_req.par_wr_en) || (|harq_llr_req.par_rd_en) || (|harq_llr_req.tail_wr_en);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -97,19 +79,19 @@ module kfec_rate_recovery_checker
   // been offered.
   a_write_own_half :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
-    ldr_llr_wr_any |-> llr_ldr_free_i[ldr_llr_half_o]
-      && !(ldr_dec_cb_valid_o && (ldr_dec_cb_o.half == ldr_llr_half_o)))
-  else $error("loader writes LLR half %0d that it does not own", ldr_llr_half_o);
+    ldr_llr_wr_any |-> llr_ldr_rsp_i.free[ldr_llr_req_o.half]
+      && !(ldr_dec_cb_valid_o && (ldr_dec_cb_o.half == ldr_llr_req_o.half)))
+  else $error("loader writes LLR half %0d that it does not own", ldr_llr_req_o.half);
 
   a_read_own_half :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
-    ldr_llr_rd_any |-> llr_ldr_free_i[ldr_llr_half_o]
-      && !(ldr_dec_cb_valid_o && (ldr_dec_cb_o.half == ldr_llr_half_o)))
-  else $error("loader reads LLR half %0d that it does not own", ldr_llr_half_o);
+    ldr_llr_rd_any |-> llr_ldr_rsp_i.free[ldr_llr_req_o.half]
+      && !(ldr_dec_cb_valid_o && (ldr_dec_cb_o.half == ldr_llr_req_o.half)))
+  else $error("loader reads LLR half %0d that it does not own", ldr_llr_req_o.half);
 
   a_offer_own_half :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
-    ldr_dec_cb_valid_o |-> llr_ldr_free_i[ldr_dec_cb_o.half])
+    ldr_dec_cb_valid_o |-> llr_ldr_rsp_i.free[ldr_dec_cb_o.half])
   else $error("code block offered on LLR half %0d held by the decoder", ldr_dec_cb_o.half);
 
   a_one_user :
@@ -122,14 +104,14 @@ module kfec_rate_recovery_checker
   for (genvar j = 0; j < LLR_BANKS; j++) begin : g_bank
     a_write_offset :
     assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
-      (!ldr_llr_sys_wr_en_o[j] || K_W'(ldr_llr_sys_wr_offset_o[j]) < wr_offsets)
-        && (!ldr_llr_par_wr_en_o[j] || K_W'(ldr_llr_par_wr_offset_o[j]) < wr_offsets))
+      (!ldr_llr_req_o.sys_wr_en[j] || K_W'(ldr_llr_req_o.sys_wr_offset[j]) < wr_offsets)
+        && (!ldr_llr_req_o.par_wr_en[j] || K_W'(ldr_llr_req_o.par_wr_offset[j]) < wr_offsets))
     else $error("loader write of bank %0d out of the block", j);
 
     a_read_offset :
     assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
-      (!ldr_llr_sys_rd_en_o[j] || K_W'(ldr_llr_sys_rd_offset_o[j]) < blk_offsets)
-        && (!ldr_llr_par_rd_en_o[j] || K_W'(ldr_llr_par_rd_offset_o[j]) < blk_offsets))
+      (!ldr_llr_req_o.sys_rd_en[j] || K_W'(ldr_llr_req_o.sys_rd_offset[j]) < blk_offsets)
+        && (!ldr_llr_req_o.par_rd_en[j] || K_W'(ldr_llr_req_o.par_rd_offset[j]) < blk_offsets))
     else $error("loader read of bank %0d out of the block", j);
   end
 
@@ -228,17 +210,8 @@ bind kfec_rate_recovery kfec_rate_recovery_checker #(
 ) u_rate_recovery_checker (
     .clk_i                      (clk_i),
     .rst_ni                     (rst_ni),
-    .llr_ldr_free_i             (llr_ldr_free_i),
-    .ldr_llr_half_o             (ldr_llr_half_o),
-    .ldr_llr_sys_wr_en_o        (ldr_llr_sys_wr_en_o),
-    .ldr_llr_sys_wr_offset_o    (ldr_llr_sys_wr_offset_o),
-    .ldr_llr_sys_rd_en_o        (ldr_llr_sys_rd_en_o),
-    .ldr_llr_sys_rd_offset_o    (ldr_llr_sys_rd_offset_o),
-    .ldr_llr_par_wr_en_o        (ldr_llr_par_wr_en_o),
-    .ldr_llr_par_wr_offset_o    (ldr_llr_par_wr_offset_o),
-    .ldr_llr_par_rd_en_o        (ldr_llr_par_rd_en_o),
-    .ldr_llr_par_rd_offset_o    (ldr_llr_par_rd_offset_o),
-    .ldr_llr_tail_wr_en_o       (ldr_llr_tail_wr_en_o),
+    .ldr_llr_req_o              (ldr_llr_req_o),
+    .llr_ldr_rsp_i              (llr_ldr_rsp_i),
     .ldr_dec_cb_valid_o         (ldr_dec_cb_valid_o),
     .dec_ldr_cb_ready_i         (dec_ldr_cb_ready_i),
     .ldr_dec_cb_o               (ldr_dec_cb_o),
@@ -253,16 +226,8 @@ bind kfec_rate_recovery kfec_rate_recovery_checker #(
     .blk_empty_q                (blk_empty_q),
     .walk_busy                  (walk_busy),
     .harq_busy                  (harq_busy),
-    .walk_llr_sys_wr_en         (walk_llr_sys_wr_en),
-    .walk_llr_sys_rd_en         (walk_llr_sys_rd_en),
-    .walk_llr_par_wr_en         (walk_llr_par_wr_en),
-    .walk_llr_par_rd_en         (walk_llr_par_rd_en),
-    .walk_llr_tail_wr_en        (walk_llr_tail_wr_en),
-    .harq_llr_sys_wr_en         (harq_llr_sys_wr_en),
-    .harq_llr_sys_rd_en         (harq_llr_sys_rd_en),
-    .harq_llr_par_wr_en         (harq_llr_par_wr_en),
-    .harq_llr_par_rd_en         (harq_llr_par_rd_en),
-    .harq_llr_tail_wr_en        (harq_llr_tail_wr_en),
+    .walk_llr_req               (walk_llr_req),
+    .harq_llr_req               (harq_llr_req),
     .gather_stage_wr_valid      (gather_stage_wr_valid),
     .walk_stage_rd_en           (walk_stage_rd_en),
     .walk_stage_rd_index        (walk_stage_rd_index),

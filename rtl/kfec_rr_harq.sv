@@ -32,26 +32,12 @@ module kfec_rr_harq
     output logic rx_dma_harq_wr_beat_valid_o,
     input logic dma_rx_harq_wr_beat_ready_i,
     output kfec_dma_wr_beat_t rx_dma_harq_wr_beat_o,
-    // LLR buffer, systematic banks
-    output logic [LLR_BANKS-1:0] harq_llr_sys_wr_en_o,
-    output logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] harq_llr_sys_wr_offset_o,
-    output logic [LLR_BANKS-1:0][LLR_W-1:0] harq_llr_sys_wr_data_o,
-    output logic [LLR_BANKS-1:0] harq_llr_sys_rd_en_o,
-    output logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] harq_llr_sys_rd_offset_o,
-    input logic [LLR_BANKS-1:0][LLR_W-1:0] llr_harq_sys_rd_data_i,
-    // LLR buffer, parity banks
-    output logic [LLR_BANKS-1:0] harq_llr_par_wr_en_o,
-    output logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] harq_llr_par_wr_offset_o,
-    output logic [LLR_BANKS-1:0][2*LLR_W-1:0] harq_llr_par_wr_data_o,
-    output logic [LLR_BANKS-1:0][1:0] harq_llr_par_wr_mask_o,
-    output logic [LLR_BANKS-1:0] harq_llr_par_rd_en_o,
-    output logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] harq_llr_par_rd_offset_o,
-    input logic [LLR_BANKS-1:0][2*LLR_W-1:0] llr_harq_par_rd_data_i,
-    // LLR buffer, tail flops
-    output logic [PAIR-1:0] harq_llr_tail_wr_en_o,
-    output logic [PAIR-1:0][TAIL_INDEX_W-1:0] harq_llr_tail_wr_index_o,
-    output logic [PAIR-1:0][LLR_W-1:0] harq_llr_tail_wr_data_o,
-    input logic [TAIL_LLRS-1:0][LLR_W-1:0] llr_harq_tail_i
+    // LLR buffer, loader side
+    output kfec_llr_req_t harq_llr_req_o,
+    // The unit does not read the free flags.
+    // verilator lint_off UNUSEDSIGNAL
+    input kfec_llr_rsp_t llr_harq_rsp_i
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam int unsigned GATHER_BYTES = 16;
@@ -423,10 +409,10 @@ module kfec_rr_harq
   // The tail flops do not change during the write-back, so they are read in the push cycle.
   always_comb begin
     for (int unsigned p = 0; p < PAIR; p++) begin
-      wb_ls[p]   = llr_harq_sys_rd_data_i[PAIR*rd_half_s2_q+p];
-      wb_lp1[p]  = llr_harq_par_rd_data_i[PAIR*rd_half_s2_q+p][LLR_W-1:0];
-      wb_lp2[p]  = llr_harq_par_rd_data_i[PAIR*rd_half_s2_q+p][2*LLR_W-1:LLR_W];
-      wb_tail[p] = llr_harq_tail_i[TAIL_INDEX_W'(rd_tail_s2_q)+TAIL_INDEX_W'(p)];
+      wb_ls[p]   = llr_harq_rsp_i.sys_rd_data[PAIR*rd_half_s2_q+p];
+      wb_lp1[p]  = llr_harq_rsp_i.par_rd_data[PAIR*rd_half_s2_q+p][LLR_W-1:0];
+      wb_lp2[p]  = llr_harq_rsp_i.par_rd_data[PAIR*rd_half_s2_q+p][2*LLR_W-1:LLR_W];
+      wb_tail[p] = llr_harq_rsp_i.tail[TAIL_INDEX_W'(rd_tail_s2_q)+TAIL_INDEX_W'(p)];
     end
   end
 
@@ -502,41 +488,42 @@ module kfec_rr_harq
 
   // LLR BUFFER WRITES
   always_comb begin
-    harq_llr_sys_wr_en_o     = '0;
-    harq_llr_sys_wr_offset_o = '0;
-    harq_llr_sys_wr_data_o   = '0;
-    harq_llr_par_wr_en_o     = '0;
-    harq_llr_par_wr_offset_o = '0;
-    harq_llr_par_wr_data_o   = '0;
-    harq_llr_par_wr_mask_o   = '1;
-    harq_llr_tail_wr_en_o    = '0;
-    harq_llr_tail_wr_index_o = '0;
-    harq_llr_tail_wr_data_o  = '0;
+    harq_llr_req_o.sys_wr_en     = '0;
+    harq_llr_req_o.sys_wr_offset = '0;
+    harq_llr_req_o.sys_wr_data   = '0;
+    harq_llr_req_o.par_wr_en     = '0;
+    harq_llr_req_o.par_wr_offset = '0;
+    harq_llr_req_o.par_wr_data   = '0;
+    harq_llr_req_o.par_wr_mask   = '1;
+    harq_llr_req_o.tail_wr_en    = '0;
+    harq_llr_req_o.tail_wr_index = '0;
+    harq_llr_req_o.tail_wr_data  = '0;
+    harq_llr_req_o.half          = 1'b0;  // set by the block sequence
     for (int unsigned p = 0; p < PAIR; p++) begin
-      harq_llr_tail_wr_index_o[p] = TAIL_INDEX_W'(tail_q) + TAIL_INDEX_W'(p);
+      harq_llr_req_o.tail_wr_index[p] = TAIL_INDEX_W'(tail_q) + TAIL_INDEX_W'(p);
     end
     unique case (state_q)
       HARQ_CLEAR: begin
         for (int unsigned j = 0; j < LLR_BANKS; j++) begin
-          harq_llr_sys_wr_en_o[j]     = clear_rows;
-          harq_llr_sys_wr_offset_o[j] = pair_offset_q;
-          harq_llr_sys_wr_data_o[j]   = clear_filler[j] ? LLR_POS_MAX : '0;
-          harq_llr_par_wr_en_o[j]     = clear_rows;
-          harq_llr_par_wr_offset_o[j] = pair_offset_q;
+          harq_llr_req_o.sys_wr_en[j]     = clear_rows;
+          harq_llr_req_o.sys_wr_offset[j] = pair_offset_q;
+          harq_llr_req_o.sys_wr_data[j]   = clear_filler[j] ? LLR_POS_MAX : '0;
+          harq_llr_req_o.par_wr_en[j]     = clear_rows;
+          harq_llr_req_o.par_wr_offset[j] = pair_offset_q;
         end
-        harq_llr_tail_wr_en_o = {PAIR{tail_step && !drop_i}};
+        harq_llr_req_o.tail_wr_en = {PAIR{tail_step && !drop_i}};
       end
       HARQ_GATHER: begin
         for (int unsigned p = 0; p < PAIR; p++) begin
-          harq_llr_sys_wr_en_o[PAIR*pair_half_q+p] = pair_step;
-          harq_llr_sys_wr_offset_o[PAIR*pair_half_q+p] = pair_offset_q;
-          harq_llr_sys_wr_data_o[PAIR*pair_half_q+p] = gather_ls[p];
-          harq_llr_par_wr_en_o[PAIR*pair_half_q+p] = pair_step;
-          harq_llr_par_wr_offset_o[PAIR*pair_half_q+p] = pair_offset_q;
-          harq_llr_par_wr_data_o[PAIR*pair_half_q+p] = {gather_lp2[p], gather_lp1[p]};
-          harq_llr_tail_wr_data_o[p] = llr_from_byte(gbuf_q[8*p+:8]);
+          harq_llr_req_o.sys_wr_en[PAIR*pair_half_q+p] = pair_step;
+          harq_llr_req_o.sys_wr_offset[PAIR*pair_half_q+p] = pair_offset_q;
+          harq_llr_req_o.sys_wr_data[PAIR*pair_half_q+p] = gather_ls[p];
+          harq_llr_req_o.par_wr_en[PAIR*pair_half_q+p] = pair_step;
+          harq_llr_req_o.par_wr_offset[PAIR*pair_half_q+p] = pair_offset_q;
+          harq_llr_req_o.par_wr_data[PAIR*pair_half_q+p] = {gather_lp2[p], gather_lp1[p]};
+          harq_llr_req_o.tail_wr_data[p] = llr_from_byte(gbuf_q[8*p+:8]);
         end
-        harq_llr_tail_wr_en_o = {PAIR{tail_step}};
+        harq_llr_req_o.tail_wr_en = {PAIR{tail_step}};
       end
       default: ;
     endcase
@@ -544,15 +531,15 @@ module kfec_rr_harq
 
   // LLR BUFFER READS
   always_comb begin
-    harq_llr_sys_rd_en_o     = '0;
-    harq_llr_sys_rd_offset_o = '0;
-    harq_llr_par_rd_en_o     = '0;
-    harq_llr_par_rd_offset_o = '0;
+    harq_llr_req_o.sys_rd_en     = '0;
+    harq_llr_req_o.sys_rd_offset = '0;
+    harq_llr_req_o.par_rd_en     = '0;
+    harq_llr_req_o.par_rd_offset = '0;
     for (int unsigned p = 0; p < PAIR; p++) begin
-      harq_llr_sys_rd_en_o[PAIR*pair_half_q+p]     = rd_issue && !pair_tail_q;
-      harq_llr_sys_rd_offset_o[PAIR*pair_half_q+p] = pair_offset_q;
-      harq_llr_par_rd_en_o[PAIR*pair_half_q+p]     = rd_issue && !pair_tail_q;
-      harq_llr_par_rd_offset_o[PAIR*pair_half_q+p] = pair_offset_q;
+      harq_llr_req_o.sys_rd_en[PAIR*pair_half_q+p]     = rd_issue && !pair_tail_q;
+      harq_llr_req_o.sys_rd_offset[PAIR*pair_half_q+p] = pair_offset_q;
+      harq_llr_req_o.par_rd_en[PAIR*pair_half_q+p]     = rd_issue && !pair_tail_q;
+      harq_llr_req_o.par_rd_offset[PAIR*pair_half_q+p] = pair_offset_q;
     end
   end
 

@@ -30,10 +30,7 @@ module kfec_rr_harq_checker
     input logic                                rd_issue,
     input logic           [  HARQ_BEATS_W-1:0] wbeats_left_q,
     input logic                                wslot_valid_q,
-    input logic           [     LLR_BANKS-1:0] harq_llr_sys_wr_en_o,
-    input logic           [     LLR_BANKS-1:0] harq_llr_par_wr_en_o,
-    input logic           [     LLR_BANKS-1:0] harq_llr_sys_rd_en_o,
-    input logic           [     LLR_BANKS-1:0] harq_llr_par_rd_en_o,
+    input kfec_llr_req_t                       harq_llr_req_o,
     input logic                                rx_dma_harq_wr_beat_valid_o,
     input logic                                dma_rx_harq_wr_beat_ready_i
 );
@@ -68,7 +65,7 @@ module kfec_rr_harq_checker
   // last offset of a convolutional half with M not a multiple of 2.
   a_clear_all_banks :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
-    clear_rows |-> (harq_llr_sys_wr_en_o == '1) && (harq_llr_par_wr_en_o == '1))
+    clear_rows |-> (harq_llr_req_o.sys_wr_en == '1) && (harq_llr_req_o.par_wr_en == '1))
   else $error("clear leaves a bank out at offset %0d", pair_offset_q);
 
   a_clear_complete :
@@ -98,10 +95,10 @@ module kfec_rr_harq_checker
 
   a_pair_reads :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
-    (harq_llr_sys_rd_en_o != '0) |-> rd_issue && !pair_tail_q
-      && (harq_llr_sys_rd_en_o == harq_llr_par_rd_en_o)
-      && ((harq_llr_sys_rd_en_o == 4'b0011) || (harq_llr_sys_rd_en_o == 4'b1100)))
-  else $error("write-back reads banks %b", harq_llr_sys_rd_en_o);
+    (harq_llr_req_o.sys_rd_en != '0) |-> rd_issue && !pair_tail_q
+      && (harq_llr_req_o.sys_rd_en == harq_llr_req_o.par_rd_en)
+      && ((harq_llr_req_o.sys_rd_en == 4'b0011) || (harq_llr_req_o.sys_rd_en == 4'b1100)))
+  else $error("write-back reads banks %b", harq_llr_req_o.sys_rd_en);
 
   // WRITE-BACK
   a_write_back_drained :
@@ -143,10 +140,7 @@ bind kfec_rr_harq kfec_rr_harq_checker #(
     .rd_issue                   (rd_issue),
     .wbeats_left_q              (wbeats_left_q),
     .wslot_valid_q              (wslot_valid_q),
-    .harq_llr_sys_wr_en_o       (harq_llr_sys_wr_en_o),
-    .harq_llr_par_wr_en_o       (harq_llr_par_wr_en_o),
-    .harq_llr_sys_rd_en_o       (harq_llr_sys_rd_en_o),
-    .harq_llr_par_rd_en_o       (harq_llr_par_rd_en_o),
+    .harq_llr_req_o             (harq_llr_req_o),
     .rx_dma_harq_wr_beat_valid_o(rx_dma_harq_wr_beat_valid_o),
     .dma_rx_harq_wr_beat_ready_i(dma_rx_harq_wr_beat_ready_i)
 );

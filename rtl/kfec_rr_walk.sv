@@ -23,23 +23,11 @@ module kfec_rr_walk
     output logic [STAGE_BANKS-1:0][STAGE_INDEX_W-1:0] walk_stage_rd_index_o,
     input logic [STAGE_BANKS-1:0][LLR_W-1:0] stage_walk_rd_data_i,
     // LLR buffer, loader side
-    output logic [LLR_BANKS-1:0] walk_llr_sys_rd_en_o,
-    output logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] walk_llr_sys_rd_offset_o,
-    input logic [LLR_BANKS-1:0][LLR_W-1:0] llr_walk_sys_rd_data_i,
-    output logic [LLR_BANKS-1:0] walk_llr_par_rd_en_o,
-    output logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] walk_llr_par_rd_offset_o,
-    input logic [LLR_BANKS-1:0][2*LLR_W-1:0] llr_walk_par_rd_data_i,
-    output logic [LLR_BANKS-1:0] walk_llr_sys_wr_en_o,
-    output logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] walk_llr_sys_wr_offset_o,
-    output logic [LLR_BANKS-1:0][LLR_W-1:0] walk_llr_sys_wr_data_o,
-    output logic [LLR_BANKS-1:0] walk_llr_par_wr_en_o,
-    output logic [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] walk_llr_par_wr_offset_o,
-    output logic [LLR_BANKS-1:0][2*LLR_W-1:0] walk_llr_par_wr_data_o,
-    output logic [LLR_BANKS-1:0][1:0] walk_llr_par_wr_mask_o,
-    output logic [WALK_LANES-1:0] walk_llr_tail_wr_en_o,
-    output logic [WALK_LANES-1:0][TAIL_INDEX_W-1:0] walk_llr_tail_wr_index_o,
-    output logic [WALK_LANES-1:0][LLR_W-1:0] walk_llr_tail_wr_data_o,
-    input logic [TAIL_LLRS-1:0][LLR_W-1:0] llr_walk_tail_i
+    output kfec_llr_req_t walk_llr_req_o,
+    // The walk does not read the free flags.
+    // verilator lint_off UNUSEDSIGNAL
+    input kfec_llr_rsp_t llr_walk_rsp_i
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam int unsigned DIV_STEPS = E_W;
@@ -628,21 +616,21 @@ module kfec_rr_walk
 
   // The two picks of a cycle sit in different banks of both memories.
   always_comb begin
-    walk_llr_sys_rd_en_o     = '0;
-    walk_llr_par_rd_en_o     = '0;
-    walk_llr_sys_rd_offset_o = '0;
-    walk_llr_par_rd_offset_o = '0;
-    walk_stage_rd_en_o       = '0;
-    walk_stage_rd_index_o    = '0;
+    walk_llr_req_o.sys_rd_en     = '0;
+    walk_llr_req_o.par_rd_en     = '0;
+    walk_llr_req_o.sys_rd_offset = '0;
+    walk_llr_req_o.par_rd_offset = '0;
+    walk_stage_rd_en_o           = '0;
+    walk_stage_rd_index_o        = '0;
     for (int unsigned l = 0; l < WALK_LANES; l++) begin
       if (a_valid_q[l]) begin
         if (a_q[l].word.sel == LLR_SEL_SYS) begin
-          walk_llr_sys_rd_en_o[a_q[l].word.bank]     = 1'b1;
-          walk_llr_sys_rd_offset_o[a_q[l].word.bank] = a_q[l].word.offset;
+          walk_llr_req_o.sys_rd_en[a_q[l].word.bank]     = 1'b1;
+          walk_llr_req_o.sys_rd_offset[a_q[l].word.bank] = a_q[l].word.offset;
         end
         if (a_q[l].word.sel == LLR_SEL_PAR) begin
-          walk_llr_par_rd_en_o[a_q[l].word.bank]     = 1'b1;
-          walk_llr_par_rd_offset_o[a_q[l].word.bank] = a_q[l].word.offset;
+          walk_llr_req_o.par_rd_en[a_q[l].word.bank]     = 1'b1;
+          walk_llr_req_o.par_rd_offset[a_q[l].word.bank] = a_q[l].word.offset;
         end
         walk_stage_rd_en_o[a_q[l].stage_bank]    = 1'b1;
         walk_stage_rd_index_o[a_q[l].stage_bank] = a_q[l].stage_index;
@@ -675,12 +663,12 @@ module kfec_rr_walk
   always_comb begin
     for (int unsigned l = 0; l < WALK_LANES; l++) begin
       unique case (x_q[l].word.sel)
-        LLR_SEL_SYS: x_old[l] = llr_walk_sys_rd_data_i[x_q[l].word.bank];
+        LLR_SEL_SYS: x_old[l] = llr_walk_rsp_i.sys_rd_data[x_q[l].word.bank];
         LLR_SEL_PAR: begin
-          x_old[l] = x_q[l].lane ? llr_walk_par_rd_data_i[x_q[l].word.bank][2*LLR_W-1:LLR_W]
-              : llr_walk_par_rd_data_i[x_q[l].word.bank][LLR_W-1:0];
+          x_old[l] = x_q[l].lane ? llr_walk_rsp_i.par_rd_data[x_q[l].word.bank][2*LLR_W-1:LLR_W]
+              : llr_walk_rsp_i.par_rd_data[x_q[l].word.bank][LLR_W-1:0];
         end
-        default: x_old[l] = llr_walk_tail_i[x_q[l].word.offset[TAIL_INDEX_W-1:0]];
+        default: x_old[l] = llr_walk_rsp_i.tail[x_q[l].word.offset[TAIL_INDEX_W-1:0]];
       endcase
       x_new[l] = stage_walk_rd_data_i[x_q[l].stage_bank];
       x_sum[l] = llr_add(x_old[l], x_new[l]);
@@ -688,28 +676,29 @@ module kfec_rr_walk
   end
 
   always_comb begin
-    walk_llr_sys_wr_en_o     = '0;
-    walk_llr_par_wr_en_o     = '0;
-    walk_llr_sys_wr_offset_o = '0;
-    walk_llr_par_wr_offset_o = '0;
-    walk_llr_sys_wr_data_o   = '0;
-    walk_llr_par_wr_data_o   = '0;
-    walk_llr_par_wr_mask_o   = '0;
+    walk_llr_req_o.sys_wr_en     = '0;
+    walk_llr_req_o.par_wr_en     = '0;
+    walk_llr_req_o.sys_wr_offset = '0;
+    walk_llr_req_o.par_wr_offset = '0;
+    walk_llr_req_o.sys_wr_data   = '0;
+    walk_llr_req_o.par_wr_data   = '0;
+    walk_llr_req_o.par_wr_mask   = '0;
+    walk_llr_req_o.half          = 1'b0;  // set by the block sequence
     for (int unsigned l = 0; l < WALK_LANES; l++) begin
       if (x_valid_q[l] && (x_q[l].word.sel == LLR_SEL_SYS)) begin
-        walk_llr_sys_wr_en_o[x_q[l].word.bank]     = 1'b1;
-        walk_llr_sys_wr_offset_o[x_q[l].word.bank] = x_q[l].word.offset;
-        walk_llr_sys_wr_data_o[x_q[l].word.bank]   = x_sum[l];
+        walk_llr_req_o.sys_wr_en[x_q[l].word.bank]     = 1'b1;
+        walk_llr_req_o.sys_wr_offset[x_q[l].word.bank] = x_q[l].word.offset;
+        walk_llr_req_o.sys_wr_data[x_q[l].word.bank]   = x_sum[l];
       end
       if (x_valid_q[l] && (x_q[l].word.sel == LLR_SEL_PAR)) begin
-        walk_llr_par_wr_en_o[x_q[l].word.bank]     = 1'b1;
-        walk_llr_par_wr_offset_o[x_q[l].word.bank] = x_q[l].word.offset;
-        walk_llr_par_wr_data_o[x_q[l].word.bank]   = {x_sum[l], x_sum[l]};
-        walk_llr_par_wr_mask_o[x_q[l].word.bank]   = x_q[l].lane ? 2'b10 : 2'b01;
+        walk_llr_req_o.par_wr_en[x_q[l].word.bank]     = 1'b1;
+        walk_llr_req_o.par_wr_offset[x_q[l].word.bank] = x_q[l].word.offset;
+        walk_llr_req_o.par_wr_data[x_q[l].word.bank]   = {x_sum[l], x_sum[l]};
+        walk_llr_req_o.par_wr_mask[x_q[l].word.bank]   = x_q[l].lane ? 2'b10 : 2'b01;
       end
-      walk_llr_tail_wr_en_o[l]    = x_valid_q[l] && (x_q[l].word.sel == LLR_SEL_TAIL);
-      walk_llr_tail_wr_index_o[l] = x_q[l].word.offset[TAIL_INDEX_W-1:0];
-      walk_llr_tail_wr_data_o[l]  = x_sum[l];
+      walk_llr_req_o.tail_wr_en[l]    = x_valid_q[l] && (x_q[l].word.sel == LLR_SEL_TAIL);
+      walk_llr_req_o.tail_wr_index[l] = x_q[l].word.offset[TAIL_INDEX_W-1:0];
+      walk_llr_req_o.tail_wr_data[l]  = x_sum[l];
     end
   end
 

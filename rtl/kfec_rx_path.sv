@@ -56,29 +56,14 @@ module kfec_rx_path
     output logic                             rx_busy_o
 );
 
+  localparam int unsigned LOAD_WRITE_PORTS = 2 * LLR_BANKS + LLR_TAIL_PORTS;
+
   // LOADER TO LLR BUFFER
-  logic              [                 1:0]                   llr_ldr_free;
-  logic                                                       ldr_llr_half;
-  logic              [       LLR_BANKS-1:0]                   ldr_llr_sys_wr_en;
-  logic              [       LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_sys_wr_offset;
-  logic              [       LLR_BANKS-1:0][       LLR_W-1:0] ldr_llr_sys_wr_data;
-  logic              [       LLR_BANKS-1:0]                   ldr_llr_sys_rd_en;
-  logic              [       LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_sys_rd_offset;
-  logic              [       LLR_BANKS-1:0][       LLR_W-1:0] llr_ldr_sys_rd_data;
-  logic              [       LLR_BANKS-1:0]                   ldr_llr_par_wr_en;
-  logic              [       LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_par_wr_offset;
-  logic              [       LLR_BANKS-1:0][     2*LLR_W-1:0] ldr_llr_par_wr_data;
-  logic              [       LLR_BANKS-1:0][             1:0] ldr_llr_par_wr_mask;
-  logic              [       LLR_BANKS-1:0]                   ldr_llr_par_rd_en;
-  logic              [       LLR_BANKS-1:0][LLR_OFFSET_W-1:0] ldr_llr_par_rd_offset;
-  logic              [       LLR_BANKS-1:0][     2*LLR_W-1:0] llr_ldr_par_rd_data;
-  logic              [            PAIR-1:0]                   ldr_llr_tail_wr_en;
-  logic              [            PAIR-1:0][TAIL_INDEX_W-1:0] ldr_llr_tail_wr_index;
-  logic              [            PAIR-1:0][       LLR_W-1:0] ldr_llr_tail_wr_data;
-  logic              [       TAIL_LLRS-1:0][       LLR_W-1:0] llr_ldr_tail;
+  kfec_llr_req_t                                              ldr_llr_req;
+  kfec_llr_rsp_t                                              llr_ldr_rsp;
   // Read only by the bound clock-gate checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic              [2*LLR_BANKS+PAIR-1:0]                   ldr_llr_wr_en;
+  logic              [LOAD_WRITE_PORTS-1:0]                   ldr_llr_wr_en;
   logic              [     2*LLR_BANKS-1:0]                   ldr_llr_rd_en;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -260,25 +245,8 @@ module kfec_rx_path
       .rx_dma_harq_wr_beat_o      (rx_dma_harq_wr_beat_o),
       .dma_rx_harq_wr_done_valid_i(dma_rx_harq_wr_done_valid_i),
       .dma_rx_harq_wr_done_i      (dma_rx_harq_wr_done_i),
-      .llr_ldr_free_i             (llr_ldr_free),
-      .ldr_llr_half_o             (ldr_llr_half),
-      .ldr_llr_sys_wr_en_o        (ldr_llr_sys_wr_en),
-      .ldr_llr_sys_wr_offset_o    (ldr_llr_sys_wr_offset),
-      .ldr_llr_sys_wr_data_o      (ldr_llr_sys_wr_data),
-      .ldr_llr_sys_rd_en_o        (ldr_llr_sys_rd_en),
-      .ldr_llr_sys_rd_offset_o    (ldr_llr_sys_rd_offset),
-      .llr_ldr_sys_rd_data_i      (llr_ldr_sys_rd_data),
-      .ldr_llr_par_wr_en_o        (ldr_llr_par_wr_en),
-      .ldr_llr_par_wr_offset_o    (ldr_llr_par_wr_offset),
-      .ldr_llr_par_wr_data_o      (ldr_llr_par_wr_data),
-      .ldr_llr_par_wr_mask_o      (ldr_llr_par_wr_mask),
-      .ldr_llr_par_rd_en_o        (ldr_llr_par_rd_en),
-      .ldr_llr_par_rd_offset_o    (ldr_llr_par_rd_offset),
-      .llr_ldr_par_rd_data_i      (llr_ldr_par_rd_data),
-      .ldr_llr_tail_wr_en_o       (ldr_llr_tail_wr_en),
-      .ldr_llr_tail_wr_index_o    (ldr_llr_tail_wr_index),
-      .ldr_llr_tail_wr_data_o     (ldr_llr_tail_wr_data),
-      .llr_ldr_tail_i             (llr_ldr_tail),
+      .ldr_llr_req_o              (ldr_llr_req),
+      .llr_ldr_rsp_i              (llr_ldr_rsp),
       .ldr_dec_cb_valid_o         (ldr_dec_cb_valid),
       .dec_ldr_cb_ready_i         (dec_ldr_cb_ready),
       .ldr_dec_cb_o               (ldr_dec_cb),
@@ -291,33 +259,16 @@ module kfec_rx_path
   );
 
   // LLR INPUT BUFFER
-  assign ldr_llr_wr_en = {ldr_llr_tail_wr_en, ldr_llr_par_wr_en, ldr_llr_sys_wr_en};
-  assign ldr_llr_rd_en = {ldr_llr_par_rd_en, ldr_llr_sys_rd_en};
+  assign ldr_llr_wr_en = {ldr_llr_req.tail_wr_en, ldr_llr_req.par_wr_en, ldr_llr_req.sys_wr_en};
+  assign ldr_llr_rd_en = {ldr_llr_req.par_rd_en, ldr_llr_req.sys_rd_en};
 
   kfec_llr_buf #(
       .MAX_K(MAX_K)
   ) u_llr_buf (
       .clk_i                  (llr_clk),
       .rst_ni                 (rst_ni),
-      .llr_ldr_free_o         (llr_ldr_free),
-      .ldr_llr_half_i         (ldr_llr_half),
-      .ldr_llr_sys_wr_en_i    (ldr_llr_sys_wr_en),
-      .ldr_llr_sys_wr_offset_i(ldr_llr_sys_wr_offset),
-      .ldr_llr_sys_wr_data_i  (ldr_llr_sys_wr_data),
-      .ldr_llr_sys_rd_en_i    (ldr_llr_sys_rd_en),
-      .ldr_llr_sys_rd_offset_i(ldr_llr_sys_rd_offset),
-      .llr_ldr_sys_rd_data_o  (llr_ldr_sys_rd_data),
-      .ldr_llr_par_wr_en_i    (ldr_llr_par_wr_en),
-      .ldr_llr_par_wr_offset_i(ldr_llr_par_wr_offset),
-      .ldr_llr_par_wr_data_i  (ldr_llr_par_wr_data),
-      .ldr_llr_par_wr_mask_i  (ldr_llr_par_wr_mask),
-      .ldr_llr_par_rd_en_i    (ldr_llr_par_rd_en),
-      .ldr_llr_par_rd_offset_i(ldr_llr_par_rd_offset),
-      .llr_ldr_par_rd_data_o  (llr_ldr_par_rd_data),
-      .ldr_llr_tail_wr_en_i   (ldr_llr_tail_wr_en),
-      .ldr_llr_tail_wr_index_i(ldr_llr_tail_wr_index),
-      .ldr_llr_tail_wr_data_i (ldr_llr_tail_wr_data),
-      .llr_ldr_tail_o         (llr_ldr_tail),
+      .ldr_llr_req_i          (ldr_llr_req),
+      .llr_ldr_rsp_o          (llr_ldr_rsp),
       .dec_llr_claim_i        (dec_llr_claim),
       .dec_llr_claim_half_i   (dec_llr_claim_half),
       .dec_llr_release_i      (dec_llr_release),

@@ -8,9 +8,6 @@ package kfec_rx_pkg;
   localparam int unsigned STAGE_W = STAGE_LLRS * LLR_W;
   localparam int unsigned STAGE_BANKS = 2;  // by channel row plus column, mod 2
 
-  // TAIL LLRS
-  localparam int unsigned TAIL_INDEX_W = $clog2(TAIL_LLRS);
-
   // SUB-BLOCK INTERLEAVER
   localparam int unsigned SUB_COLS = 32;
   localparam int unsigned SUB_COL_W = 5;

@@ -2,7 +2,6 @@
 module kfec_rate_recovery_formal
   import kfec_pkg::*;
   import kfec_rx_pkg::*;
-  import kfec_turbo_pkg::PAIR;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -25,12 +24,9 @@ module kfec_rate_recovery_formal
     input kfec_dma_wr_done_t harq_wr_done_i,
 
     // LLR BUFFER, DECODER AND OUTPUT
-    input logic [          1:0]              llr_free_i,
-    input logic [LLR_BANKS-1:0][  LLR_W-1:0] llr_sys_rd_data_i,
-    input logic [LLR_BANKS-1:0][2*LLR_W-1:0] llr_par_rd_data_i,
-    input logic [TAIL_LLRS-1:0][  LLR_W-1:0] llr_tail_i,
-    input logic                              cb_ready_i,
-    input logic                              job_pop_i
+    input kfec_llr_rsp_t llr_buf_rsp_i,
+    input logic          cb_ready_i,
+    input logic          job_pop_i
 );
 
   localparam int unsigned MAX_E = 48;  // staging of six beats
@@ -51,39 +47,25 @@ module kfec_rate_recovery_formal
   always_ff @(posedge clk_i) started_q <= 1'b1;
 
   // UNIT
-  logic                                                job_ready;
-  logic                                                llr_req_valid;
-  kfec_dma_req_t                                       llr_req;
-  logic                                                llr_beat_ready;
-  logic                                                harq_rd_req_valid;
-  kfec_dma_req_t                                       harq_rd_req;
-  logic                                                harq_rd_beat_ready;
-  logic                                                harq_wr_req_valid;
-  kfec_dma_req_t                                       harq_wr_req;
-  logic                                                harq_wr_beat_valid;
-  kfec_dma_wr_beat_t                                   harq_wr_beat;
-  logic                                                llr_half;
-  logic              [LLR_BANKS-1:0]                   llr_sys_wr_en;
-  logic              [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] llr_sys_wr_offset;
-  logic              [LLR_BANKS-1:0][       LLR_W-1:0] llr_sys_wr_data;
-  logic              [LLR_BANKS-1:0]                   llr_sys_rd_en;
-  logic              [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] llr_sys_rd_offset;
-  logic              [LLR_BANKS-1:0]                   llr_par_wr_en;
-  logic              [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] llr_par_wr_offset;
-  logic              [LLR_BANKS-1:0][     2*LLR_W-1:0] llr_par_wr_data;
-  logic              [LLR_BANKS-1:0][             1:0] llr_par_wr_mask;
-  logic              [LLR_BANKS-1:0]                   llr_par_rd_en;
-  logic              [LLR_BANKS-1:0][LLR_OFFSET_W-1:0] llr_par_rd_offset;
-  logic              [     PAIR-1:0]                   llr_tail_wr_en;
-  logic              [     PAIR-1:0][TAIL_INDEX_W-1:0] llr_tail_wr_index;
-  logic              [     PAIR-1:0][       LLR_W-1:0] llr_tail_wr_data;
-  logic                                                cb_valid;
-  kfec_cb_t                                            cb;
-  logic                                                out_job_valid;
-  kfec_rx_job_info_t                                   out_job;
-  logic              [ NUM_TAGS-1:0]                   drop;
-  logic              [ NUM_TAGS-1:0]                   harq_busy;
-  logic                                                busy;
+  logic                             job_ready;
+  logic                             llr_req_valid;
+  kfec_dma_req_t                    llr_req;
+  logic                             llr_beat_ready;
+  logic                             harq_rd_req_valid;
+  kfec_dma_req_t                    harq_rd_req;
+  logic                             harq_rd_beat_ready;
+  logic                             harq_wr_req_valid;
+  kfec_dma_req_t                    harq_wr_req;
+  logic                             harq_wr_beat_valid;
+  kfec_dma_wr_beat_t                harq_wr_beat;
+  kfec_llr_req_t                    llr_buf_req;
+  logic                             cb_valid;
+  kfec_cb_t                         cb;
+  logic                             out_job_valid;
+  kfec_rx_job_info_t                out_job;
+  logic              [NUM_TAGS-1:0] drop;
+  logic              [NUM_TAGS-1:0] harq_busy;
+  logic                             busy;
 
   kfec_rate_recovery #(
       .MAX_E(MAX_E)
@@ -114,25 +96,8 @@ module kfec_rate_recovery_formal
       .rx_dma_harq_wr_beat_o      (harq_wr_beat),
       .dma_rx_harq_wr_done_valid_i(harq_wr_done_valid_i),
       .dma_rx_harq_wr_done_i      (harq_wr_done_i),
-      .llr_ldr_free_i             (llr_free_i),
-      .ldr_llr_half_o             (llr_half),
-      .ldr_llr_sys_wr_en_o        (llr_sys_wr_en),
-      .ldr_llr_sys_wr_offset_o    (llr_sys_wr_offset),
-      .ldr_llr_sys_wr_data_o      (llr_sys_wr_data),
-      .ldr_llr_sys_rd_en_o        (llr_sys_rd_en),
-      .ldr_llr_sys_rd_offset_o    (llr_sys_rd_offset),
-      .llr_ldr_sys_rd_data_i      (llr_sys_rd_data_i),
-      .ldr_llr_par_wr_en_o        (llr_par_wr_en),
-      .ldr_llr_par_wr_offset_o    (llr_par_wr_offset),
-      .ldr_llr_par_wr_data_o      (llr_par_wr_data),
-      .ldr_llr_par_wr_mask_o      (llr_par_wr_mask),
-      .ldr_llr_par_rd_en_o        (llr_par_rd_en),
-      .ldr_llr_par_rd_offset_o    (llr_par_rd_offset),
-      .llr_ldr_par_rd_data_i      (llr_par_rd_data_i),
-      .ldr_llr_tail_wr_en_o       (llr_tail_wr_en),
-      .ldr_llr_tail_wr_index_o    (llr_tail_wr_index),
-      .ldr_llr_tail_wr_data_o     (llr_tail_wr_data),
-      .llr_ldr_tail_i             (llr_tail_i),
+      .ldr_llr_req_o              (llr_buf_req),
+      .llr_ldr_rsp_i              (llr_buf_rsp_i),
       .ldr_dec_cb_valid_o         (cb_valid),
       .dec_ldr_cb_ready_i         (cb_ready_i),
       .ldr_dec_cb_o               (cb),
@@ -245,7 +210,7 @@ module kfec_rate_recovery_formal
     assume (!job_valid_i || (job_i.combine && job_i.c == C_W'(C_USED) && job_i.e0 == E_W'(8)
         && job_i.e1 == E_W'(8) && job_i.filler == '0));
     assume (llr_req_ready_i && harq_rd_req_ready_i && harq_wr_beat_ready_i && cb_ready_i);
-    assume (llr_free_i == 2'b11);
+    assume (llr_buf_rsp_i.free == 2'b11);
     assume (harq_rd_beat_valid_i == (harq_wptr_q != harq_rptr_q));
     assume (!harq_rd_beat_valid_i || !harq_rd_beat_i.err);
     assume (llr_beat_valid_i == (llr_wptr_q != llr_rptr_q));
