@@ -486,19 +486,12 @@ module kfec_rr_harq
   assign rx_dma_harq_wr_beat_valid_o = wslot_valid_q;
   assign rx_dma_harq_wr_beat_o       = wslot_q;
 
-  // LLR BUFFER WRITES
+  // LLR BUFFER REQUEST
+  // Writes of the clear and the gather, and reads of the write-back. The block sequence
+  // sets the half.
   always_comb begin
-    harq_llr_req_o.sys_wr_en     = '0;
-    harq_llr_req_o.sys_wr_offset = '0;
-    harq_llr_req_o.sys_wr_data   = '0;
-    harq_llr_req_o.par_wr_en     = '0;
-    harq_llr_req_o.par_wr_offset = '0;
-    harq_llr_req_o.par_wr_data   = '0;
-    harq_llr_req_o.par_wr_mask   = '1;
-    harq_llr_req_o.tail_wr_en    = '0;
-    harq_llr_req_o.tail_wr_index = '0;
-    harq_llr_req_o.tail_wr_data  = '0;
-    harq_llr_req_o.half          = 1'b0;  // set by the block sequence
+    harq_llr_req_o             = '0;
+    harq_llr_req_o.par_wr_mask = '1;
     for (int unsigned p = 0; p < PAIR; p++) begin
       harq_llr_req_o.tail_wr_index[p] = TAIL_INDEX_W'(tail_q) + TAIL_INDEX_W'(p);
     end
@@ -527,14 +520,6 @@ module kfec_rr_harq
       end
       default: ;
     endcase
-  end
-
-  // LLR BUFFER READS
-  always_comb begin
-    harq_llr_req_o.sys_rd_en     = '0;
-    harq_llr_req_o.sys_rd_offset = '0;
-    harq_llr_req_o.par_rd_en     = '0;
-    harq_llr_req_o.par_rd_offset = '0;
     for (int unsigned p = 0; p < PAIR; p++) begin
       harq_llr_req_o.sys_rd_en[PAIR*pair_half_q+p]     = rd_issue && !pair_tail_q;
       harq_llr_req_o.sys_rd_offset[PAIR*pair_half_q+p] = pair_offset_q;

@@ -614,24 +614,12 @@ module kfec_rr_walk
     if (advance && g2_valid_q[0]) a_q <= g2_q;
   end
 
-  // The two picks of a cycle sit in different banks of both memories.
+  // The two picks of a cycle sit in different staging banks.
   always_comb begin
-    walk_llr_req_o.sys_rd_en     = '0;
-    walk_llr_req_o.par_rd_en     = '0;
-    walk_llr_req_o.sys_rd_offset = '0;
-    walk_llr_req_o.par_rd_offset = '0;
-    walk_stage_rd_en_o           = '0;
-    walk_stage_rd_index_o        = '0;
+    walk_stage_rd_en_o    = '0;
+    walk_stage_rd_index_o = '0;
     for (int unsigned l = 0; l < WALK_LANES; l++) begin
       if (a_valid_q[l]) begin
-        if (a_q[l].word.sel == LLR_SEL_SYS) begin
-          walk_llr_req_o.sys_rd_en[a_q[l].word.bank]     = 1'b1;
-          walk_llr_req_o.sys_rd_offset[a_q[l].word.bank] = a_q[l].word.offset;
-        end
-        if (a_q[l].word.sel == LLR_SEL_PAR) begin
-          walk_llr_req_o.par_rd_en[a_q[l].word.bank]     = 1'b1;
-          walk_llr_req_o.par_rd_offset[a_q[l].word.bank] = a_q[l].word.offset;
-        end
         walk_stage_rd_en_o[a_q[l].stage_bank]    = 1'b1;
         walk_stage_rd_index_o[a_q[l].stage_bank] = a_q[l].stage_index;
       end
@@ -675,15 +663,21 @@ module kfec_rr_walk
     end
   end
 
+  // LLR BUFFER REQUEST
+  // Reads leave from stage A and writes from stage X, the two picks of a cycle in different
+  // banks of both memories. The block sequence sets the half.
   always_comb begin
-    walk_llr_req_o.sys_wr_en     = '0;
-    walk_llr_req_o.par_wr_en     = '0;
-    walk_llr_req_o.sys_wr_offset = '0;
-    walk_llr_req_o.par_wr_offset = '0;
-    walk_llr_req_o.sys_wr_data   = '0;
-    walk_llr_req_o.par_wr_data   = '0;
-    walk_llr_req_o.par_wr_mask   = '0;
-    walk_llr_req_o.half          = 1'b0;  // set by the block sequence
+    walk_llr_req_o = '0;
+    for (int unsigned l = 0; l < WALK_LANES; l++) begin
+      if (a_valid_q[l] && (a_q[l].word.sel == LLR_SEL_SYS)) begin
+        walk_llr_req_o.sys_rd_en[a_q[l].word.bank]     = 1'b1;
+        walk_llr_req_o.sys_rd_offset[a_q[l].word.bank] = a_q[l].word.offset;
+      end
+      if (a_valid_q[l] && (a_q[l].word.sel == LLR_SEL_PAR)) begin
+        walk_llr_req_o.par_rd_en[a_q[l].word.bank]     = 1'b1;
+        walk_llr_req_o.par_rd_offset[a_q[l].word.bank] = a_q[l].word.offset;
+      end
+    end
     for (int unsigned l = 0; l < WALK_LANES; l++) begin
       if (x_valid_q[l] && (x_q[l].word.sel == LLR_SEL_SYS)) begin
         walk_llr_req_o.sys_wr_en[x_q[l].word.bank]     = 1'b1;
