@@ -96,6 +96,85 @@ module kfec_qpp_agen
     end
   end
 
+  // SETUP VALUES
+  // Each mode names the flops that its setup cycles write and their values before the
+  // reduction, and both modes share the step and lane registers below.
+  logic                          step_load;
+  logic [WIDE_W-1:0]             step_raw;
+  logic [WIDE_W-1:0]             step_reduced;
+  logic [WIDE_W-1:0]             step_reduced_low;
+  logic [ LANES-1:0]             pi_load;
+  logic [ LANES-1:0][WIDE_W-1:0] pi_start;
+  logic [ LANES-1:0]             g_load;
+  logic [WIDE_W-1:0]             g_raw;
+  logic [WIDE_W-1:0]             g_start;
+  logic [WIDE_W-1:0]             g_start_low;
+
+  if (LANES == 1) begin : g_single
+
+    // g(0) = f1 + f2, step 2 f2, in the one setup cycle
+    assign step_load = 1'b1;
+    assign step_raw  = agen_double_q;
+    assign pi_load   = 1'b1;
+    assign pi_start  = '0;
+    assign g_load    = 1'b1;
+    assign g_raw     = agen_sum_q;
+
+  end else begin : g_pair
+
+    // Lane l runs x = 2k + l with g(x) = 2 f1 + 4 f2 (x + 1) and the step 8 f2, all mod K.
+    // The step register doubles 2 f2 twice, and each lane's g is added to 2 f1 once, so
+    // no sum in the four setup cycles exceeds 2K.
+    logic [WIDE_W-1:0] twice_f1_q;  // 2 f1 mod K
+    logic [WIDE_W-1:0] twice_f1_reduced;
+    logic [WIDE_W-1:0] twice_f1_low;
+    logic [WIDE_W-1:0] twice_f1_raw;
+    logic [WIDE_W-1:0] sum_reduced;
+    logic [WIDE_W-1:0] sum_reduced_low;
+
+    assign twice_f1_raw = {agen_sum_q[WIDE_W-2:0], 1'b0} - agen_double_q;
+    assign {twice_f1_reduced, twice_f1_low} = reduce_once(twice_f1_raw, agen_k_q);
+    assign {sum_reduced, sum_reduced_low} = reduce_once(agen_sum_q, agen_k_q);
+
+    // 2 f1 = 2 (f1 + f2) - 2 f2 is formed from the load flops, so f1 needs no flop of its own.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        twice_f1_q <= '0;
+      end else if (agen_setup_en && agen_phase_q == PHASE_W'(0)) begin
+        twice_f1_q <= twice_f1_reduced;
+      end
+    end
+
+    // Phase 0 loads pi and 2 f2, phases 1 and 2 double the step, and phases 2 and 3
+    // start g of lanes 0 and 1.
+    assign step_load = (agen_phase_q != PHASE_W'(3));
+    assign step_raw = (agen_phase_q == PHASE_W'(0)) ? agen_double_q
+        : {agen_step_q[WIDE_W-2:0], 1'b0};
+    assign pi_load = {LANES{agen_phase_q == PHASE_W'(0)}};
+    assign pi_start = {sum_reduced, WIDE_W'(0)};
+    assign g_load = {agen_phase_q == PHASE_W'(3), agen_phase_q == PHASE_W'(2)};
+    assign g_raw = twice_f1_q + agen_step_q;
+
+    // Only the reduced value of 2 f1 and of f1 + f2 is kept.
+    logic unused_low;
+    assign unused_low = ^{twice_f1_low, sum_reduced_low};
+
+  end
+
+  assign {step_reduced, step_reduced_low} = reduce_once(step_raw, agen_k_q);
+  assign {g_start, g_start_low} = reduce_once(g_raw, agen_k_q);
+
+  // STEP
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      agen_step_q     <= '0;
+      agen_step_low_q <= '0;
+    end else if (agen_setup_en && step_load) begin
+      agen_step_q     <= step_reduced;
+      agen_step_low_q <= step_reduced_low;
+    end
+  end
+
   // RECURSION
   // pi(t+L) = pi + g wrapped by one K, g(t+L) = g + step wrapped by one K, per lane.
   // Keeping g - K and step - K beside g and step makes every sum of a step
@@ -122,105 +201,24 @@ module kfec_qpp_agen
     end
   end
 
-  if (LANES == 1) begin : g_single
-
-    // SETUP: g(0) = f1 + f2, step 2 f2
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        agen_step_q     <= '0;
-        agen_step_low_q <= '0;
-      end else if (agen_setup_en) begin
-        {agen_step_q, agen_step_low_q} <= reduce_once(agen_double_q, agen_k_q);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      agen_pi_q    <= '0;
+      agen_g_q     <= '0;
+      agen_g_low_q <= '0;
+    end else if (agen_setup_en) begin
+      for (int unsigned l = 0; l < LANES; l++) begin
+        if (pi_load[l]) agen_pi_q[l] <= pi_start[l];
+        if (g_load[l]) begin
+          agen_g_q[l]     <= g_start;
+          agen_g_low_q[l] <= g_start_low;
+        end
       end
+    end else if (agen_advance_en) begin
+      agen_pi_q    <= pi_next;
+      agen_g_q     <= g_next;
+      agen_g_low_q <= g_low_next;
     end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        agen_pi_q    <= '0;
-        agen_g_q     <= '0;
-        agen_g_low_q <= '0;
-      end else if (agen_setup_en) begin
-        agen_pi_q                      <= '0;
-        {agen_g_q[0], agen_g_low_q[0]} <= reduce_once(agen_sum_q, agen_k_q);
-      end else if (agen_advance_en) begin
-        agen_pi_q    <= pi_next;
-        agen_g_q     <= g_next;
-        agen_g_low_q <= g_low_next;
-      end
-    end
-
-  end else begin : g_pair
-
-    // SETUP
-    // Lane l runs x = 2k + l with g(x) = 2 f1 + 4 f2 (x + 1) and the step 8 f2, all mod K.
-    // The step register doubles 2 f2 twice, and each lane's g is added to 2 f1 once, so
-    // no sum in the four setup cycles exceeds 2K.
-    logic [WIDE_W-1:0] twice_f1_q;  // 2 f1 mod K
-    logic [WIDE_W-1:0] twice_f1_reduced;
-    logic [WIDE_W-1:0] twice_f1_low;
-    logic [WIDE_W-1:0] twice_f1_raw;
-    logic [WIDE_W-1:0] step_doubled;
-    logic [WIDE_W-1:0] sum_reduced;
-    logic [WIDE_W-1:0] sum_reduced_low;
-    logic [WIDE_W-1:0] g_start;
-    logic [WIDE_W-1:0] g_start_low;
-
-    assign twice_f1_raw = {agen_sum_q[WIDE_W-2:0], 1'b0} - agen_double_q;
-    assign step_doubled = {agen_step_q[WIDE_W-2:0], 1'b0};
-    assign {twice_f1_reduced, twice_f1_low} = reduce_once(twice_f1_raw, agen_k_q);
-    assign {sum_reduced, sum_reduced_low} = reduce_once(agen_sum_q, agen_k_q);
-    assign {g_start, g_start_low} = reduce_once(twice_f1_q + agen_step_q, agen_k_q);
-
-    // 2 f1 = 2 (f1 + f2) - 2 f2 is formed from the load flops, so f1 needs no flop of its own.
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        twice_f1_q <= '0;
-      end else if (agen_setup_en && agen_phase_q == PHASE_W'(0)) begin
-        twice_f1_q <= twice_f1_reduced;
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        agen_step_q     <= '0;
-        agen_step_low_q <= '0;
-      end else if (agen_setup_en) begin
-        unique case (agen_phase_q)
-          PHASE_W'(0): {agen_step_q, agen_step_low_q} <= reduce_once(agen_double_q, agen_k_q);
-          PHASE_W'(1), PHASE_W'(2): begin
-            {agen_step_q, agen_step_low_q} <= reduce_once(step_doubled, agen_k_q);
-          end
-          default: ;
-        endcase
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        agen_pi_q    <= '0;
-        agen_g_q     <= '0;
-        agen_g_low_q <= '0;
-      end else if (agen_setup_en) begin
-        unique case (agen_phase_q)
-          PHASE_W'(0): begin
-            agen_pi_q[0] <= '0;
-            agen_pi_q[1] <= sum_reduced;
-          end
-          PHASE_W'(2): {agen_g_q[0], agen_g_low_q[0]} <= {g_start, g_start_low};
-          PHASE_W'(3): {agen_g_q[1], agen_g_low_q[1]} <= {g_start, g_start_low};
-          default: ;
-        endcase
-      end else if (agen_advance_en) begin
-        agen_pi_q    <= pi_next;
-        agen_g_q     <= g_next;
-        agen_g_low_q <= g_low_next;
-      end
-    end
-
-    // Only the reduced value of 2 f1 and of f1 + f2 is kept.
-    logic unused_low;
-    assign unused_low = ^{twice_f1_low, sum_reduced_low};
-
   end
 
   // OUTPUTS
