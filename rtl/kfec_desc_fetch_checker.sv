@@ -42,28 +42,15 @@ module kfec_desc_fetch_checker
   assign beat_handshake = dma_fetch_rd_beat_valid_i && fetch_dma_rd_beat_ready_o;
 
   // CHECK ENABLE
-  // Flops behind an internal reset net keep their random initial values until the first
-  // clock edge, so no property is checked at that edge.
-  bit checks_on;
-
-  initial begin
-    checks_on = 1'b0;
-    @(posedge clk_i);
-    @(negedge clk_i);
-    checks_on = 1'b1;
-  end
-
-  // RESET WINDOW
-  // Low in reset and in the first cycle after it.
+  bit   checks_on;
   logic active_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
+  kfec_check_enable u_check_enable (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .checks_on_o(checks_on),
+      .started_o  (active_q)
+  );
 
   // DISPATCH ORDER
   logic [    TRACK-1:0][TAG_W-1:0] tag_q;

@@ -79,16 +79,14 @@ module kfec_dma_checker
   assign resp_last_handshake = resp_valid_i && resp_ready_i && resp_last_i;
 
   // CHECK ENABLE
-  // Flops behind an internal reset net keep their random initial values until the first
-  // clock edge, so no property is checked at that edge.
   bit checks_on;
 
-  initial begin
-    checks_on = 1'b0;
-    @(posedge clk_i);
-    @(negedge clk_i);
-    checks_on = 1'b1;
-  end
+  kfec_check_enable u_check_enable (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .checks_on_o(checks_on),
+      .started_o  ()
+  );
 
   // RESET WINDOW
   // Bit 1 is low in reset and in the first full cycle after the release edge.
@@ -216,9 +214,7 @@ module kfec_dma_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     !(error_valid_i && (error_i.client != 2'(error_id_q) || error_i.addr != error_addr_q)))
   else
-    $error(
-        "error record names ID %0d at %h, not the failed burst", error_i.client, error_i.addr
-    );
+    $error("error record names ID %0d at %h, not the failed burst", error_i.client, error_i.addr);
 
   // Responses are taken at once, so a slow client never blocks the bus.
   a_resp_ready :

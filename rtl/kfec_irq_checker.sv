@@ -16,27 +16,16 @@ module kfec_irq_checker
     input logic                                    irq_i
 );
 
-  // CHECK WINDOW
+  // CHECK ENABLE
+  bit   checks_on;
   logic started_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      started_q <= 1'b0;
-    end else begin
-      started_q <= 1'b1;
-    end
-  end
-
-  // FIRST EDGE
-  // Flops behind an internal reset net keep their random initial values until the first
-  // clock edge, so no property is checked at that edge.
-  bit checks_on = 1'b0;
-
-  initial begin
-    @(posedge clk_i);
-    @(negedge clk_i);
-    checks_on = 1'b1;
-  end
+  kfec_check_enable u_check_enable (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .checks_on_o(checks_on),
+      .started_o  (started_q)
+  );
 
   // W1C STATUS
   for (genvar b = 0; b < IRQ_W; b++) begin : g_bit

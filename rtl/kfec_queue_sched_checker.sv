@@ -49,27 +49,16 @@ module kfec_queue_sched_checker
     input logic                                                tag_free_i
 );
 
-  // CHECK WINDOW
+  // CHECK ENABLE
+  bit   checks_on;
   logic started_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      started_q <= 1'b0;
-    end else begin
-      started_q <= 1'b1;
-    end
-  end
-
-  // FIRST EDGE
-  // Flops behind an internal reset net keep their random initial values until the first
-  // clock edge, so no property is checked at that edge.
-  bit checks_on = 1'b0;
-
-  initial begin
-    @(posedge clk_i);
-    @(negedge clk_i);
-    checks_on = 1'b1;
-  end
+  kfec_check_enable u_check_enable (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .checks_on_o(checks_on),
+      .started_o  (started_q)
+  );
 
   // SHADOW ORDER OF DISPATCH
   logic [NUM_TAGS-1:0][TAG_W-1:0] order_q;
@@ -320,7 +309,7 @@ module kfec_queue_sched_checker
         job_index_q[dispatch_i.tag] <= dispatch_i.sq_index;
         job_queue_q[dispatch_i.tag] <= dispatch_i.queue_id;
         job_ended_q[dispatch_i.tag] <= 1'b0;
-        job_held_q[dispatch_i.tag] <= 1'b1;
+        job_held_q[dispatch_i.tag]  <= 1'b1;
       end
     end
   end
@@ -333,8 +322,10 @@ module kfec_queue_sched_checker
   a_dispatch_sq_order :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !started_q)
     !(dispatch_accept && dispatch_i.sq_index != next_dispatch_q[dispatch_i.queue_id]))
-  else $error("queue %0d dispatched SQ entry %0d out of order", dispatch_i.queue_id,
-               dispatch_i.sq_index);
+  else
+    $error(
+        "queue %0d dispatched SQ entry %0d out of order", dispatch_i.queue_id, dispatch_i.sq_index
+    );
 
   a_end_held :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !started_q)
@@ -344,8 +335,12 @@ module kfec_queue_sched_checker
   a_end_sq_order :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !started_q)
     !(job_end && job_index_q[head_tag_i] != next_end_q[job_queue_q[head_tag_i]]))
-  else $error("queue %0d ended SQ entry %0d out of order", job_queue_q[head_tag_i],
-               job_index_q[head_tag_i]);
+  else
+    $error(
+        "queue %0d ended SQ entry %0d out of order",
+        job_queue_q[head_tag_i],
+        job_index_q[head_tag_i]
+    );
 
   a_entry_index :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !started_q)

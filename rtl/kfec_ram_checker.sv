@@ -23,16 +23,15 @@ module kfec_ram_checker #(
   localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(DEPTH - 1);
 
   // CHECK ENABLE
-  // Flops behind an internal reset net keep their random initial values until the first
-  // clock edge, so no property is checked at that edge.
   bit checks_on;
 
-  initial begin
-    checks_on = 1'b0;
-    @(posedge clk_i);
-    @(negedge clk_i);
-    checks_on = 1'b1;
-  end
+  // A RAM has no reset, so the reset window is not used.
+  kfec_check_enable u_check_enable (
+      .clk_i      (clk_i),
+      .rst_ni     (1'b1),
+      .checks_on_o(checks_on),
+      .started_o  ()
+  );
 
   // KNOWN CONTROLS
   a_rd_en_known :

@@ -55,24 +55,15 @@ module kfec_rate_recovery_checker
   assign harq_llr_any = (|harq_llr_req.sys_wr_en) || (|harq_llr_req.sys_rd_en)
       || (|harq_llr_req.par_wr_en) || (|harq_llr_req.par_rd_en) || (|harq_llr_req.tail_wr_en);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      check_q <= 1'b0;
-    end else begin
-      check_q <= 1'b1;
-    end
-  end
+  // CHECK ENABLE
+  bit checks_on;
 
-  // FIRST EDGE
-  // Flops behind an internal reset net keep their random initial values until the first
-  // clock edge, so no property is checked at that edge.
-  bit checks_on = 1'b0;
-
-  initial begin
-    @(posedge clk_i);
-    @(negedge clk_i);
-    checks_on = 1'b1;
-  end
+  kfec_check_enable u_check_enable (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .checks_on_o(checks_on),
+      .started_o  (check_q)
+  );
 
   // HALF OWNERSHIP
   // The loader touches only a half that the decoder has neither claimed nor

@@ -43,16 +43,15 @@ module kfec_rr_harq_checker
   localparam logic [3:0] ST_WB = 4'd7;
   localparam logic [3:0] ST_WB_DONE = 4'd8;
 
-  // FIRST EDGE
-  // Flops behind an internal reset net keep their random initial values until the first
-  // clock edge, so no property is checked at that edge.
-  bit checks_on = 1'b0;
+  // CHECK ENABLE
+  bit checks_on;
 
-  initial begin
-    @(posedge clk_i);
-    @(negedge clk_i);
-    checks_on = 1'b1;
-  end
+  kfec_check_enable u_check_enable (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .checks_on_o(checks_on),
+      .started_o  ()
+  );
 
   // STARTS
   a_start_idle :

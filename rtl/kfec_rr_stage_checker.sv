@@ -26,26 +26,16 @@ module kfec_rr_stage_checker
     input logic [STAGE_BANKS-1:0][STAGE_INDEX_W-1:0] walk_stage_rd_index_i
 );
 
+  // CHECK ENABLE
+  bit   checks_on;
   logic check_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      check_q <= 1'b0;
-    end else begin
-      check_q <= 1'b1;
-    end
-  end
-
-  // FIRST EDGE
-  // Flops behind an internal reset net keep their random initial values until the first
-  // clock edge, so no property is checked at that edge.
-  bit checks_on = 1'b0;
-
-  initial begin
-    @(posedge clk_i);
-    @(negedge clk_i);
-    checks_on = 1'b1;
-  end
+  kfec_check_enable u_check_enable (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .checks_on_o(checks_on),
+      .started_o  (check_q)
+  );
 
   logic [STAGE_BANKS-1:0] beat_fits;
   logic [STAGE_BANKS-1:0] pack_fits;

@@ -60,27 +60,16 @@ module kfec_rx_checker
   localparam int unsigned JOBS_W = $clog2(NUM_TAGS) + 1;
   localparam int unsigned WR_OPEN_W = 6;
 
-  // Checks run from the first cycle after reset.
+  // CHECK ENABLE
+  bit   checks_on;
   logic check_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      check_q <= 1'b0;
-    end else begin
-      check_q <= 1'b1;
-    end
-  end
-
-  // FIRST EDGE
-  // Flops behind an internal reset net keep their random initial values until the first
-  // clock edge, so no property is checked at that edge.
-  bit checks_on = 1'b0;
-
-  initial begin
-    @(posedge clk_i);
-    @(negedge clk_i);
-    checks_on = 1'b1;
-  end
+  kfec_check_enable u_check_enable (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .checks_on_o(checks_on),
+      .started_o  (check_q)
+  );
 
   // VALID AND READY
   a_job_stable :

@@ -27,19 +27,17 @@ module kfec_siso_checker
   localparam int unsigned COUNT_W = M_W;
 
   // CHECK ENABLE
-  // Flops behind an internal reset net keep their random initial values until the first
-  // clock edge, so no property is checked at that edge.
   bit                 checks_on;
 
   logic [COUNT_W-1:0] pairs_in_q;
   logic [COUNT_W-1:0] pairs_out_q;
 
-  initial begin
-    checks_on = 1'b0;
-    @(posedge clk_i);
-    @(negedge clk_i);
-    checks_on = 1'b1;
-  end
+  kfec_check_enable u_check_enable (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .checks_on_o(checks_on),
+      .started_o  ()
+  );
 
   // Spread of a metric vector as modulo differences to state 0.
   function automatic int unsigned metric_span(input kfec_metric_vec_t x);

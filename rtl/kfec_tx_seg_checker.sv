@@ -25,16 +25,14 @@ module kfec_tx_seg_checker
 );
 
   // CHECK ENABLE
-  // Flops behind an internal reset net keep their random initial values until the first
-  // clock edge, so no property is checked at that edge.
   bit checks_on;
 
-  initial begin
-    checks_on = 1'b0;
-    @(posedge clk_i);
-    @(negedge clk_i);
-    checks_on = 1'b1;
-  end
+  kfec_check_enable u_check_enable (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .checks_on_o(checks_on),
+      .started_o  ()
+  );
 
   // BIT QUEUES
   a_bq_level :

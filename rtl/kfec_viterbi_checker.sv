@@ -48,16 +48,14 @@ module kfec_viterbi_checker
   logic [K_W-1:0] block_steps;  // decisions stored, K + min(K, 42)
 
   // CHECK ENABLE
-  // Flops behind an internal reset net keep their random initial values until the first
-  // clock edge, so no property is checked at that edge.
   bit             checks_on;
 
-  initial begin
-    checks_on = 1'b0;
-    @(posedge clk_i);
-    @(negedge clk_i);
-    checks_on = 1'b1;
-  end
+  kfec_check_enable u_check_enable (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .checks_on_o(checks_on),
+      .started_o  ()
+  );
 
   assign block_k     = vit_out_block_o.k;
   assign block_steps = block_k + ((block_k > K_W'(VIT_TRACEBACK)) ? K_W'(VIT_TRACEBACK) : block_k);

@@ -16,3 +16,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/kfec_top.sv" -match "*'dma_wr_client_bus
 
 // Checker properties are disabled on the reset level, which Verilator counts as a synchronous use of the reset net.
 lint_off -rule SYNCASYNCNET -file "*rtl/kfec_*_checker.sv"
+
+// A checker that checks from the first clock edge leaves the reset window of its check enable open.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/kfec_*_checker.sv" -match "*'started_o'*"
