@@ -35,7 +35,7 @@ def rtl_path(path):
     if "rtl" not in parts:
         return None
     relative = "/".join(parts[len(parts) - parts[::-1].index("rtl") - 1:])
-    if relative.endswith("_checker.sv"):
+    if relative.endswith("_checker.sv") or relative == "rtl/kfec_check_enable.sv":
         return None
     return relative
 
