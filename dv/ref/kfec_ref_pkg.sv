@@ -1,6 +1,13 @@
 // Bit-true transaction-level reference model of the Kupang-FEC block.
 package kfec_ref_pkg;
 
+  // Decoding mode of a turbo block, the correction table unpacked
+  typedef struct {
+    bit enable;
+    int unsigned entry[8];
+    int unsigned shift;
+  } kfec_ref_logmap_t;
+
   `include "kfec_ref_util.svh"
   `include "kfec_ref_crc.svh"
   `include "kfec_ref_qpp.svh"

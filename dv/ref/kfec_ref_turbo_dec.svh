@@ -14,6 +14,8 @@ class kfec_ref_turbo_dec;
   localparam int CRC_SEL_NONE = 0;
   localparam int CRC_SEL_CB = 1;
   localparam int CRC_SEL_TB = 2;
+  localparam int LOGMAP_ENTRIES = 8;
+  localparam bit [31:0] LOGMAP_TABLE_RESET = 32'h0100_0253;
 
   // CODE BLOCK
   int unsigned k;
@@ -24,6 +26,7 @@ class kfec_ref_turbo_dec;
   bit [23:0] crc_poly;  // used for CRC_SEL_TB
   int et_mode;
   int max_iter;
+  kfec_ref_logmap_t logmap;  // enable 0 for max-log
 
   // SOFT INPUT, DECODER ORDER
   int ls[];
@@ -101,6 +104,33 @@ class kfec_ref_turbo_dec;
     lp1 = new[k];
     lp2 = new[k];
     foreach (tail[i]) tail[i] = 0;
+  endfunction
+
+  // Mode from the descriptor's log-MAP flag and the selected table register
+  static function kfec_ref_logmap_t logmap_mode(bit enable, bit [31:0] table_register);
+    kfec_ref_logmap_t mode;
+    mode.enable = enable;
+    for (int i = 0; i < LOGMAP_ENTRIES; i++) mode.entry[i] = table_register[3*i+:3];
+    mode.shift = table_register[25:24];
+    return mode;
+  endfunction
+
+  function void set_logmap(kfec_ref_logmap_t mode);
+    logmap = mode;
+  endfunction
+
+  // MAX-STAR
+  // The index is the exact difference shifted right and capped at the last entry.
+  static function int correction(int diff, kfec_ref_logmap_t mode);
+    int unsigned index;
+    if (!mode.enable) return 0;
+    index = ((diff < 0) ? -diff : diff) >> mode.shift;
+    if (index > LOGMAP_ENTRIES - 1) index = LOGMAP_ENTRIES - 1;
+    return int'(mode.entry[index]);
+  endfunction
+
+  static function int max_star(int x, int y, kfec_ref_logmap_t mode);
+    return ((x > y) ? x : y) + correction(x - y, mode);
   endfunction
 
   // BOUND ASSERTIONS
