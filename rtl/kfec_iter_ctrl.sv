@@ -27,6 +27,7 @@ module kfec_iter_ctrl
     output logic ctrl_dec_half_o,
     output logic [F_W-1:0] ctrl_dec_filler_o,
     output logic [CRC_W-1:0] ctrl_dec_crc_poly_o,
+    output kfec_logmap_t ctrl_dec_logmap_o,
     // half-iteration control
     output logic ctrl_dec_start_o,  // pulse: start half-iteration h_q + 1
     output logic ctrl_dec_clear_o,  // pulse: abandon the running half-iteration
@@ -303,6 +304,7 @@ module kfec_iter_ctrl
   assign ctrl_dec_half_o      = cb_q.half;
   assign ctrl_dec_filler_o    = cb_q.filler;
   assign ctrl_dec_crc_poly_o  = cb_q.crc_poly;
+  assign ctrl_dec_logmap_o    = cb_q.logmap;
   assign ctrl_dec_start_o     = start;
   assign ctrl_dec_clear_o     = finish && (state_q == CTRL_RUN);
   assign ctrl_dec_code_o      = half_done_q[0];

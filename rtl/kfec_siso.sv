@@ -1,4 +1,4 @@
-// Radix-4 max-log-MAP SISO engine over one segment, windows of 32 steps with NII.
+// Radix-4 SISO engine over one segment, max-log-MAP or log-MAP, windows of 32 steps with NII.
 module kfec_siso
   import kfec_pkg::*;
   import kfec_turbo_pkg::*;
@@ -11,6 +11,7 @@ module kfec_siso
     input logic [M_W-1:0] ctrl_siso_m_i,  // segment length in steps, a multiple of 4, held
     input logic ctrl_siso_code_i,  // 0: code 1, 1: code 2, held
     input logic ctrl_siso_nii_valid_i,  // stored NII vectors are valid, held
+    input kfec_logmap_t ctrl_siso_logmap_i,  // decoding mode and table, held for the block
     input kfec_metric_vec_t ctrl_siso_alpha_init_i,  // sampled with ctrl_siso_start_i
     input kfec_metric_vec_t ctrl_siso_beta_last_i,  // start of the last window, held
     // step pairs, [0] is step 2k and [1] step 2k + 1
@@ -79,7 +80,23 @@ module kfec_siso
   kfec_nii_vec_t                                alpha_end_q;
   logic                                         siso_clear;
 
+  // DECODING MODE
+  kfec_logmap_t                                 logmap_q;
+
   assign siso_clear = ctrl_siso_clear_i;
+
+  // The table is zeroed in max-log mode, so every max* adds nothing. A local copy keeps
+  // the fanout of the table to the compare trees inside the engine.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      logmap_q <= '0;
+    end else if (ctrl_siso_start_i) begin
+      logmap_q.enable <= ctrl_siso_logmap_i.enable;
+      logmap_q.correction.shift <= ctrl_siso_logmap_i.correction.shift;
+      logmap_q.correction.entry <= ctrl_siso_logmap_i.enable
+          ? ctrl_siso_logmap_i.correction.entry : '0;
+    end
+  end
 
   // FORWARD UNIT
   kfec_siso_fwd u_fwd (
@@ -87,6 +104,7 @@ module kfec_siso
       .rst_ni               (rst_ni),
       .siso_fwd_clear_i     (siso_clear),
       .siso_fwd_start_i     (ctrl_siso_start_i),
+      .siso_fwd_logmap_i    (logmap_q),
       .siso_fwd_alpha_init_i(ctrl_siso_alpha_init_i),
       .siso_fwd_pair_valid_i(fetch_siso_pair_valid_i),
       .siso_fwd_pair_i      (fetch_siso_pair_i),
@@ -156,6 +174,7 @@ module kfec_siso
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .siso_bwd_clear_i     (siso_clear),
+      .siso_bwd_logmap_i    (logmap_q.correction),
       .lifo_bwd_pop_valid_i (lifo_bwd_pop_valid),
       .lifo_bwd_pop_entry_i (lifo_bwd_pop_entry),
       .lifo_bwd_pop_first_i (lifo_bwd_pop_first),
@@ -180,6 +199,7 @@ module kfec_siso
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .siso_llr_clear_i    (siso_clear),
+      .siso_llr_logmap_i   (logmap_q),
       .bwd_llr_valid_i     (bwd_llr_valid),
       .bwd_llr_alpha_i     (bwd_llr_alpha),
       .bwd_llr_gamma_i     (bwd_llr_gamma),

@@ -6,6 +6,7 @@ module kfec_siso_bwd
     input logic clk_i,
     input logic rst_ni,
     input logic siso_bwd_clear_i,
+    input kfec_logmap_table_t siso_bwd_logmap_i,  // all zero in max-log mode, held
     // popped pair, registered
     input logic lifo_bwd_pop_valid_i,
     input kfec_siso_entry_t lifo_bwd_pop_entry_i,
@@ -29,64 +30,28 @@ module kfec_siso_bwd
     output kfec_metric_vec_t bwd_siso_end_beta_o
 );
 
-  kfec_branch_t      [PAIR-1:0]            pop_gamma;
+  kfec_branch_t [PAIR-1:0] pop_gamma;
 
   // stage 3: branch metrics, and the recursion
-  logic                                    pair_valid_s3;
-  logic                                    pair_first_s3;
-  logic                                    pair_end_s3;
-  logic              [NW_W-1:0]            pair_window_s3;
-  kfec_metric_rel_t                        pair_alpha_s3;
-  kfec_branch_t      [PAIR-1:0]            pair_gamma_s3;
-  kfec_branch_pair_t                       pair_sums_s3;
-  logic              [PAIR-1:0][LSA_W-1:0] pair_lsa_s3;
-  logic              [PAIR-1:0][LLR_W-1:0] pair_lp_s3;
-  kfec_siso_pos_t    [PAIR-1:0]            pair_pos_s3;
+  logic pair_valid_s3;
+  logic pair_first_s3;
+  logic pair_end_s3;
+  logic [NW_W-1:0] pair_window_s3;
+  kfec_metric_rel_t pair_alpha_s3;
+  kfec_branch_t pair_gamma_s3;  // step 2k
+  kfec_branch_pair_t pair_sums_s3;
+  logic [PAIR-1:0][LSA_W-1:0] pair_lsa_s3;
+  logic [PAIR-1:0][LLR_W-1:0] pair_lp_s3;
+  kfec_siso_pos_t [PAIR-1:0] pair_pos_s3;
 
-  kfec_metric_vec_t                        beta_q;
-  kfec_metric_vec_t                        beta_in;
-  kfec_metric_vec_t                        beta_next;
-  kfec_metric_vec_t                        beta_mid;
+  kfec_metric_vec_t beta_q;
+  kfec_metric_vec_t beta_in;
+  kfec_metric_vec_t beta_next;
+  kfec_metric_star_t [NUM_STATES-1:0][1:0] beta_level;  // [s][u1], through trellis_next(s, u1)
+  kfec_metric_vec_t beta_mid;
 
-  logic                                    end_valid_s4;
-  logic              [NW_W-1:0]            end_window_s4;
-
-  // Beta two steps back, grouped by the state between the steps as in the forward unit.
-  function automatic kfec_metric_vec_t beta_pair_step(input kfec_metric_vec_t beta,
-                                                      input kfec_branch_pair_t sums);
-    kfec_metric_vec_t next;
-    for (int unsigned s = 0; s < NUM_STATES; s++) begin
-      logic [METRIC_W-1:0] level[2];
-      for (int unsigned u1 = 0; u1 < 2; u1++) begin
-        logic [STATE_W-1:0] s1;
-        logic [1:0] a;
-        logic [METRIC_W-1:0] cand[2];
-        s1 = trellis_next(STATE_W'(s), u1[0]);
-        a  = branch_kind(STATE_W'(s), u1[0]);
-        for (int unsigned u2 = 0; u2 < 2; u2++) begin
-          cand[u2] = beta[trellis_next(s1, u2[0])] + path_ext(sums[a][branch_kind(s1, u2[0])]);
-        end
-        level[u1] = metric_max(cand[0], cand[1]);
-      end
-      next[s] = metric_max(level[0], level[1]);
-    end
-    return next;
-  endfunction
-
-  // Beta one step back.
-  function automatic kfec_metric_vec_t beta_step(input kfec_metric_vec_t beta,
-                                                 input kfec_branch_t gamma);
-    kfec_metric_vec_t next;
-    for (int unsigned s = 0; s < NUM_STATES; s++) begin
-      logic [METRIC_W-1:0] cand[2];
-      for (int unsigned u = 0; u < 2; u++) begin
-        cand[u] = beta[trellis_next(STATE_W'(s), u[0])] +
-            gamma_ext(gamma[branch_kind(STATE_W'(s), u[0])]);
-      end
-      next[s] = metric_max(cand[0], cand[1]);
-    end
-    return next;
-  endfunction
+  logic end_valid_s4;
+  logic [NW_W-1:0] end_window_s4;
 
   // BRANCH METRICS
   always_comb begin
@@ -109,7 +74,7 @@ module kfec_siso_bwd
       pair_end_s3    <= lifo_bwd_pop_end_i;
       pair_window_s3 <= lifo_bwd_pop_window_i;
       pair_alpha_s3  <= lifo_bwd_pop_entry_i.alpha;
-      pair_gamma_s3  <= pop_gamma;
+      pair_gamma_s3  <= pop_gamma[0];
       pair_sums_s3   <= branch_pair(pop_gamma[0], pop_gamma[1]);
       pair_lsa_s3    <= lifo_bwd_pop_entry_i.lsa;
       pair_lp_s3     <= lifo_bwd_pop_entry_i.lp;
@@ -118,9 +83,56 @@ module kfec_siso_bwd
   end
 
   // BACKWARD RECURSION
-  assign beta_in   = pair_first_s3 ? siso_bwd_beta_start_i : beta_q;
-  assign beta_next = beta_pair_step(beta_in, pair_sums_s3);
-  assign beta_mid  = beta_step(beta_in, pair_gamma_s3[1]);
+  // Beta two steps back, grouped by the state between the steps as in the forward unit.
+  assign beta_in = pair_first_s3 ? siso_bwd_beta_start_i : beta_q;
+
+  // The first-level compare through s1 is the same for both states that lead to s1,
+  // because the first step's branch metric cancels, so it is made once, from the state
+  // with s[0] = 0.
+  always_comb begin
+    logic [NUM_STATES-1:0][1:0][1:0][METRIC_W-1:0] cand;  // [s][u1][u2]
+    kfec_star_pick_t [NUM_STATES-1:0] first;  // by s1
+    for (int unsigned s = 0; s < NUM_STATES; s++) begin
+      for (int unsigned u1 = 0; u1 < 2; u1++) begin
+        logic [STATE_W-1:0] s1;
+        logic [1:0] a;
+        s1 = trellis_next(STATE_W'(s), u1[0]);
+        a  = branch_kind(STATE_W'(s), u1[0]);
+        for (int unsigned u2 = 0; u2 < 2; u2++) begin
+          cand[s][u1][u2] = beta_in[trellis_next(s1, u2[0])] +
+              path_ext(pair_sums_s3[a][branch_kind(s1, u2[0])]);
+        end
+      end
+    end
+    for (int unsigned s1 = 0; s1 < NUM_STATES; s1++) begin
+      logic [STATE_W-1:0] s;
+      logic u1;
+      s = {s1[1], s1[0], 1'b0};
+      u1 = s1[2] ^ s1[0];
+      first[s1] = metric_compare(cand[s][u1][0], cand[s][u1][1], siso_bwd_logmap_i);
+    end
+    for (int unsigned s = 0; s < NUM_STATES; s++) begin
+      for (int unsigned u1 = 0; u1 < 2; u1++) begin
+        beta_level[s][u1] =
+            metric_pick(cand[s][u1][0], cand[s][u1][1], first[trellis_next(STATE_W'(s), u1[0])]);
+      end
+      beta_next[s] = metric_star_value(
+          metric_star_folded(beta_level[s][0], beta_level[s][1], siso_bwd_logmap_i));
+    end
+  end
+
+  // The corrected first level through s1 is beta[2k+1](s1) plus the branch metric of step
+  // 2k, so the odd-step vector costs a subtraction and no compare of its own.
+  always_comb begin
+    for (int unsigned s1 = 0; s1 < NUM_STATES; s1++) begin
+      logic [STATE_W-1:0] s;
+      logic u1;
+      s = {s1[1], s1[0], 1'b0};
+      u1 = s1[2] ^ s1[0];
+      beta_mid[s1] = metric_star_value(beta_level[s][u1]) -
+          gamma_ext(pair_gamma_s3[branch_kind(s, u1)]);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (pair_valid_s3) begin
@@ -146,7 +158,7 @@ module kfec_siso_bwd
   // OUTPUTS
   assign bwd_llr_valid_o       = pair_valid_s3;
   assign bwd_llr_alpha_o       = pair_alpha_s3;
-  assign bwd_llr_gamma_o       = pair_gamma_s3[0];
+  assign bwd_llr_gamma_o       = pair_gamma_s3;
   assign bwd_llr_beta_mid_o    = beta_mid;
   assign bwd_llr_beta_o        = beta_in;
   assign bwd_llr_lsa_o         = pair_lsa_s3;

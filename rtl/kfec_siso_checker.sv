@@ -1,4 +1,4 @@
-// Metric-span and busy checks of a SISO engine, bound into kfec_siso.
+// Metric-span, busy and decoding-mode checks of a SISO engine, bound into kfec_siso.
 module kfec_siso_checker
   import kfec_pkg::*;
   import kfec_turbo_pkg::*;
@@ -8,6 +8,8 @@ module kfec_siso_checker
     input logic                       ctrl_siso_start_i,
     input logic                       ctrl_siso_clear_i,
     input logic             [M_W-1:0] ctrl_siso_m_i,
+    input kfec_logmap_t               ctrl_siso_logmap_i,
+    input kfec_logmap_t               logmap_q,
     input logic                       fetch_siso_pair_valid_i,
     input logic                       siso_mem_out_valid_o,
     input logic                       siso_ctrl_busy_o,
@@ -29,10 +31,12 @@ module kfec_siso_checker
   // CHECK ENABLE
   // Flops behind an internal reset net keep their random initial values until the first
   // clock edge, so no property is checked at that edge.
-  bit                 checks_on;
+  bit                         checks_on;
 
-  logic [COUNT_W-1:0] pairs_in_q;
-  logic [COUNT_W-1:0] pairs_out_q;
+  logic         [COUNT_W-1:0] pairs_in_q;
+  logic         [COUNT_W-1:0] pairs_out_q;
+  logic                       segment_open_q;
+  kfec_logmap_t               logmap_expected;
 
   initial begin
     checks_on = 1'b0;
@@ -134,6 +138,44 @@ module kfec_siso_checker
     ctrl_siso_clear_i |=> !siso_ctrl_busy_o || fetch_siso_pair_valid_i)
   else $error("engine busy after a clear");
 
+  // DECODING MODE
+  // A segment is open from its start until every pair has come out and the engine is
+  // idle, or until a clear.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      segment_open_q <= 1'b0;
+    end else if (ctrl_siso_start_i) begin
+      segment_open_q <= 1'b1;
+    end else if (ctrl_siso_clear_i
+        || ((pairs_out_q == COUNT_W'(ctrl_siso_m_i >> 1)) && !siso_ctrl_busy_o)) begin
+      segment_open_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    logmap_expected = ctrl_siso_logmap_i;
+    if (!ctrl_siso_logmap_i.enable) begin
+      logmap_expected.correction.entry = '0;
+    end
+  end
+
+  a_logmap_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) segment_open_q |-> $stable(
+      ctrl_siso_logmap_i
+  ))
+  else $error("decoding mode changed within a segment");
+
+  a_logmap_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    segment_open_q |-> logmap_q == logmap_expected)
+  else $error("engine runs a segment in another mode than the one given");
+
+  a_logmap_idle_change :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) !$stable(
+      ctrl_siso_logmap_i
+  ) |-> !siso_ctrl_busy_o)
+  else $error("decoding mode changed while the engine holds work");
+
   // HALF-ITERATION ORDER
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
@@ -153,6 +195,8 @@ bind kfec_siso kfec_siso_checker u_siso_checker (
     .ctrl_siso_start_i      (ctrl_siso_start_i),
     .ctrl_siso_clear_i      (ctrl_siso_clear_i),
     .ctrl_siso_m_i          (ctrl_siso_m_i),
+    .ctrl_siso_logmap_i     (ctrl_siso_logmap_i),
+    .logmap_q               (logmap_q),
     .fetch_siso_pair_valid_i(fetch_siso_pair_valid_i),
     .siso_mem_out_valid_o   (siso_mem_out_valid_o),
     .siso_ctrl_busy_o       (siso_ctrl_busy_o),

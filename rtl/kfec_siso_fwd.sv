@@ -7,6 +7,7 @@ module kfec_siso_fwd
     input  logic             rst_ni,
     input  logic             siso_fwd_clear_i,
     input  logic             siso_fwd_start_i,
+    input  kfec_logmap_t     siso_fwd_logmap_i,      // table all zero in max-log mode, held
     input  kfec_metric_vec_t siso_fwd_alpha_init_i,
     input  logic             siso_fwd_pair_valid_i,
     input  kfec_siso_pair_t  siso_fwd_pair_i,
@@ -18,7 +19,11 @@ module kfec_siso_fwd
 
   localparam logic signed [EXT_W:0] LSA_HIGH = (EXT_W + 1)'(LSA_LIMIT);
   localparam logic signed [EXT_W:0] LSA_LOW = (EXT_W + 1)'(-LSA_LIMIT);
+  localparam logic signed [EXT_W:0] LSA_HIGH_LOGMAP = (EXT_W + 1)'(LSA_LIMIT_LOGMAP);
+  localparam logic signed [EXT_W:0] LSA_LOW_LOGMAP = (EXT_W + 1)'(-LSA_LIMIT_LOGMAP);
 
+  logic signed       [ EXT_W:0]            lsa_high;
+  logic signed       [ EXT_W:0]            lsa_low;
   logic              [PAIR-1:0][LSA_W-1:0] step_lsa;
 
   // stage 1: branch metrics of each step
@@ -42,16 +47,20 @@ module kfec_siso_fwd
 
   // Alpha two steps on. The four paths into a state are compared in two levels grouped by
   // the state between the steps, so each comparison is one a radix-2 step makes and stays
-  // exact in METRIC_W bits. A flat four-way compare would not be.
+  // exact in METRIC_W bits. A flat four-way compare would not be, and with max* its
+  // corrections would differ as well. The first-level compare through s1 is the same for
+  // both states that s1 leads to, because the second step's branch metric cancels, so it
+  // is made once, on the paths into the state with s2[2] = 0.
   function automatic kfec_metric_vec_t alpha_pair_step(input kfec_metric_vec_t alpha,
-                                                       input kfec_branch_pair_t sums);
-    kfec_metric_vec_t next;
+                                                       input kfec_branch_pair_t sums,
+                                                       input kfec_logmap_table_t logmap);
+    kfec_metric_vec_t                                          next;
+    logic             [NUM_STATES-1:0][1:0][1:0][METRIC_W-1:0] cand;  // [s2][k2][k1]
+    kfec_star_pick_t  [NUM_STATES-1:0]                         first;  // by s1
     for (int unsigned s2 = 0; s2 < NUM_STATES; s2++) begin
-      logic [METRIC_W-1:0] level[2];
       for (int unsigned k2 = 0; k2 < 2; k2++) begin
         logic [STATE_W-1:0] s1;
         logic [1:0] b;
-        logic [METRIC_W-1:0] cand[2];
         s1 = {s2[1], s2[0], k2[0]};
         b  = branch_kind(s1, trellis_input_into(STATE_W'(s2), s1));
         for (int unsigned k1 = 0; k1 < 2; k1++) begin
@@ -59,26 +68,39 @@ module kfec_siso_fwd
           logic [1:0] a;
           s0 = {s1[1], s1[0], k1[0]};
           a = branch_kind(s0, trellis_input_into(s1, s0));
-          cand[k1] = alpha[s0] + path_ext(sums[a][b]);
+          cand[s2][k2][k1] = alpha[s0] + path_ext(sums[a][b]);
         end
-        level[k2] = metric_max(cand[0], cand[1]);
       end
-      next[s2] = metric_max(level[0], level[1]);
+    end
+    for (int unsigned s1 = 0; s1 < NUM_STATES; s1++) begin
+      logic [STATE_W-1:0] s2;
+      s2 = {1'b0, s1[2], s1[1]};
+      first[s1] = metric_compare(cand[s2][s1[0]][0], cand[s2][s1[0]][1], logmap);
+    end
+    for (int unsigned s2 = 0; s2 < NUM_STATES; s2++) begin
+      kfec_metric_star_t [1:0] level;
+      for (int unsigned k2 = 0; k2 < 2; k2++) begin
+        level[k2] = metric_pick(cand[s2][k2][0], cand[s2][k2][1], first[{s2[1], s2[0], k2[0]}]);
+      end
+      next[s2] = metric_star_value(metric_star_folded(level[0], level[1], logmap));
     end
     return next;
   endfunction
 
   // BRANCH METRICS
   // The a-priori value is already zero in the first half-iteration.
+  assign lsa_high = siso_fwd_logmap_i.enable ? LSA_HIGH_LOGMAP : LSA_HIGH;
+  assign lsa_low  = siso_fwd_logmap_i.enable ? LSA_LOW_LOGMAP : LSA_LOW;
+
   always_comb begin
     for (int unsigned p = 0; p < PAIR; p++) begin
       logic [EXT_W:0] sum;  // Ls + La
       sum = {{(EXT_W - LLR_W + 1) {siso_fwd_pair_i[p].ls[LLR_W-1]}}, siso_fwd_pair_i[p].ls}
           + {siso_fwd_pair_i[p].la[EXT_W-1], siso_fwd_pair_i[p].la};
-      if ($signed(sum) > LSA_HIGH) begin
-        step_lsa[p] = LSA_W'(LSA_LIMIT);
-      end else if ($signed(sum) < LSA_LOW) begin
-        step_lsa[p] = LSA_W'(-LSA_LIMIT);
+      if ($signed(sum) > lsa_high) begin
+        step_lsa[p] = LSA_W'(lsa_high);
+      end else if ($signed(sum) < lsa_low) begin
+        step_lsa[p] = LSA_W'(lsa_low);
       end else begin
         step_lsa[p] = sum[LSA_W-1:0];
       end
@@ -120,7 +142,7 @@ module kfec_siso_fwd
   end
 
   // FORWARD RECURSION
-  assign alpha_next = alpha_pair_step(alpha_q, path_sums_s2);
+  assign alpha_next = alpha_pair_step(alpha_q, path_sums_s2, siso_fwd_logmap_i.correction);
   assign alpha_en   = siso_fwd_start_i || path_valid_s2;
 
   always_ff @(posedge clk_i) begin

@@ -6,6 +6,7 @@ module kfec_siso_llr
     input logic clk_i,
     input logic rst_ni,
     input logic siso_llr_clear_i,
+    input kfec_logmap_t siso_llr_logmap_i,  // table all zero in max-log mode, held
     input logic bwd_llr_valid_i,
     input kfec_metric_rel_t bwd_llr_alpha_i,  // alpha[2k]
     input kfec_branch_t bwd_llr_gamma_i,  // branch metrics of step 2k
@@ -59,23 +60,19 @@ module kfec_siso_llr
   logic                                                           valid_s8;
   kfec_siso_out_pair_t                                            out_s8;
 
-  function automatic sum_t sum_max(input sum_t a, input sum_t b);
-    return (a >= b) ? a : b;
-  endfunction
-
   // Alpha one step on. This is the first level of the forward unit's compare tree, formed
   // again here so that the LIFO holds one alpha vector per pair.
-  function automatic kfec_metric_vec_t alpha_step(input kfec_metric_vec_t alpha,
-                                                  input kfec_branch_t gamma);
+  function automatic kfec_metric_vec_t alpha_step(
+      input kfec_metric_vec_t alpha, input kfec_branch_t gamma, input kfec_logmap_table_t logmap);
     kfec_metric_vec_t next;
     for (int unsigned sn = 0; sn < NUM_STATES; sn++) begin
-      logic [METRIC_W-1:0] cand[2];
+      logic [1:0][METRIC_W-1:0] cand;
       for (int unsigned k = 0; k < 2; k++) begin
         logic [STATE_W-1:0] s;
         s = {sn[1], sn[0], k[0]};
         cand[k] = alpha[s] + gamma_ext(gamma[branch_kind(s, trellis_input_into(STATE_W'(sn), s))]);
       end
-      next[sn] = metric_max(cand[0], cand[1]);
+      next[sn] = metric_star_value(metric_star(cand[0], cand[1], logmap));
     end
     return next;
   endfunction
@@ -106,7 +103,7 @@ module kfec_siso_llr
   // RELATIVE METRICS
   // The span bound of 384 makes each METRIC_W difference exact.
   assign alpha_even = {bwd_llr_alpha_i, METRIC_W'(0)};
-  assign alpha_odd  = alpha_step(alpha_even, bwd_llr_gamma_i);
+  assign alpha_odd  = alpha_step(alpha_even, bwd_llr_gamma_i, siso_llr_logmap_i.correction);
 
   always_ff @(posedge clk_i) begin
     if (bwd_llr_valid_i) begin
@@ -139,18 +136,20 @@ module kfec_siso_llr
     end
   end
 
-  // MAX TREES
+  // MAX* TREES
+  // Q(u) is taken as ((0, 1), (2, 3)), ((4, 5), (6, 7)) by state, since max* with a
+  // quantized table is not associative.
   always_comb begin
     for (int unsigned p = 0; p < PAIR; p++) begin
       for (int unsigned u = 0; u < 2; u++) begin
         for (int unsigned i = 0; i < TREE_W; i++) begin
-          tree_next[p][u][i] = sum_max(
-            sum_max(
-              path_sum_s5[p][u][4*i], path_sum_s5[p][u][4*i+1]
-            ),
-            sum_max(
-              path_sum_s5[p][u][4*i+2], path_sum_s5[p][u][4*i+3])
-          );
+          kfec_sum_star_t [1:0] level;
+          for (int unsigned j = 0; j < 2; j++) begin
+            level[j] = sum_star(path_sum_s5[p][u][4*i+2*j], path_sum_s5[p][u][4*i+2*j+1],
+                                siso_llr_logmap_i.correction);
+          end
+          tree_next[p][u][i] =
+              sum_star_value(sum_star_folded(level[0], level[1], siso_llr_logmap_i.correction));
         end
       end
     end
@@ -168,7 +167,8 @@ module kfec_siso_llr
     if (valid_s6) begin
       for (int unsigned p = 0; p < PAIR; p++) begin
         for (int unsigned u = 0; u < 2; u++) begin
-          q_s7[p][u] <= sum_max(tree_s6[p][u][0], tree_s6[p][u][1]);
+          q_s7[p][u] <= sum_star_value(
+              sum_star(tree_s6[p][u][0], tree_s6[p][u][1], siso_llr_logmap_i.correction));
         end
       end
       lsa_s7 <= lsa_s6;
@@ -182,20 +182,21 @@ module kfec_siso_llr
       logic signed [ LRAW_W-1:0] llr_raw;
       logic signed [ LRAW_W-1:0] llr_app;
       logic signed [SCALE_W-1:0] llr_scaled;
-      logic signed [SCALE_W-1:0] llr_shifted;
+      logic signed [SCALE_W-1:0] llr_unclamped;
       logic        [  EXT_W-1:0] llr_ext;
       logic                      llr_decision;
-      llr_raw      = LRAW_W'(q_s7[p][0]) - LRAW_W'(q_s7[p][1]);
-      llr_app      = LRAW_W'($signed(lsa_s7[p])) + llr_raw;
-      llr_decision = llr_app[LRAW_W-1];
-      llr_scaled   = SCALE_W'(llr_raw) + (SCALE_W'(llr_raw) <<< 1) + SCALE_W'(2);
-      llr_shifted  = llr_scaled >>> 2;
-      if (llr_shifted > 127) begin
+      llr_raw       = LRAW_W'(q_s7[p][0]) - LRAW_W'(q_s7[p][1]);
+      llr_app       = LRAW_W'($signed(lsa_s7[p])) + llr_raw;
+      llr_decision  = llr_app[LRAW_W-1];
+      llr_scaled    = SCALE_W'(llr_raw) + (SCALE_W'(llr_raw) <<< 1) + SCALE_W'(2);
+      // Log-MAP mode writes Lraw without the scaling
+      llr_unclamped = siso_llr_logmap_i.enable ? SCALE_W'(llr_raw) : llr_scaled >>> 2;
+      if (llr_unclamped > 127) begin
         llr_ext = EXT_W'(127);
-      end else if (llr_shifted < -128) begin
+      end else if (llr_unclamped < -128) begin
         llr_ext = EXT_W'(-128);
       end else begin
-        llr_ext = llr_shifted[EXT_W-1:0];
+        llr_ext = llr_unclamped[EXT_W-1:0];
       end
       out_next[p] = '{
           half: pos_s7[p].half,

@@ -46,6 +46,7 @@ module kfec_turbo_dec
   logic ctrl_dec_half;
   logic [F_W-1:0] ctrl_dec_filler;
   logic [CRC_W-1:0] ctrl_dec_crc_poly;
+  kfec_logmap_t ctrl_dec_logmap;
   logic ctrl_dec_start;
   logic ctrl_dec_clear;
   logic ctrl_dec_code;
@@ -126,6 +127,7 @@ module kfec_turbo_dec
       .ctrl_dec_half_o       (ctrl_dec_half),
       .ctrl_dec_filler_o     (ctrl_dec_filler),
       .ctrl_dec_crc_poly_o   (ctrl_dec_crc_poly),
+      .ctrl_dec_logmap_o     (ctrl_dec_logmap),
       .ctrl_dec_start_o      (ctrl_dec_start),
       .ctrl_dec_clear_o      (ctrl_dec_clear),
       .ctrl_dec_code_o       (ctrl_dec_code),
@@ -243,6 +245,7 @@ module kfec_turbo_dec
         .ctrl_siso_m_i              (block_m),
         .ctrl_siso_code_i           (ctrl_dec_code),
         .ctrl_siso_nii_valid_i      (ctrl_dec_nii_valid),
+        .ctrl_siso_logmap_i         (ctrl_dec_logmap),
         .ctrl_siso_alpha_init_i     (ctrl_siso_alpha_init[e]),
         .ctrl_siso_beta_last_i      (ctrl_siso_beta_last[e]),
         .fetch_siso_pair_valid_i    (fetch_siso_pair_valid),

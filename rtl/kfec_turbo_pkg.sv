@@ -13,6 +13,7 @@ package kfec_turbo_pkg;
   // FIXED POINT
   localparam int unsigned LSA_W = 8;  // sat(Ls + La) in [-95, +95]
   localparam int signed LSA_LIMIT = 95;
+  localparam int signed LSA_LIMIT_LOGMAP = 88;
   localparam int unsigned GAMMA_W = 8;  // Lsa + Lp in [-127, +126]
   localparam int unsigned BRANCH_KINDS = 4;  // branch metric index {u, p}
   localparam int unsigned PATH_W = GAMMA_W + 1;  // branch metrics of two steps
@@ -25,6 +26,10 @@ package kfec_turbo_pkg;
   localparam int unsigned LRAW_W = 13;  // Q(0) - Q(1) and Lsa + Lraw
   localparam int unsigned SCALE_W = 15;  // 3 Lraw + 2
   localparam int unsigned SPAN_MAX = 384;
+  localparam int unsigned DISTANCE_W = SUM_W;  // |x - y| of a max*, as wide as an output sum
+  localparam int unsigned LOGMAP_INDEX_W = $clog2(LOGMAP_ENTRIES);
+  localparam int unsigned LOGMAP_MAX_SHIFT = 2 ** LOGMAP_SHIFT_W - 1;
+  localparam int unsigned LOGMAP_REACH_W = LOGMAP_INDEX_W + LOGMAP_MAX_SHIFT;  // |d| under the cap
 
   // WINDOWS
   localparam int unsigned WIN_PAIRS = WINDOW / 2;  // step pairs in a full window
@@ -134,12 +139,135 @@ package kfec_turbo_pkg;
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Larger of two modulo metrics, by the sign of their difference.
-  function automatic logic [METRIC_W-1:0] metric_max(input logic [METRIC_W-1:0] a,
-                                                     input logic [METRIC_W-1:0] b);
-    logic [METRIC_W-1:0] diff;
-    diff = a - b;
-    return diff[METRIC_W-1] ? b : a;
+  // MAX*
+  // max*(x, y) = max(x, y) + T[min(|x - y| >> S, 7)]. The table of an engine in max-log
+  // mode is all zero, so the same logic computes max there.
+  typedef logic [LOGMAP_ENTRY_W-1:0] kfec_correction_t;
+
+  // Larger input of a max* and its correction, not yet added
+  typedef struct packed {
+    logic [METRIC_W-1:0] larger;
+    kfec_correction_t    correction;
+  } kfec_metric_star_t;
+
+  typedef struct packed {
+    logic [SUM_W-1:0] larger;
+    kfec_correction_t correction;
+  } kfec_sum_star_t;
+
+  // Compare of a max*: the second input is the larger, and the correction
+  typedef struct packed {
+    logic             second;
+    kfec_correction_t correction;
+  } kfec_star_pick_t;
+
+  // Index min(m >> S, 7) of a magnitude m, raised by a carry from below
+  function automatic logic [LOGMAP_INDEX_W-1:0] logmap_index(
+      input logic [DISTANCE_W-1:0] m, input logic [LOGMAP_SHIFT_W-1:0] shift, input logic carry);
+    logic [LOGMAP_REACH_W-1:0] near;
+    logic                      capped;
+    near   = m[LOGMAP_REACH_W-1:0] >> shift;
+    capped = (|m[DISTANCE_W-1:LOGMAP_REACH_W]) || (|near[LOGMAP_REACH_W-1:LOGMAP_INDEX_W]);
+    if (capped || (carry && (&near[LOGMAP_INDEX_W-1:0]))) begin
+      return '1;
+    end
+    return near[LOGMAP_INDEX_W-1:0] + LOGMAP_INDEX_W'(carry);
+  endfunction
+
+  // Correction of a max* from the difference d = x - y alone, sign-extended or exact in
+  // DISTANCE_W bits. The bits of a non-negative d are |d|. Those of a negative d, inverted,
+  // are |d| - 1, so its index steps up by one when the S inverted bits below the index are
+  // all one. Both lookups run beside the carry chain, and the sign only picks one.
+  function automatic kfec_correction_t logmap_correction(
+      input logic negative, input logic [DISTANCE_W-1:0] low, input kfec_logmap_table_t logmap);
+    kfec_correction_t                        from_positive;
+    kfec_correction_t                        from_negative;
+    logic             [      DISTANCE_W-1:0] inverted;
+    logic             [LOGMAP_MAX_SHIFT-1:0] below;
+    logic                                    carry;
+    inverted = ~low;
+    below = LOGMAP_MAX_SHIFT'((LOGMAP_MAX_SHIFT + 1)'(1) << logmap.shift) - LOGMAP_MAX_SHIFT'(1);
+    carry = (inverted[LOGMAP_MAX_SHIFT-1:0] & below) == below;
+    from_positive = logmap.entry[logmap_index(low, logmap.shift, 1'b0)];
+    from_negative = logmap.entry[logmap_index(inverted, logmap.shift, carry)];
+    return negative ? from_negative : from_positive;
+  endfunction
+
+  // Difference of two corrections, sign-extended by the caller
+  function automatic logic [LOGMAP_ENTRY_W:0] correction_delta(input kfec_correction_t a,
+                                                               input kfec_correction_t b);
+    return {1'b0, a} - {1'b0, b};
+  endfunction
+
+  // max* of two modulo metrics, compared by the sign of their difference
+  function automatic kfec_star_pick_t metric_compare(
+      input logic [METRIC_W-1:0] a, input logic [METRIC_W-1:0] b, input kfec_logmap_table_t logmap);
+    kfec_star_pick_t                result;
+    logic            [METRIC_W-1:0] forward;
+    forward = a - b;
+    result.second = forward[METRIC_W-1];
+    result.correction =
+        logmap_correction(forward[METRIC_W-1], DISTANCE_W'($signed(forward)), logmap);
+    return result;
+  endfunction
+
+  function automatic kfec_metric_star_t metric_pick(
+      input logic [METRIC_W-1:0] a, input logic [METRIC_W-1:0] b, input kfec_star_pick_t pick);
+    kfec_metric_star_t result;
+    result.larger = pick.second ? b : a;
+    result.correction = pick.correction;
+    return result;
+  endfunction
+
+  function automatic kfec_metric_star_t metric_star(
+      input logic [METRIC_W-1:0] a, input logic [METRIC_W-1:0] b, input kfec_logmap_table_t logmap);
+    return metric_pick(a, b, metric_compare(a, b, logmap));
+  endfunction
+
+  function automatic logic [METRIC_W-1:0] metric_star_value(input kfec_metric_star_t x);
+    return x.larger + METRIC_W'(x.correction);
+  endfunction
+
+  // max* of two max* results. The compare takes the difference of both corrections into
+  // its sum, so the corrected inputs are formed beside it and only the selected one waits
+  // for them.
+  function automatic kfec_metric_star_t metric_star_folded(
+      input kfec_metric_star_t a, input kfec_metric_star_t b, input kfec_logmap_table_t logmap);
+    kfec_metric_star_t                result;
+    logic              [METRIC_W-1:0] forward;
+    forward = a.larger - b.larger +
+        METRIC_W'($signed(correction_delta(a.correction, b.correction)));
+    result.larger = forward[METRIC_W-1] ? metric_star_value(b) : metric_star_value(a);
+    result.correction =
+        logmap_correction(forward[METRIC_W-1], DISTANCE_W'($signed(forward)), logmap);
+    return result;
+  endfunction
+
+  // max* of two exact output sums. The difference takes one more bit, so it is exact for
+  // any two sums.
+  function automatic kfec_sum_star_t sum_star(input logic [SUM_W-1:0] a, input logic [SUM_W-1:0] b,
+                                              input kfec_logmap_table_t logmap);
+    kfec_sum_star_t           result;
+    logic           [SUM_W:0] forward;
+    forward = {a[SUM_W-1], a} - {b[SUM_W-1], b};
+    result.larger = forward[SUM_W] ? b : a;
+    result.correction = logmap_correction(forward[SUM_W], forward[DISTANCE_W-1:0], logmap);
+    return result;
+  endfunction
+
+  function automatic logic [SUM_W-1:0] sum_star_value(input kfec_sum_star_t x);
+    return x.larger + SUM_W'(x.correction);
+  endfunction
+
+  function automatic kfec_sum_star_t sum_star_folded(
+      input kfec_sum_star_t a, input kfec_sum_star_t b, input kfec_logmap_table_t logmap);
+    kfec_sum_star_t           result;
+    logic           [SUM_W:0] forward;
+    forward = {a.larger[SUM_W-1], a.larger} - {b.larger[SUM_W-1], b.larger} +
+        (SUM_W + 1)'($signed(correction_delta(a.correction, b.correction)));
+    result.larger = forward[SUM_W] ? sum_star_value(b) : sum_star_value(a);
+    result.correction = logmap_correction(forward[SUM_W], forward[DISTANCE_W-1:0], logmap);
+    return result;
   endfunction
 
   // Branch metrics of one step: gamma(u, p) = (u == 0 ? Lsa : 0) + (p == 0 ? Lp : 0).
