@@ -13,8 +13,18 @@ module tb_siso;
     INPUT_UNIFORM,
     INPUT_EXTREME,
     INPUT_CODEWORD,
-    INPUT_SPREAD
+    INPUT_SPREAD,
+    INPUT_PRESET  // start vectors and inputs already in the model
   } input_mode_e;
+
+  typedef enum int {
+    TABLE_MAXLOG,  // max-log mode, with a table that must be ignored
+    TABLE_RESET,
+    TABLE_ZERO,
+    TABLE_SEVEN,
+    TABLE_RANDOM,
+    TABLE_MIXED
+  } table_kind_e;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -27,6 +37,7 @@ module tb_siso;
   logic                [       M_W-1:0] segment_m;
   logic                                 code;
   logic                                 nii_valid;
+  kfec_logmap_t                         logmap;
   kfec_metric_vec_t                     alpha_init;
   kfec_metric_vec_t                     beta_last;
   logic                                 pair_valid;
@@ -53,6 +64,7 @@ module tb_siso;
       .ctrl_siso_m_i              (segment_m),
       .ctrl_siso_code_i           (code),
       .ctrl_siso_nii_valid_i      (nii_valid),
+      .ctrl_siso_logmap_i         (logmap),
       .ctrl_siso_alpha_init_i     (alpha_init),
       .ctrl_siso_beta_last_i      (beta_last),
       .fetch_siso_pair_valid_i    (pair_valid),
@@ -80,6 +92,13 @@ module tb_siso;
   int unsigned steps_checked = 0;
   int unsigned nii_reads = 0;
   int unsigned largest_span = 0;
+  int unsigned largest_pair[2] = '{0, 0};  // by mode, max-log first
+  int unsigned largest_flat[2] = '{0, 0};
+  int unsigned segments_by_mode[2] = '{0, 0};
+  int unsigned shifts_seen[2][4];
+  table_kind_e table_kind = TABLE_MAXLOG;
+  int unsigned mode_count = 0;
+  kfec_ref_logmap_t segment_mode;
   int longest_drain = 0;  // cycles from the last pair to an idle engine
 
   bit run_active = 1'b0;  // outputs belong to the model's segment
@@ -144,7 +163,10 @@ module tb_siso;
     if (out.half != step_half[t] || ext_seen != model.ext[t]
         || out.decision != model.decision[t] || out.changed != changed_expected) begin
       error($sformatf(
-            "M %0d step %0d: half %0d ext %0d d %0d changed %0d, expected %0d %0d %0d %0d",
+            "%s M %0d step %0d: half %0d ext %0d d %0d changed %0d, expected %0d %0d %0d %0d",
+            mode_text(
+                model.mode
+            ),
             model.m,
             t,
             out.half,
@@ -210,6 +232,45 @@ module tb_siso;
       end
     end
   end
+
+  // DECODING MODE
+  // Max-log segments get a table that changes from segment to segment without drawing
+  // from the random sequence, so the max-log tests see the stimulus they always had.
+  function automatic void next_mode();
+    table_kind_e kind = table_kind;
+    if (kind == TABLE_MIXED) kind = table_kind_e'($urandom_range(TABLE_RANDOM));
+    segment_mode.enable = (kind != TABLE_MAXLOG);
+    segment_mode.shift  = mode_count % 4;
+    for (int i = 0; i < 8; i++) begin
+      case (kind)
+        TABLE_MAXLOG: segment_mode.entry[i] = (5 * mode_count + 3 * i + 1) % 8;
+        TABLE_ZERO:   segment_mode.entry[i] = 0;
+        TABLE_SEVEN:  segment_mode.entry[i] = 7;
+        TABLE_RANDOM: segment_mode.entry[i] = $urandom_range(7);
+        default:      segment_mode.entry[i] = 0;
+      endcase
+    end
+    if (kind == TABLE_RESET) begin
+      segment_mode = kfec_ref_turbo_dec::logmap_mode(1'b1, kfec_ref_turbo_dec::LOGMAP_TABLE_RESET);
+    end
+    mode_count++;
+  endfunction
+
+  function automatic kfec_logmap_t design_mode(kfec_ref_logmap_t mode);
+    kfec_logmap_t value;
+    value.enable = mode.enable;
+    value.correction.shift = LOGMAP_SHIFT_W'(mode.shift);
+    for (int i = 0; i < 8; i++) value.correction.entry[i] = LOGMAP_ENTRY_W'(mode.entry[i]);
+    return value;
+  endfunction
+
+  function automatic string mode_text(kfec_ref_logmap_t mode);
+    string text;
+    if (!mode.enable) return "max-log";
+    text = $sformatf("log-MAP S %0d T", mode.shift);
+    foreach (mode.entry[i]) text = {text, $sformatf(" %0d", mode.entry[i])};
+    return text;
+  endfunction
 
   // INPUT VECTORS
   function automatic kfec_metric_vec_t metric_vec(const ref vector_t v);
@@ -307,16 +368,30 @@ module tb_siso;
     int drain;
     bit cleared = 1'b0;
 
-    model.set_segment(m, int'(code_value), nii_valid_value);
     code = code_value;
-    start_vector(init);
-    end_vector(last);
-    model.alpha_init = init;
-    model.beta_last  = last;
-    if (mode == INPUT_SPREAD) model.spread_inputs($urandom_range(20));
-    else make_inputs(mode, $urandom_range(3) == 0);
+    if (mode == INPUT_PRESET) begin
+      init = model.alpha_init;
+      last = model.beta_last;
+    end else begin
+      model.set_segment(m, int'(code_value), nii_valid_value);
+      model.mode = segment_mode;
+      start_vector(init);
+      end_vector(last);
+      model.alpha_init = init;
+      model.beta_last  = last;
+      if (mode == INPUT_SPREAD) model.spread_inputs($urandom_range(20));
+      else make_inputs(mode, $urandom_range(3) == 0);
+    end
     model.run();
     if (model.max_span > largest_span) largest_span = model.max_span;
+    if (model.max_pair > largest_pair[model.mode.enable]) begin
+      largest_pair[model.mode.enable] = model.max_pair;
+    end
+    if (model.max_flat > largest_flat[model.mode.enable]) begin
+      largest_flat[model.mode.enable] = model.max_flat;
+    end
+    segments_by_mode[model.mode.enable]++;
+    shifts_seen[model.mode.enable][model.mode.shift%4]++;
 
     step_seen = new[m];
     step_half = new[m];
@@ -335,6 +410,7 @@ module tb_siso;
     @(posedge clk);
     segment_m <= M_W'(m);
     nii_valid <= nii_valid_value;
+    logmap <= design_mode(model.mode);
     beta_last <= metric_vec(last);
     start <= 1'b1;
     alpha_init <= metric_vec(init);
@@ -412,8 +488,123 @@ module tb_siso;
   // A segment with every output of each window checked, then one reading its NII back.
   task automatic two_passes(int m, input_mode_e mode, int gap_pct);
     bit code_value = $urandom_range(1);
+    next_mode();
     run_segment(m, code_value, 1'b0, mode, gap_pct, -1);
     run_segment(m, code_value, 1'b1, mode, gap_pct, -1);
+  endtask
+
+  // LARGEST SPREAD
+  // Per mode, a beam search finds the alpha start vector and first steps that drive two
+  // compared candidates furthest apart, the same backward from every tail vector of
+  // full-scale tail LLRs, and the first steps that drive two-step alpha candidates through
+  // different middle states furthest apart. Each result is run through the engine.
+  localparam int SEARCH_STEPS = 24;
+  localparam int DIRECTED_M = 64;
+
+  function automatic void tail_llrs(int combination, output int x[3], output int z[3]);
+    for (int i = 0; i < 3; i++) begin
+      x[i] = combination[i] ? 31 : -32;
+      z[i] = combination[i+3] ? 31 : -32;
+    end
+  endfunction
+
+  // Code 1 takes its tail pairs from tail[0], tail[4]; tail[8], tail[1]; tail[5], tail[9].
+  function automatic void code1_tail_vector(int combination, output vector_t v);
+    int x[3];
+    int z[3];
+    tail_llrs(combination, x, z);
+    foreach (ref_dec.tail[i]) ref_dec.tail[i] = 0;
+    ref_dec.tail[0] = x[0];
+    ref_dec.tail[4] = z[0];
+    ref_dec.tail[8] = x[1];
+    ref_dec.tail[1] = z[1];
+    ref_dec.tail[5] = x[2];
+    ref_dec.tail[9] = z[2];
+    ref_dec.tail_vector(1, v);
+  endfunction
+
+  function automatic void set_step(int t, int lsa_value, int lp_value);
+    model.ls[t] = (lsa_value > 0) ? 31 : (lsa_value < 0) ? -32 : 0;
+    model.la[t] = (lsa_value > 0) ? 127 : (lsa_value < 0) ? -128 : 0;
+    model.lp[t] = lp_value;
+  endfunction
+
+  task automatic largest_spread_case();
+    // Max-log, then log-MAP with the reset table, all 7 at S 3, T[0] = 7 only at S 0,
+    // T[7] = 7 only at S 0 and S 3, and T[4..7] = 7 at S 2
+    localparam bit [31:0] TABLES[6] = '{
+        kfec_ref_turbo_dec::LOGMAP_TABLE_RESET,
+        32'h03ff_ffff,
+        32'h0000_0007,
+        32'h00e0_0000,
+        32'h03e0_0000,
+        32'h02ff_f000
+    };
+    kfec_ref_logmap_t modes[1+$size(TABLES)];
+    vector_t alpha_starts[$];
+    vector_t tail_starts[$];
+    modes[0] = kfec_ref_turbo_dec::logmap_mode(1'b0, kfec_ref_turbo_dec::LOGMAP_TABLE_RESET);
+    foreach (TABLES[i]) modes[i+1] = kfec_ref_turbo_dec::logmap_mode(1'b1, TABLES[i]);
+
+    // KNOWN, EQUAL and every NII vector with elements at +-64
+    for (int kind = 0; kind < 2 + 128; kind++) begin
+      vector_t v;
+      foreach (v[s]) begin
+        if (s == 0) v[s] = 0;
+        else if (kind == 0) v[s] = -128;
+        else if (kind == 1) v[s] = 0;
+        else v[s] = (((kind - 2) >> (s - 1)) & 1) ? NII_CLAMP : -NII_CLAMP;
+      end
+      alpha_starts.push_back(v);
+    end
+    for (int combination = 0; combination < 64; combination++) begin
+      vector_t v;
+      code1_tail_vector(combination, v);
+      tail_starts.push_back(v);
+    end
+
+    foreach (modes[index]) begin
+      tb_spread_search forward_search = new();
+      tb_spread_search backward_search = new();
+      tb_spread_search flat_search = new();
+      int lsa_limit = modes[index].enable ? LSA_MAX_LOGMAP : LSA_MAX;
+      int x[3];
+      int z[3];
+      forward_search.mode       = modes[index];
+      backward_search.mode      = modes[index];
+      flat_search.mode          = modes[index];
+      forward_search.lsa_limit  = lsa_limit;
+      backward_search.lsa_limit = lsa_limit;
+      flat_search.lsa_limit     = lsa_limit;
+      backward_search.backward  = 1'b1;
+      flat_search.flat          = 1'b1;
+      forward_search.run(alpha_starts, SEARCH_STEPS);
+      backward_search.run(tail_starts, SEARCH_STEPS);
+      flat_search.run(alpha_starts, SEARCH_STEPS);
+      tail_llrs(backward_search.start, x, z);
+      $display("%s: search found compares %0d forward, %0d backward from tail pairs", mode_text(
+               modes[index]), forward_search.best, backward_search.best);
+      $display("  (%0d, %0d), (%0d, %0d), (%0d, %0d), flat compare %0d", x[0], z[0], x[1], z[1],
+               x[2], z[2], flat_search.best);
+
+      // The forward result opens one segment and the flat result another, and both end
+      // with the backward result.
+      for (int segment = 0; segment < 2; segment++) begin
+        tb_spread_search opening = segment ? flat_search : forward_search;
+        model.set_segment(DIRECTED_M, 0, 1'b0);
+        model.mode = modes[index];
+        model.alpha_init = alpha_starts[opening.start];
+        model.beta_last = tail_starts[backward_search.start];
+        for (int t = 0; t < DIRECTED_M; t++) begin
+          set_step(t, ($urandom_range(2) - 1) * lsa_limit, $urandom_range(1) ? 31 : -32);
+        end
+        for (int t = 0; t < SEARCH_STEPS; t++) begin
+          set_step(t, opening.lsa[t], opening.lp[t]);
+          set_step(DIRECTED_M - 1 - t, backward_search.lsa[t], backward_search.lp[t]);
+        end
+        run_segment(DIRECTED_M, 1'b0, 1'b0, INPUT_PRESET, segment ? 30 : 0, -1);
+      end
+    end
   endtask
 
   function automatic int random_k();
@@ -431,6 +622,7 @@ module tb_siso;
   // TESTS
   initial begin
     string test;
+    string table_name;
     int seed;
     int count;
     int gap_pct;
@@ -439,6 +631,17 @@ module tb_siso;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("count=%d", count)) count = 20;
     if (!$value$plusargs("gap_pct=%d", gap_pct)) gap_pct = 10;
+    if ($value$plusargs("logmap=%s", table_name)) begin
+      case (table_name)
+        "off": table_kind = TABLE_MAXLOG;
+        "reset": table_kind = TABLE_RESET;
+        "zero": table_kind = TABLE_ZERO;
+        "seven": table_kind = TABLE_SEVEN;
+        "random": table_kind = TABLE_RANDOM;
+        "mixed": table_kind = TABLE_MIXED;
+        default: error($sformatf("unknown table kind %s", table_name));
+      endcase
+    end
 
     model   = new();
     ref_dec = new();
@@ -448,6 +651,7 @@ module tb_siso;
     segment_m  = '0;
     code       = 1'b0;
     nii_valid  = 1'b0;
+    logmap     = '0;
     alpha_init = '0;
     beta_last  = '0;
     pair_valid = 1'b0;
@@ -478,14 +682,17 @@ module tb_siso;
         // NII of both codes kept apart across interleaved segments
         for (int round = 0; round < count; round++) begin
           int m = random_k() / 2;
+          next_mode();
           for (int pass = 0; pass < 4; pass++) begin
             run_segment(m, pass[0], pass >= 2, random_mode(), gap_pct, -1);
           end
         end
       end
       "extreme": begin
+        // without stalls unless a gap is asked for
+        int extreme_gap_pct = $test$plusargs("gap_pct") ? gap_pct : 0;
         for (int round = 0; round < count; round++) begin
-          two_passes(random_k() / 2, INPUT_EXTREME, 0);
+          two_passes(random_k() / 2, INPUT_EXTREME, extreme_gap_pct);
         end
       end
       "spread": begin
@@ -497,15 +704,30 @@ module tb_siso;
         abort_by_reset = (test == "reset");
         for (int round = 0; round < count; round++) begin
           int m = random_k() / 2;
+          next_mode();
           run_segment(m, 1'b0, 1'b0, random_mode(), gap_pct, $urandom_range(m / 2 + 60));
           two_passes(m, random_mode(), gap_pct);
         end
+      end
+      "largest_spread": begin
+        largest_spread_case();
       end
       default: error($sformatf("unknown test %s", test));
     endcase
 
     $display("%0d segments, %0d steps checked, %0d NII reads, largest metric span %0d",
              segments_done, steps_checked, nii_reads, largest_span);
+    for (int enable = 0; enable < 2; enable++) begin
+      $display(
+          "%s: %0d segments (shift 0..3: %0d %0d %0d %0d), largest compare %0d, flat compare %0d",
+          enable ? "log-MAP" : "max-log", segments_by_mode[enable], shifts_seen[enable][0],
+          shifts_seen[enable][1], shifts_seen[enable][2], shifts_seen[enable][3],
+          largest_pair[enable], largest_flat[enable]);
+    end
+    if (largest_pair[0] >= 512 || largest_pair[1] >= 512) begin
+      error("compared candidates 512 or more apart");
+    end
+    if (table_kind != TABLE_MAXLOG && segments_by_mode[1] == 0) error("no log-MAP segment ran");
     $display("longest drain from the last pair to an idle engine: %0d cycles", longest_drain);
     if (segments_done == 0 || steps_checked == 0) error("nothing was checked");
     if (errors == 0) $display("TEST PASSED");

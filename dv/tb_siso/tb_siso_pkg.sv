@@ -6,6 +6,7 @@ package tb_siso_pkg;
   localparam int STATES = 8;
   localparam int WINDOW = 32;
   localparam int LSA_MAX = 95;
+  localparam int LSA_MAX_LOGMAP = 88;
   localparam int NII_CLAMP = 64;
   localparam int NII_ADDRESSES = 256;
 
@@ -17,6 +18,7 @@ package tb_siso_pkg;
     int m;
     int code;
     bit nii_valid;
+    kfec_ref_logmap_t mode;  // enable 0 for max-log
     vector_t alpha_init;
     vector_t beta_last;
     int ls[];
@@ -34,6 +36,8 @@ package tb_siso_pkg;
     vector_t beta_start;
     vector_t alpha_end;
     int max_span;
+    int max_pair;  // largest distance of two compared recursion candidates
+    int max_flat;  // largest distance of two alpha candidates through different middle states
 
     protected int next_state[STATES][2];
     protected int parity[STATES][2];
@@ -65,6 +69,16 @@ package tb_siso_pkg;
       foreach (v[s]) v[s] = kfec_ref_util::sat(x[s] - x[0], -NII_CLAMP, NII_CLAMP);
     endfunction
 
+    function int lsa_limit();
+      return mode.enable ? LSA_MAX_LOGMAP : LSA_MAX;
+    endfunction
+
+    protected function int star(int x, int y);
+      int distance = (x > y) ? x - y : y - x;
+      if (distance > max_pair) max_pair = distance;
+      return kfec_ref_turbo_dec::max_star(x, y, mode);
+    endfunction
+
     protected function void track_span(const ref vector_t x);
       int low = x[0];
       int high = x[0];
@@ -84,7 +98,7 @@ package tb_siso_pkg;
         int best_choice = 0;
         vector_t best_alpha;
         for (int choice = 0; choice < 4; choice++) begin
-          int lsa = choice[0] ? -LSA_MAX : LSA_MAX;
+          int lsa = choice[0] ? -lsa_limit() : lsa_limit();
           int lp_value = choice[1] ? -32 : 31;
           int low;
           int high;
@@ -115,6 +129,51 @@ package tb_siso_pkg;
       end
     endfunction
 
+    // Q(u) as the fixed tree ((0, 1), (2, 3)), ((4, 5), (6, 7)) by state. The output sums
+    // are not modulo values, so their distances are not tracked.
+    protected function int output_tree(const ref int value[STATES]);
+      int half[2];
+      for (int i = 0; i < 2; i++) begin
+        int a = kfec_ref_turbo_dec::max_star(value[4*i], value[4*i+1], mode);
+        int b = kfec_ref_turbo_dec::max_star(value[4*i+2], value[4*i+3], mode);
+        half[i] = kfec_ref_turbo_dec::max_star(a, b, mode);
+      end
+      return kfec_ref_turbo_dec::max_star(half[0], half[1], mode);
+    endfunction
+
+    // Distance of the two-step alpha candidates of one state that pass through different
+    // middle states. The engine never compares them, and a flat four-way compare would.
+    protected function void track_flat(vector_t alpha, int lsa0, int lp0, int lsa1, int lp1);
+      for (int n = 0; n < STATES; n++) begin
+        int low[2];
+        int high[2];
+        int middle = 0;
+        for (int s1 = 0; s1 < STATES; s1++) begin
+          for (int u1 = 0; u1 < 2; u1++) begin
+            if (next_state[s1][u1] == n) begin
+              int second = kfec_ref_turbo_dec::gamma(u1, parity[s1][u1], lsa1, lp1);
+              bit first = 1'b1;
+              for (int s0 = 0; s0 < STATES; s0++) begin
+                for (int u0 = 0; u0 < 2; u0++) begin
+                  if (next_state[s0][u0] == s1) begin
+                    int c = alpha[s0] + kfec_ref_turbo_dec::gamma(
+                        u0, parity[s0][u0], lsa0, lp0
+                    ) + second;
+                    if (first || c < low[middle]) low[middle] = c;
+                    if (first || c > high[middle]) high[middle] = c;
+                    first = 1'b0;
+                  end
+                end
+              end
+              middle++;
+            end
+          end
+        end
+        if (high[0] - low[1] > max_flat) max_flat = high[0] - low[1];
+        if (high[1] - low[0] > max_flat) max_flat = high[1] - low[0];
+      end
+    endfunction
+
     // WHOLE SEGMENT
     // Unbounded integers throughout, so the result does not depend on the modulo arithmetic.
     function void run();
@@ -126,22 +185,32 @@ package tb_siso_pkg;
       decision = new[m];
       foreach (nii_write_valid[address]) nii_write_valid[address] = 1'b0;
       max_span = 0;
+      max_pair = 0;
+      max_flat = 0;
 
-      for (int t = 0; t < m; t++) lsa[t] = kfec_ref_util::sat(ls[t] + la[t], -LSA_MAX, LSA_MAX);
+      for (int t = 0; t < m; t++) begin
+        lsa[t] = kfec_ref_util::sat(ls[t] + la[t], -lsa_limit(), lsa_limit());
+      end
 
       // FORWARD
+      // The two predecessors of a state are taken in increasing order; max* is symmetric.
       alpha[0] = alpha_init;
       track_span(alpha[0]);
       for (int t = 0; t < m; t++) begin
-        for (int n = 0; n < STATES; n++) alpha[t+1][n] = -(1 << 30);
+        int c[STATES][2];
+        int count[STATES];
+        foreach (count[n]) count[n] = 0;
         for (int s = 0; s < STATES; s++) begin
           for (int u = 0; u < 2; u++) begin
             int n = next_state[s][u];
-            int c = alpha[t][s] + kfec_ref_turbo_dec::gamma(u, parity[s][u], lsa[t], lp[t]);
-            if (c > alpha[t+1][n]) alpha[t+1][n] = c;
+            c[n][count[n]] = alpha[t][s] +
+                kfec_ref_turbo_dec::gamma(u, parity[s][u], lsa[t], lp[t]);
+            count[n]++;
           end
         end
+        for (int n = 0; n < STATES; n++) alpha[t+1][n] = star(c[n][0], c[n][1]);
         track_span(alpha[t+1]);
+        if (t % 2 == 1) track_flat(alpha[t-1], lsa[t-1], lp[t-1], lsa[t], lp[t]);
       end
       nii_value(alpha[m], alpha_end);
 
@@ -161,16 +230,18 @@ package tb_siso_pkg;
           int lapp;
           vector_t next_beta;
           for (int u = 0; u < 2; u++) begin
+            int value[STATES];
             for (int s = 0; s < STATES; s++) begin
-              int value = alpha[t][s] - alpha[t][0] + ((parity[s][u] == 0) ? lp[t] : 0)
+              value[s] = alpha[t][s] - alpha[t][0] + ((parity[s][u] == 0) ? lp[t] : 0)
                   + beta[next_state[s][u]] - beta[0];
-              if (s == 0 || value > q[u]) q[u] = value;
             end
+            q[u] = output_tree(value);
           end
           lraw = q[0] - q[1];
           lapp = lsa[t] + lraw;
           decision[t] = (lapp < 0);
-          ext[t] = kfec_ref_util::sat((3 * lraw + 2) >>> 2, -128, 127);
+          if (mode.enable) ext[t] = kfec_ref_util::sat(lraw, -128, 127);
+          else ext[t] = kfec_ref_util::sat((3 * lraw + 2) >>> 2, -128, 127);
 
           for (int s = 0; s < STATES; s++) begin
             int c[2];
@@ -178,7 +249,7 @@ package tb_siso_pkg;
               c[u] = beta[next_state[s][u]] +
                   kfec_ref_turbo_dec::gamma(u, parity[s][u], lsa[t], lp[t]);
             end
-            next_beta[s] = (c[0] > c[1]) ? c[0] : c[1];
+            next_beta[s] = star(c[0], c[1]);
           end
           beta = next_beta;
           track_span(beta);
@@ -189,6 +260,206 @@ package tb_siso_pkg;
           nii_write_valid[2*(w-1)+code] = 1'b1;
         end else begin
           nii_value(beta, beta_start);
+        end
+      end
+    endfunction
+
+  endclass
+
+  // SPREAD SEARCH
+  // A beam search over full-scale step inputs for the start vector and input sequence that
+  // drive two compared recursion candidates furthest apart, forward from alpha start
+  // vectors or backward from beta start vectors. With flat set, the forward objective is
+  // instead the distance of two candidates through different middle states of a step pair.
+  class tb_spread_node;
+    vector_t metric;
+    vector_t metric_even;  // at the last even step, for the flat objective
+    int start;
+    int best;
+    int span;
+    int lsa[$];
+    int lp[$];
+  endclass
+
+  class tb_spread_search;
+
+    localparam int CHOICES = 9;
+
+    kfec_ref_logmap_t mode;
+    bit backward;
+    bit flat;
+    int beam_width = 64;
+    int lsa_limit;
+
+    // RESULT
+    int best;
+    int start;
+    int lsa[$];
+    int lp[$];
+
+    protected int next_state[STATES][2];
+    protected int parity[STATES][2];
+
+    function new();
+      for (int s = 0; s < STATES; s++) begin
+        for (int u = 0; u < 2; u++) begin
+          int s1 = (s >> 2) & 1;
+          int s2 = (s >> 1) & 1;
+          int s3 = s & 1;
+          int a = u ^ s2 ^ s3;
+          next_state[s][u] = 4 * a + 2 * s1 + s2;
+          parity[s][u] = a ^ s1 ^ s3;
+        end
+      end
+    endfunction
+
+    protected function int span_of(vector_t x);
+      int low = x[0];
+      int high = x[0];
+      foreach (x[s]) begin
+        if (x[s] < low) low = x[s];
+        if (x[s] > high) high = x[s];
+      end
+      return high - low;
+    endfunction
+
+    // One step of the recursion, returning the largest compared distance.
+    protected function int step(vector_t x, int lsa_value, int lp_value, output vector_t y);
+      int widest = 0;
+      if (backward) begin
+        for (int s = 0; s < STATES; s++) begin
+          int c[2];
+          for (int u = 0; u < 2; u++) begin
+            c[u] = x[next_state[s][u]] +
+                kfec_ref_turbo_dec::gamma(u, parity[s][u], lsa_value, lp_value);
+          end
+          if (c[0] - c[1] > widest) widest = c[0] - c[1];
+          if (c[1] - c[0] > widest) widest = c[1] - c[0];
+          y[s] = kfec_ref_turbo_dec::max_star(c[0], c[1], mode);
+        end
+      end else begin
+        int c[STATES][2];
+        int count[STATES];
+        foreach (count[n]) count[n] = 0;
+        for (int s = 0; s < STATES; s++) begin
+          for (int u = 0; u < 2; u++) begin
+            int n = next_state[s][u];
+            c[n][count[n]] = x[s] + kfec_ref_turbo_dec::gamma(u, parity[s][u], lsa_value, lp_value);
+            count[n]++;
+          end
+        end
+        for (int n = 0; n < STATES; n++) begin
+          if (c[n][0] - c[n][1] > widest) widest = c[n][0] - c[n][1];
+          if (c[n][1] - c[n][0] > widest) widest = c[n][1] - c[n][0];
+          y[n] = kfec_ref_turbo_dec::max_star(c[n][0], c[n][1], mode);
+        end
+      end
+      return widest;
+    endfunction
+
+    // Largest distance of two-step candidates of one state through different middle states.
+    protected function int flat_distance(vector_t x, int lsa0, int lp0, int lsa1, int lp1);
+      int widest = 0;
+      for (int n = 0; n < STATES; n++) begin
+        int value[2][2];
+        int middle = 0;
+        for (int s1 = 0; s1 < STATES; s1++) begin
+          for (int u1 = 0; u1 < 2; u1++) begin
+            if (next_state[s1][u1] == n) begin
+              int index = 0;
+              for (int s0 = 0; s0 < STATES; s0++) begin
+                for (int u0 = 0; u0 < 2; u0++) begin
+                  if (next_state[s0][u0] == s1) begin
+                    value[middle][index] = x[s0] +
+                        kfec_ref_turbo_dec::gamma(u0, parity[s0][u0], lsa0, lp0) +
+                        kfec_ref_turbo_dec::gamma(u1, parity[s1][u1], lsa1, lp1);
+                    index++;
+                  end
+                end
+              end
+              middle++;
+            end
+          end
+        end
+        for (int i = 0; i < 2; i++) begin
+          for (int j = 0; j < 2; j++) begin
+            int distance = value[0][i] - value[1][j];
+            if (distance < 0) distance = -distance;
+            if (distance > widest) widest = distance;
+          end
+        end
+      end
+      return widest;
+    endfunction
+
+    function void run(const ref vector_t starts[$], input int steps);
+      tb_spread_node beam[$];
+      foreach (starts[i]) begin
+        tb_spread_node node = new();
+        node.metric = starts[i];
+        node.metric_even = starts[i];
+        node.start = i;
+        node.best = 0;
+        node.span = span_of(starts[i]);
+        beam.push_back(node);
+      end
+      for (int t = 0; t < steps; t++) begin
+        tb_spread_node children[$];
+        tb_spread_node kept[$];
+        bit taken[];
+        for (int b = 0; b < beam.size(); b++) begin
+          for (int choice = 0; choice < CHOICES; choice++) begin
+            int lsa_value = (choice % 3 - 1) * lsa_limit;
+            int lp_value = (choice / 3 == 0) ? -32 : (choice / 3 == 1) ? 0 : 31;
+            tb_spread_node child = new();
+            int widest;
+            widest = step(beam[b].metric, lsa_value, lp_value, child.metric);
+            child.start = beam[b].start;
+            child.lsa = beam[b].lsa;
+            child.lp = beam[b].lp;
+            child.lsa.push_back(lsa_value);
+            child.lp.push_back(lp_value);
+            child.metric_even = beam[b].metric_even;
+            child.best = beam[b].best;
+            if (flat) begin
+              if (t % 2 == 1) begin
+                widest = flat_distance(beam[b].metric_even, child.lsa[t-1], child.lp[t-1],
+                                       lsa_value, lp_value);
+                child.metric_even = child.metric;
+              end else begin
+                widest = 0;
+              end
+            end
+            if (widest > child.best) child.best = widest;
+            child.span = span_of(child.metric);
+            children.push_back(child);
+          end
+        end
+        taken = new[children.size()];
+        while (kept.size() < beam_width && kept.size() < children.size()) begin
+          int pick = -1;
+          for (int i = 0; i < children.size(); i++) begin
+            if (!taken[i] && (pick < 0 || children[i].best > children[pick].best
+                || (children[i].best == children[pick].best
+                    && children[i].span > children[pick].span))) begin
+              pick = i;
+            end
+          end
+          taken[pick] = 1'b1;
+          kept.push_back(children[pick]);
+        end
+        beam = kept;
+      end
+      best  = beam[0].best;
+      start = beam[0].start;
+      lsa   = beam[0].lsa;
+      lp    = beam[0].lp;
+      foreach (beam[i]) begin
+        if (beam[i].best > best) begin
+          best  = beam[i].best;
+          start = beam[i].start;
+          lsa   = beam[i].lsa;
+          lp    = beam[i].lp;
         end
       end
     endfunction
