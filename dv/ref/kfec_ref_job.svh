@@ -223,6 +223,15 @@ class kfec_ref_desc;
     return (flags >> 1) & 3;
   endfunction
 
+  // Log-MAP and its table register, read by turbo decode only
+  function bit logmap();
+    return opcode == KFEC_REF_OP_TURBO_DEC && flags[3];
+  endfunction
+
+  function int unsigned table_select();
+    return (flags >> 4) & 3;
+  endfunction
+
   function int unsigned e_of(int unsigned r);
     return (r < e_switch) ? e0 : e1;
   endfunction
@@ -425,11 +434,16 @@ class kfec_ref_job;
   kfec_ref_soft_cb block_soft[$];  // recovered soft buffer of each block
   int unsigned bound_errors;  // metric bound violations of the decoders
   string bound_messages[$];
+  kfec_ref_logmap_t block_logmap;  // mode of the turbo blocks of a decode job
+
+  // Table registers LOGMAP0 to LOGMAP3 as the descriptor read sees them
+  bit [31:0] logmap_tables[4];
 
   kfec_ref_turbo_dec turbo_dec;
   kfec_ref_viterbi viterbi;
 
   function new();
+    foreach (logmap_tables[i]) logmap_tables[i] = kfec_ref_turbo_dec::LOGMAP_TABLE_RESET;
     desc = new();
     cqe = new();
     turbo_dec = new();
@@ -456,6 +470,8 @@ class kfec_ref_job;
     bound_errors = 0;
     bound_messages.delete();
     modelled = 0;
+    block_logmap =
+        kfec_ref_turbo_dec::logmap_mode(desc.logmap(), logmap_tables[desc.table_select()]);
 
     check = desc.validate();
     if (check != CHECK_PASS) begin
@@ -471,6 +487,11 @@ class kfec_ref_job;
       KFEC_REF_OP_TURBO_DEC: decode(1, mem);
       default:               decode(0, mem);
     endcase
+  endfunction
+
+  // Bits 31:26 of a table register read zero.
+  function void set_logmap_table(int unsigned index, bit [31:0] value);
+    logmap_tables[index] = value & 32'h03ff_ffff;
   endfunction
 
   function void run_desc(kfec_ref_desc d, kfec_ref_mem mem);
@@ -579,6 +600,7 @@ class kfec_ref_job;
     else if (desc.tb_crc_len == 24) crc_sel = kfec_ref_turbo_dec::CRC_SEL_TB;
     turbo_dec.set_block(buffer.k, desc.f1_of(r), desc.f2_of(r), (r == 0) ? desc.filler : 0, crc_sel,
                         desc.tb_crc_poly, int'(desc.et_mode()), int'(desc.max_iter));
+    turbo_dec.set_logmap(block_logmap);
     turbo_dec.ls   = buffer.ls;
     turbo_dec.lp1  = buffer.lp1;
     turbo_dec.lp2  = buffer.lp2;

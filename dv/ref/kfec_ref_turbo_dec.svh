@@ -6,6 +6,7 @@ class kfec_ref_turbo_dec;
   localparam int KNOWN_OTHER = -128;  // KNOWN vector, states other than 0
   localparam int NII_CLAMP = 64;
   localparam int LSA_MAX = 95;
+  localparam int LSA_MAX_LOGMAP = 88;
   localparam int SPAN_MAX = 384;
   localparam int PAIR_LIMIT = 512;
   localparam int ET_OFF = 0;
@@ -133,6 +134,18 @@ class kfec_ref_turbo_dec;
     return ((x > y) ? x : y) + correction(x - y, mode);
   endfunction
 
+  // Eight-way max-star of the output, always this tree by state index, because max-star
+  // with a quantized table is not associative.
+  function int output_tree(const ref int value[STATES]);
+    int low = max_star(
+        max_star(value[0], value[1], logmap), max_star(value[2], value[3], logmap), logmap
+    );
+    int high = max_star(
+        max_star(value[4], value[5], logmap), max_star(value[6], value[7], logmap), logmap
+    );
+    return max_star(low, high, logmap);
+  endfunction
+
   // BOUND ASSERTIONS
   protected function void bound_error(string text);
     bound_errors++;
@@ -206,6 +219,7 @@ class kfec_ref_turbo_dec;
   protected function void run_half(int h, ref int extrinsic_new[], ref bit decision[],
                                    ref int lapp_out[]);
     int code = (h % 2 == 1) ? 1 : 2;
+    int lsa_limit = logmap.enable ? LSA_MAX_LOGMAP : LSA_MAX;
     int m = int'(k) / 2;
     int windows = (m + WINDOW - 1) / WINDOW;
     int lsa[];
@@ -240,7 +254,7 @@ class kfec_ref_turbo_dec;
         int p = (code == 1) ? j : qpp[j];
         int la = (h == 1) ? 0 : extrinsic[p];
         pos[t] = p;
-        lsa[t] = kfec_ref_util::sat(ls[p] + la, -LSA_MAX, LSA_MAX);
+        lsa[t] = kfec_ref_util::sat(ls[p] + la, -lsa_limit, lsa_limit);
         lp[t]  = (code == 1) ? lp1[j] : lp2[j];
       end
 
@@ -260,7 +274,7 @@ class kfec_ref_turbo_dec;
             c[i] = alpha[t*STATES+s] + gamma(u, parity[s][u], lsa[t], lp[t]);
           end
           check_pair(c[0], c[1], "alpha", t + 1);
-          next_alpha[n] = (c[0] > c[1]) ? c[0] : c[1];
+          next_alpha[n] = max_star(c[0], c[1], logmap);
           alpha[(t+1)*STATES+n] = next_alpha[n];
         end
         check_vector(next_alpha, "alpha", t + 1);
@@ -295,18 +309,20 @@ class kfec_ref_turbo_dec;
 
           // OUTPUT
           for (int u = 0; u < 2; u++) begin
+            int value[STATES];
             for (int s = 0; s < STATES; s++) begin
               int a = alpha[t*STATES+s] - alpha[t*STATES];
               int b = beta[next_state[s][u]] - beta[0];
-              int value = a + ((parity[s][u] == 0) ? lp[t] : 0) + b;
-              if (s == 0 || value > q[u]) q[u] = value;
+              value[s] = a + ((parity[s][u] == 0) ? lp[t] : 0) + b;
             end
+            q[u] = output_tree(value);
           end
           lraw = q[0] - q[1];
           lapp = lsa[t] + lraw;
           decision[pos[t]] = (lapp < 0);
           lapp_out[pos[t]] = lapp;
-          extrinsic_new[pos[t]] = kfec_ref_util::sat((3 * lraw + 2) >>> 2, -128, 127);
+          if (logmap.enable) extrinsic_new[pos[t]] = kfec_ref_util::sat(lraw, -128, 127);
+          else extrinsic_new[pos[t]] = kfec_ref_util::sat((3 * lraw + 2) >>> 2, -128, 127);
 
           // BETA STEP
           for (int s = 0; s < STATES; s++) begin
@@ -315,7 +331,7 @@ class kfec_ref_turbo_dec;
               c[u] = beta[next_state[s][u]] + gamma(u, parity[s][u], lsa[t], lp[t]);
             end
             check_pair(c[0], c[1], "beta", t);
-            next_beta[s] = (c[0] > c[1]) ? c[0] : c[1];
+            next_beta[s] = max_star(c[0], c[1], logmap);
           end
           beta = next_beta;
           check_vector(beta, "beta", t);
