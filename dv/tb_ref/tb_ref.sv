@@ -1783,6 +1783,366 @@ module tb_ref;
              answered, flips);
   endtask
 
+  // LOG-MAP
+  function automatic kfec_ref_logmap_t logmap_table(bit [2:0] entries[8], int unsigned shift);
+    kfec_ref_logmap_t mode;
+    mode.enable = 1'b1;
+    foreach (entries[i]) mode.entry[i] = entries[i];
+    mode.shift = shift;
+    return mode;
+  endfunction
+
+  function automatic bit [31:0] logmap_register(kfec_ref_logmap_t mode);
+    bit [31:0] value = '0;
+    foreach (mode.entry[i]) value[3*i+:3] = 3'(mode.entry[i]);
+    value[25:24] = 2'(mode.shift);
+    return value;
+  endfunction
+
+  // Table kind 0 reset, 1 all zero, 2 all seven, 3 random, with the shift given or random.
+  function automatic kfec_ref_logmap_t table_of_kind(int unsigned kind, int shift = -1);
+    kfec_ref_logmap_t mode;
+    bit [2:0] entries[8];
+    mode = kfec_ref_turbo_dec::logmap_mode(1'b1, kfec_ref_turbo_dec::LOGMAP_TABLE_RESET);
+    if (kind == 0 && shift < 0) return mode;
+    foreach (entries[i]) begin
+      case (kind)
+        0: entries[i] = 3'(mode.entry[i]);
+        1: entries[i] = 3'd0;
+        2: entries[i] = 3'd7;
+        default: entries[i] = 3'($urandom());
+      endcase
+    end
+    return logmap_table(entries, (shift < 0) ? $urandom() % 4 : shift);
+  endfunction
+
+  // Encoded block through the channel, or noiseless at magnitude 31 when ebn0_db is below -50.
+  function automatic kfec_ref_bits_t load_block(kfec_ref_turbo_dec dec, int unsigned k,
+                                                kfec_ref_channel channel, real ebn0_db);
+    kfec_ref_bits_t c = kfec_ref_util::random_bits(k);
+    kfec_ref_bits_t d[3];
+    int unsigned f1;
+    int unsigned f2;
+    void'(kfec_ref_qpp::lookup(k, f1, f2));
+    kfec_ref_turbo_enc::encode(c, k, f1, f2, d[0], d[1], d[2]);
+    if (ebn0_db > -50.0) channel.set_ebn0(ebn0_db);
+    for (int unsigned i = 0; i < k + 4; i++) begin
+      int value[3];
+      for (int n = 0; n < 3; n++) begin
+        if (ebn0_db > -50.0) value[n] = channel.quantise(channel.receive(d[n][i]));
+        else value[n] = d[n][i] ? -31 : 31;
+      end
+      if (i < k) begin
+        dec.ls[i]  = value[0];
+        dec.lp1[i] = value[1];
+        dec.lp2[i] = value[2];
+      end else begin
+        for (int n = 0; n < 3; n++) dec.tail[4*n+int'(i-k)] = value[n];
+      end
+    end
+    return c;
+  endfunction
+
+  // The reset table follows from the channel scale of 4: the smallest shift whose last
+  // entry rounds to zero, each entry the correction at the centre of its bin.
+  task automatic test_logmap_table();
+    kfec_ref_logmap_t reset = kfec_ref_turbo_dec::logmap_mode(
+        1'b1, kfec_ref_turbo_dec::LOGMAP_TABLE_RESET
+    );
+    int derived_shift = -1;
+    int derived[8];
+    for (int shift = 0; shift < 4 && derived_shift < 0; shift++) begin
+      int width = 1 << shift;
+      for (int i = 0; i < 8; i++) begin
+        real centre = (real'(width * i) + real'(width - 1) / 2.0) / kfec_ref_channel::LLR_SCALE;
+        derived[i] = int'($floor(kfec_ref_channel::LLR_SCALE * $ln(1.0 + $exp(-centre)) + 0.5));
+      end
+      if (derived[7] == 0) derived_shift = shift;
+    end
+    expect_true(derived_shift == int'(reset.shift), $sformatf(
+                "reset shift %0d, derived %0d", reset.shift, derived_shift));
+    foreach (derived[i]) begin
+      expect_true(derived[i] == int'(reset.entry[i]), $sformatf(
+                  "reset entry %0d is %0d, derived %0d", i, reset.entry[i], derived[i]));
+    end
+    expect_true(kfec_ref_turbo_dec::LOGMAP_TABLE_RESET == 32'h0100_0253,
+                "reset register value 0x01000253");
+
+    // Lookup by hand for the reset table: index |d| >> 1, capped at 7
+    begin
+      int diffs[10] = '{0, 1, -2, 3, 4, -7, 8, 15, -16, 1000};
+      int want [10] = '{3, 3, 2, 2, 1, 1, 0, 0, 0, 0};
+      foreach (diffs[i]) begin
+        expect_true(kfec_ref_turbo_dec::correction(diffs[i], reset) == want[i], $sformatf(
+                    "reset table correction of %0d", diffs[i]));
+      end
+    end
+    expect_true(kfec_ref_turbo_dec::max_star(5, 5, reset) == 8, "max-star(5, 5) = 8");
+    expect_true(kfec_ref_turbo_dec::max_star(-10, 3, reset) == 3, "max-star(-10, 3) = 3");
+    expect_true(kfec_ref_turbo_dec::max_star(-4, -5, reset) == -1, "max-star(-4, -5) = -1");
+    begin
+      kfec_ref_logmap_t sevens = table_of_kind(2, 3);
+      kfec_ref_logmap_t off = sevens;
+      off.enable = 1'b0;
+      expect_true(kfec_ref_turbo_dec::correction(-511, sevens) == 7, "all-seven table at -511");
+      expect_true(kfec_ref_turbo_dec::max_star(100, -400, off) == 100, "max-log max-star");
+    end
+
+    // Max-log is max, max-star is symmetric and commutes with a common offset, which makes
+    // two radix-2 steps equal one radix-4 step.
+    for (int n = 0; n < 20000; n++) begin
+      kfec_ref_logmap_t mode = table_of_kind(n % 4);
+      kfec_ref_logmap_t off = mode;
+      int x = int'($urandom() % 1023) - 511;
+      int y = int'($urandom() % 1023) - 511;
+      int offset = int'($urandom() % 2001) - 1000;
+      int index;
+      off.enable = 1'b0;
+      index = ((x > y) ? x - y : y - x) >> mode.shift;
+      if (index > 7) index = 7;
+      expect_true(kfec_ref_turbo_dec::max_star(x, y, off
+                  ) == ((x > y) ? x : y) && kfec_ref_turbo_dec::correction(x - y, off) == 0,
+                  "max-log correction zero");
+      expect_true(kfec_ref_turbo_dec::max_star(x, y, mode
+                  ) == ((x > y) ? x : y) + int'(mode.entry[index]), "max-star lookup");
+      expect_true(kfec_ref_turbo_dec::max_star(x, y, mode) == kfec_ref_turbo_dec::max_star(
+                  y, x, mode), "max-star symmetric");
+      expect_true(kfec_ref_turbo_dec::max_star(x + offset, y + offset, mode
+                  ) == kfec_ref_turbo_dec::max_star(x, y, mode) + offset, "max-star offset");
+    end
+
+    // Register layout both ways, bits 31:26 dropped by the job's registers
+    for (int n = 0; n < 200; n++) begin
+      bit [31:0] value = $urandom();
+      kfec_ref_job job = new();
+      kfec_ref_logmap_t mode = kfec_ref_turbo_dec::logmap_mode(1'b1, value);
+      expect_true(logmap_register(mode) == (value & 32'h03ff_ffff), $sformatf(
+                  "register %08h read back as %08h", value, logmap_register(mode)));
+      job.set_logmap_table(n % 4, value);
+      expect_true(job.logmap_tables[n%4] == (value & 32'h03ff_ffff), "bits 31:26 read zero");
+    end
+
+    // Output tree ((0,1),(2,3)),((4,5),(6,7)), worked by hand with the reset table
+    begin
+      kfec_ref_turbo_dec dec = new();
+      int zeros[8] = '{0, 0, 0, 0, 0, 0, 0, 0};
+      int mixed[8] = '{10, 0, -3, 4, 7, 7, -20, 1};
+      dec.set_logmap(reset);
+      expect_true(dec.output_tree(zeros) == 9, $sformatf(
+                  "output tree of zeros %0d, expected 9", dec.output_tree(zeros)));
+      expect_true(dec.output_tree(mixed) == 14, $sformatf(
+                  "output tree %0d, expected 14", dec.output_tree(mixed)));
+      dec.set_logmap(table_of_kind(1, 0));
+      expect_true(dec.output_tree(mixed) == 10, "output tree with the zero table");
+    end
+  endtask
+
+  // Every K noiseless in log-MAP mode, the four table kinds in turn, then noisy blocks in both
+  // modes on the same LLRs.
+  task automatic test_logmap_decode();
+    kfec_ref_turbo_dec dec = new();
+    kfec_ref_channel channel = new(seed + 1000);
+    int unsigned kinds[4] = '{0, 0, 0, 0};
+    int max_pair = 0;
+    int unsigned errors_max_log = 0;
+    int unsigned errors_log_map = 0;
+    int unsigned frames_max_log = 0;
+    int unsigned frames_log_map = 0;
+    int unsigned differ = 0;
+    int unsigned blocks = 40;
+
+    dec.keep_trace = 1'b0;
+    foreach (kfec_ref_qpp::table_k[t]) begin
+      int unsigned k = kfec_ref_qpp::table_k[t];
+      kfec_ref_bits_t c;
+      int unsigned f1;
+      int unsigned f2;
+      void'(kfec_ref_qpp::lookup(k, f1, f2));
+      dec.set_block(k, f1, f2, 0, kfec_ref_turbo_dec::CRC_SEL_NONE, 24'h0,
+                    kfec_ref_turbo_dec::ET_OFF, 1 + t % 2);
+      dec.set_logmap(table_of_kind(t % 4));
+      kinds[t%4]++;
+      c = load_block(dec, k, channel, -100.0);
+      dec.run();
+      expect_true(kfec_ref_turbo_dec::first_difference(c, dec.decisions) < 0, $sformatf(
+                  "log-MAP noiseless K=%0d table kind %0d decodes its data", k, t % 4));
+      expect_true(dec.bound_errors == 0, $sformatf("K=%0d metric bounds hold", k));
+      if (dec.max_pair > max_pair) max_pair = dec.max_pair;
+    end
+
+    void'($value$plusargs("blocks=%d", blocks));
+    for (int unsigned n = 0; n < blocks; n++) begin
+      kfec_ref_turbo_dec other = new();
+      kfec_ref_bits_t c;
+      int unsigned f1;
+      int unsigned f2;
+      int unsigned wrong[2] = '{0, 0};
+      void'(kfec_ref_qpp::lookup(512, f1, f2));
+      dec.set_block(512, f1, f2, 0, kfec_ref_turbo_dec::CRC_SEL_NONE, 24'h0,
+                    kfec_ref_turbo_dec::ET_OFF, 8);
+      other.set_block(512, f1, f2, 0, kfec_ref_turbo_dec::CRC_SEL_NONE, 24'h0,
+                      kfec_ref_turbo_dec::ET_OFF, 8);
+      other.keep_trace = 1'b0;
+      dec.set_logmap(table_of_kind(0));
+      c = load_block(dec, 512, channel, 0.6);
+      other.ls = dec.ls;
+      other.lp1 = dec.lp1;
+      other.lp2 = dec.lp2;
+      other.tail = dec.tail;
+      dec.run();
+      other.run();
+      for (int i = 0; i < 512; i++) begin
+        if (dec.decisions[i] != c[i]) wrong[0]++;
+        if (other.decisions[i] != c[i]) wrong[1]++;
+        if (dec.decisions[i] != other.decisions[i]) differ++;
+      end
+      errors_log_map += wrong[0];
+      errors_max_log += wrong[1];
+      frames_log_map += (wrong[0] != 0);
+      frames_max_log += (wrong[1] != 0);
+      expect_true(dec.bound_errors == 0 && other.bound_errors == 0, "noisy metric bounds hold");
+      if (dec.max_pair > max_pair) max_pair = dec.max_pair;
+    end
+    expect_true(differ > 0, "log-MAP and max-log decisions never differ on noisy blocks");
+    expect_true(frames_log_map <= frames_max_log, $sformatf(
+                "log-MAP %0d frame errors, max-log %0d", frames_log_map, frames_max_log));
+    $display("log-MAP noiseless: every K, tables reset %0d, zero %0d, all-seven %0d, random %0d",
+             kinds[0], kinds[1], kinds[2], kinds[3]);
+    $display(
+        "K=512 at 0.6 dB, %0d blocks: log-MAP %0d frame and %0d bit errors, max-log %0d and %0d, %0d decisions differ",
+        blocks, frames_log_map, errors_log_map, frames_max_log, errors_max_log, differ);
+    $display("widest compared pair in log-MAP mode: %0d", max_pair);
+  endtask
+
+  // Design-review tail case: code 1 tail pairs (-32, -32), (31, -32), (-32, -32) on noiseless
+  // blocks whose Lsa reaches its limit, in both modes and with several tables.
+  task automatic test_logmap_tail();
+    kfec_ref_channel channel = new(seed + 2000);
+    int unsigned ks[4] = '{40, 64, 512, 6144};
+    int max_pair[2] = '{0, 0};
+    int max_span[2] = '{0, 0};
+    foreach (ks[i]) begin
+      for (int mode = 0; mode < 4; mode++) begin
+        kfec_ref_turbo_dec dec = new();
+        int unsigned f1;
+        int unsigned f2;
+        int side = (mode == 0) ? 0 : 1;
+        void'(kfec_ref_qpp::lookup(ks[i], f1, f2));
+        dec.keep_trace = 1'b0;
+        dec.set_block(ks[i], f1, f2, 0, kfec_ref_turbo_dec::CRC_SEL_NONE, 24'h0,
+                      kfec_ref_turbo_dec::ET_OFF, 8);
+        if (mode > 0) dec.set_logmap(table_of_kind(mode == 1 ? 0 : mode == 2 ? 2 : 3));
+        void'(load_block(dec, ks[i], channel, -100.0));
+        dec.tail[0] = -32;
+        dec.tail[4] = -32;
+        dec.tail[8] = 31;
+        dec.tail[1] = -32;
+        dec.tail[5] = -32;
+        dec.tail[9] = -32;
+        dec.run();
+        expect_true(dec.bound_errors == 0, $sformatf(
+                    "review tail K=%0d mode %0d: %0d bound errors", ks[i], mode, dec.bound_errors));
+        if (dec.max_pair > max_pair[side]) max_pair[side] = dec.max_pair;
+        if (dec.max_span > max_span[side]) max_span[side] = dec.max_span;
+      end
+    end
+    $display("review tail case: widest pair %0d max-log, %0d log-MAP; widest vector %0d and %0d",
+             max_pair[0], max_pair[1], max_span[0], max_span[1]);
+  endtask
+
+  // A decode job reads flags[3] and the register flags[5:4] selects. Other opcodes ignore both.
+  task automatic test_logmap_jobs();
+    kfec_ref_mem mem = new();
+    bit [31:0] values[4];
+    for (int n = 0; n < 24; n++) begin
+      kfec_ref_job job = new();
+      kfec_ref_job plain = new();
+      kfec_ref_desc d;
+      int unsigned select = n % 4;
+      int unsigned opcode = (n < 16) ? KFEC_REF_OP_TURBO_DEC : n % 4;
+      bit logmap = (n % 8) < 6;
+      int unsigned flags = (logmap ? 32'h8 : 32'h0) | (select << 4);
+      kfec_ref_logmap_t want;
+      kfec_ref_bits_t payload;
+      int unsigned a = (opcode >= KFEC_REF_OP_CC_DEC) ? 40 + $urandom() % 400 : 100 + n * 37;
+      if (n == 0) begin
+        foreach (values[i]) values[i] = kfec_ref_turbo_dec::LOGMAP_TABLE_RESET;
+      end else begin
+        foreach (values[i]) values[i] = $urandom();
+      end
+      foreach (values[i]) begin
+        if (n > 0) job.set_logmap_table(i, values[i]);
+        plain.set_logmap_table(i, values[i]);
+      end
+      d = kfec_ref_desc_builder::build(
+          opcode,
+          a,
+          0,
+          24'h0,
+          3 * a + 60,
+          3 * a + 60,
+          0,
+          0,
+          5,
+          flags,
+          3,
+          64'h1000,
+          64'h9_0000,
+          64'h20_0000,
+          n
+      );
+      expect_true(d.validate() == CHECK_PASS, {"log-MAP job valid: ", d.to_string()});
+      mem.clear();
+      if (opcode == KFEC_REF_OP_TURBO_DEC || opcode == KFEC_REF_OP_CC_DEC) begin
+        kfec_ref_channel channel = new(seed + n);
+        kfec_ref_desc encode = d.copy();
+        kfec_ref_job encoder = new();
+        payload = kfec_ref_util::random_bits(d.tb_size);
+        encode.opcode = (opcode == KFEC_REF_OP_TURBO_DEC) ? KFEC_REF_OP_TURBO_ENC :
+            KFEC_REF_OP_CC_ENC;
+        encode.input_addr = 64'h7_0000_0000;
+        mem.write_bytes(encode.input_addr, kfec_ref_util::bits_to_bytes(payload));
+        encoder.run_desc(encode, mem);
+        channel.set_ebn0(0.5);
+        mem.write_bytes(d.input_addr, channel.llr_bytes(encoder.coded));
+      end else begin
+        mem.write_bytes(d.input_addr, kfec_ref_util::bits_to_bytes(kfec_ref_util::random_bits(a)));
+      end
+      job.run_desc(d, mem);
+      want = kfec_ref_turbo_dec::logmap_mode(logmap && opcode == KFEC_REF_OP_TURBO_DEC,
+                                             values[select] & 32'h03ff_ffff);
+      expect_true(job.block_logmap == want, $sformatf(
+                  "job %0d op %0d flags %02h: mode of register %0d", n, opcode, flags, select));
+      if (opcode == KFEC_REF_OP_TURBO_DEC) begin
+        kfec_ref_turbo_dec dec = new();
+        expect_true(job.turbo_dec.logmap == want, "turbo decoder ran in the job's mode");
+        dec.keep_trace = 1'b0;
+        dec.set_block(d.k_plus, d.f1_plus, d.f2_plus, d.filler, kfec_ref_turbo_dec::CRC_SEL_NONE,
+                      24'h0, 0, 3);
+        dec.set_logmap(want);
+        dec.ls   = job.block_soft[0].ls;
+        dec.lp1  = job.block_soft[0].lp1;
+        dec.lp2  = job.block_soft[0].lp2;
+        dec.tail = job.block_soft[0].tail;
+        dec.run();
+        expect_true(kfec_ref_turbo_dec::first_difference(job.block_decisions[0], dec.decisions) < 0,
+                    $sformatf("job %0d decodes as its block in its mode", n));
+      end else begin
+        kfec_ref_desc cleared = d.copy();
+        cleared.flags = d.flags & ~32'h38;
+        plain.run_desc(cleared, mem);
+        expect_true(job.out_bytes == plain.out_bytes && job.cqe.to_bytes(0, 0
+                    ) == plain.cqe.to_bytes(0, 0), $sformatf("op %0d ignores flags[5:3]", opcode));
+      end
+    end
+  endtask
+
+  // Exact metric bound from the tail vector, both modes
+  task automatic test_metric_bound();
+    int rc = $system("python3 dv/perf/metric_bound.py");
+    expect_true(rc == 0, $sformatf("dv/perf/metric_bound.py exit code %0d", rc));
+  endtask
+
   // CHANNEL
   function automatic real normal_tail(real x);
     // Two-sided tail 2 Q(x) for x = 1, 2, 3
@@ -2147,6 +2507,13 @@ module tb_ref;
     if (part == "all" || part == "viterbi_python") test_viterbi_python();
     if (part == "all" || part == "channel") test_channel();
     if (part == "fer") test_channel_fer();
+    if (part == "all" || part == "logmap") begin
+      test_logmap_table();
+      test_logmap_tail();
+      test_logmap_jobs();
+      test_logmap_decode();
+    end
+    if (part == "all" || part == "metric_bound") test_metric_bound();
 
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED: %0d checks, part %s, seed %0d", checks, part, seed);
