@@ -121,7 +121,7 @@ The HARQ region of block ``r`` starts at ``harq_addr + sum(pad8(3 K_r' + 12) for
 Turbo decoder
 -------------
 
-The decoder is max-log-MAP on the trellis above, run by two engines that split the block in two segments of ``M = K/2`` steps.
+The decoder runs on the trellis above with two engines that split the block in two segments of ``M = K/2`` steps. It is max-log-MAP by default. A turbo decode job whose descriptor sets ``flags[3]`` is decoded in log-MAP mode instead, with the correction table held in the register that ``flags[5:4]`` selects (see the interface specification). The table is copied when the descriptor is read, and every code block of the job uses that copy. Both bits are ignored by the other opcodes.
 
 Half-iterations
 ~~~~~~~~~~~~~~~
@@ -141,16 +141,28 @@ decision written to       ``d[j]``                ``d[pi(j)]``
 Branch metric
 ~~~~~~~~~~~~~
 
-``Lsa = sat(Ls + La, -95, +95)``. The range is symmetric at 95 so that four steps of branch-metric spread stay below 512 (see `Metric width`_). The branch metric of a transition with input ``u`` and parity ``p`` is::
+``Lsa = sat(Ls + La, -L, +L)``, with ``L = 95`` in max-log mode and ``L = 88`` in log-MAP mode. The limits keep every compared pair of metrics less than 512 apart (see `Metric width`_). The branch metric of a transition with input ``u`` and parity ``p`` is::
 
     gamma(u, p) = (u == 0 ? Lsa : 0) + (p == 0 ? Lp : 0)
+
+Max-star
+~~~~~~~~
+
+Every maximum of the recursions and of the output is taken by ``max*``::
+
+    max*(x, y) = max(x, y) + corr[min(|x - y| >> S, 7)]  (log-MAP mode)
+    max*(x, y) = max(x, y)                                (max-log mode)
+
+``corr[0..7]`` are the eight 3-bit entries of the job's correction table and ``S`` (0 to 3) its index shift. ``x - y`` is the exact difference, which for two state metrics is their 10-bit modulo difference, exact by `Metric width`_. ``max*`` is symmetric and ``max*(x + b, y + b) = max*(x, y) + b``. With a quantized table it is not associative, so every maximum over more than two values below is taken in the order given.
 
 Recursions
 ~~~~~~~~~~
 
-``alpha[t+1](s') = max over the two (s, u) with next(s, u) = s' of alpha[t](s) + gamma(u, p(s, u))``
+``alpha[t+1](s') = max* of alpha[t](s) + gamma(u, p(s, u)) over the two (s, u) with next(s, u) = s'``
 
-``beta[t](s) = max over u of beta[t+1](next(s, u)) + gamma(u, p(s, u))``
+``beta[t](s) = max*(beta[t+1](next(s, 0)) + gamma(0, p(s, 0)), beta[t+1](next(s, 1)) + gamma(1, p(s, 1)))``
+
+These radix-2 steps define the result. An engine that takes two steps at once must give exactly the metrics of two radix-2 steps. Because a branch metric added to both arguments passes through ``max*``, taking first the two paths through each intermediate state and then the two winners gives that result, in both modes.
 
 State metrics are 10-bit two's-complement values that wrap modulo 1024. Two metrics are compared by the sign of their 10-bit difference. The bound below makes every comparison exact, so a reference model may use unbounded integers.
 
@@ -161,35 +173,61 @@ Output and scaling
 
 At step ``t`` the engine forms, with metrics taken relative to their own state 0 (``a(s) = alpha[t](s) - alpha[t](0)``, ``b(s) = beta[t+1](s) - beta[t+1](0)``, exact integers)::
 
-    Q(u)   = max over s of a(s) + (p(s, u) == 0 ? Lp : 0) + b(next(s, u))
+    v_u(s) = a(s) + (p(s, u) == 0 ? Lp : 0) + b(next(s, u))
+    Q(u)   = max*(max*(max*(v_u(0), v_u(1)), max*(v_u(2), v_u(3))),
+                  max*(max*(v_u(4), v_u(5)), max*(v_u(6), v_u(7))))
     Lraw   = Q(0) - Q(1)
     Lapp   = Lsa + Lraw
     d      = (Lapp < 0) ? 1 : 0
-    Le_new = sat((3 Lraw + 2) >>> 2, -128, +127)     (arithmetic shift, floor)
+    Le_new = sat((3 Lraw + 2) >>> 2, -128, +127)     (max-log mode, arithmetic shift, floor)
+    Le_new = sat(Lraw, -128, +127)                   (log-MAP mode)
+
+The tree of ``Q(u)`` pairs the states by index. In max-log mode it equals the plain maximum over the eight states.
 
 Segments and windows
 ~~~~~~~~~~~~~~~~~~~~
 
 Engine ``e`` (0 or 1) runs steps ``j = e M + t`` for ``t = 0 .. M-1``. Its segment is cut into ``Nw = ceil(M/32)`` windows, window ``w`` covering ``t`` from ``32 w`` to ``min(32 w + 32, M) - 1``. The forward recursion runs over the whole segment. The backward recursion of each window starts from its own initial vector at the window end:
 
-=========================  ================================================================
-start vector               value
-=========================  ================================================================
-alpha of engine 0, t = 0   ``KNOWN``
-alpha of engine 1, t = 0   ``NII_A(code)``: engine 0's ``alpha[M]`` of the previous half-iteration of the same code
-beta, last window, engine 1  the tail vector of the code (below)
-beta, last window, engine 0  ``NII_S(code)``: engine 1's ``beta[0]`` of the previous half-iteration of the same code
-beta, window w not last    ``NII_W(code, e, w)``: the same engine's beta at ``t = 32(w+1)`` (start of window w+1) of the previous half-iteration of the same code
-=========================  ================================================================
+=============================  ================================================================
+start vector                   value
+=============================  ================================================================
+alpha of engine 0, t = 0       ``KNOWN``
+alpha of engine 1, t = 0       ``NII_A(code)``: engine 0's ``alpha[M]`` of the previous half-iteration of the same code
+beta, last window, engine 1    the tail vector of the code (below)
+beta, last window, engine 0    ``NII_S(code)``: engine 1's ``beta[0]`` of the previous half-iteration of the same code
+beta, window w not last        ``NII_W(code, e, w)``: the same engine's beta at ``t = 32(w+1)`` (start of window w+1) of the previous half-iteration of the same code
+=============================  ================================================================
 
 An NII vector that has not been stored since the code block started (half-iterations 1 and 2) is ``EQUAL``. A stored NII vector is ``v(s) = sat(x(s) - x(0), -64, +64)`` of the metric vector ``x`` it was taken from.
 
-The tail vector of code 1 uses the tail pairs ``(x, z)`` of steps ``i = 0, 1, 2``: ``(T[0], T[4])``, ``(T[8], T[1])``, ``(T[5], T[9])``. Code 2 uses ``(T[2], T[6])``, ``(T[10], T[3])``, ``(T[7], T[11])``. Starting from ``beta[K+3] = KNOWN``, for ``i = 2, 1, 0``: ``beta[K+i](s) = beta[K+i+1](next_tail(s)) + gamma(u_tail(s), p_tail(s))`` with ``Lsa = x`` and ``Lp = z``, where the tail transition is the one with ``a = 0``. The result ``beta[K]`` is the start vector of engine 1's last window.
+The tail vector of code 1 uses the tail pairs ``(x, z)`` of steps ``i = 0, 1, 2``: ``(T[0], T[4])``, ``(T[8], T[1])``, ``(T[5], T[9])``. Code 2 uses ``(T[2], T[6])``, ``(T[10], T[3])``, ``(T[7], T[11])``. Starting from ``beta[K+3] = KNOWN``, for ``i = 2, 1, 0``: ``beta[K+i](s) = beta[K+i+1](next_tail(s)) + gamma(u_tail(s), p_tail(s))`` with ``Lsa = x`` and ``Lp = z``, where the tail transition is the one with ``a = 0``. The result ``beta[K]`` is the start vector of engine 1's last window. It is the same in both modes, since each state has exactly one tail transition and no maximum is taken.
 
 Metric width
 ~~~~~~~~~~~~
 
-With ``|Lsa| <= 95`` and ``|Lp| <= 32`` the spread of the four branch metrics of one step is at most ``G = 127``. Every state is reached from every state in exactly three steps, so three steps after any start the metrics of one step lie within ``3G = 381`` of each other, and the two candidates compared by an add-compare-select, four-step path sums from a common start, lie within ``4G = 508``. Before the third step the spread is at most the start spread plus ``G`` per step: ``KNOWN`` (128) and a stored NII vector (at most 128) give at most ``128 + 3G = 509``. Every comparison is therefore between values less than 512 apart, which a 10-bit modulo difference resolves exactly. The design asserts that every metric vector, taken relative to its state 0, spans at most 384.
+With ``|Lsa| <= L`` and ``|Lp| <= 32`` the spread of the four branch metrics of one step is at most ``G = L + 32``, which is 127 in max-log mode and 120 in log-MAP mode. Each ``max*`` adds a correction of at most ``c = 7`` (the largest 3-bit entry), and ``c = 0`` in max-log mode. A metric is therefore at least the largest of its path sums over the last ``n`` steps and at most that plus ``n c``. Every state is reached from every state in exactly three steps, so three steps after any start the metrics of one step lie within ``3G + 3c = 381`` of each other in both modes. The two candidates compared by an add-compare-select then lie within ``4G + 3c``, which is 508 in max-log mode and 501 in log-MAP mode. Before the third step the spread is at most the start spread plus ``G + c`` per step, and ``KNOWN`` (128) and a stored NII vector (at most 128) give at most ``128 + 3G + 3c = 509``. Over both cases a compared pair lies within ``3G + 3c + max(G, 128) = 509``.
+
+The tail vector is not covered by that start term. Its entries are sums of subsets of the six tail LLRs of the code, and its spread reaches 160 (code 1 tail pairs (-32, -32), (31, -32), (-32, -32), for example), so the argument above would allow ``160 + 3G + 3c``, beyond 512. We therefore computed the exact largest distance between the two candidates of every compare in the first three steps of a backward recursion that starts from the tail vector. The maximum is taken over every tail LLR in [-32, +31], every ``Lsa`` within the mode's limit and every ``Lp`` in [-32, +31], by branch and bound on the piecewise-linear candidate differences, with bounds that are sound on every box and exact on a single point. For log-MAP mode every ``max*`` may add any correction from 0 to 7 on its own, which covers every table. A table of equal entries adds the same amount to both candidates and compares exactly as max-log mode at ``L = 88``.
+
+==============================================  ======  ======  ======
+largest compared distance from the tail vector  step 1  step 2  step 3
+==============================================  ======  ======  ======
+max-log mode                                    255     255     318
+log-MAP mode, any table                         248     255     318
+log-MAP mode, a table of equal entries          248     248     304
+==============================================  ======  ======  ======
+
+The worst compare of max-log mode is at the third step, with the tail pairs of the example above and ``Lsa = 95``, ``Lp = -32`` at every step. With those tail pairs and ``|Lsa|`` at its limit, the largest distance is 318 in max-log mode, 304 in log-MAP mode with a table of equal entries and at most 318 with any table. The tail vector spans at most 160, and the vectors after the first and second steps at most 191 and 222. From the fourth step on, the general bound holds. Every comparison is therefore between values less than 512 apart in both modes, which a 10-bit modulo difference resolves exactly, and the tail vector needs no saturation. The design asserts that every metric vector, taken relative to its state 0, spans at most 384. The figures come from ``dv/perf/metric_bound.py``, which ``make test TB=ref TEST=ref_metric_bound`` runs and which fails if any compare reaches 512.
+
+Correction table
+~~~~~~~~~~~~~~~~
+
+The four table registers reset to ``S = 1`` and ``corr = {3, 2, 1, 1, 0, 0, 0, 0}`` (register value ``0x0100_0253``), the table for the LLR scale of the fixed-point figures. Their demodulator writes ``round(4 * 2y / sigma^2)``, four times the true LLR, so a metric difference ``d`` calls for the correction ``4 ln(1 + exp(-d/4))``. Entry ``i`` covers the differences ``2^S i`` to ``2^S (i + 1) - 1`` and holds the correction at their centre, rounded to the nearest integer::
+
+    corr[i] = round(4 ln(1 + exp(-(2^S i + (2^S - 1)/2) / 4)))
+
+``S`` is the smallest shift for which ``corr[7]`` rounds to zero, so that the table covers the whole correction (``S = 0`` leaves ``corr[7] = 1``). Software may write any other table, for another LLR scale for example. A table of zeros decodes as max-log mode with the ``Lsa`` limit and extrinsic of log-MAP mode.
 
 Early termination
 ~~~~~~~~~~~~~~~~~
