@@ -52,6 +52,7 @@ class kfec_ref_turbo_dec;
   string bound_messages[$];
   int max_span;
   int max_pair;
+  int max_lsa;  // largest |Lsa| of the block
 
   // TRELLIS
   protected int next_state[STATES][2];
@@ -255,7 +256,9 @@ class kfec_ref_turbo_dec;
         int la = (h == 1) ? 0 : extrinsic[p];
         pos[t] = p;
         lsa[t] = kfec_ref_util::sat(ls[p] + la, -lsa_limit, lsa_limit);
-        lp[t]  = (code == 1) ? lp1[j] : lp2[j];
+        if (lsa[t] > max_lsa) max_lsa = lsa[t];
+        if (-lsa[t] > max_lsa) max_lsa = -lsa[t];
+        lp[t] = (code == 1) ? lp1[j] : lp2[j];
       end
 
       // FORWARD RECURSION
@@ -396,6 +399,7 @@ class kfec_ref_turbo_dec;
     bound_messages.delete();
     max_span = 0;
     max_pair = 0;
+    max_lsa = 0;
     trace_extrinsic = new[keep_trace ? last_half : 0];
     trace_decision = new[keep_trace ? last_half : 0];
     trace_crc_pass = new[last_half];

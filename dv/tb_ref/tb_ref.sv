@@ -2137,6 +2137,125 @@ module tb_ref;
     end
   endtask
 
+  // Noisy blocks in both modes against the NumPy decoder of dv/tb_ref/check_turbo.py:
+  // half-iterations, decisions and Lapp of the output copy.
+  task automatic test_logmap_python();
+    kfec_ref_channel channel = new(seed + 3000);
+    int unsigned ks[8] = '{40, 48, 64, 104, 256, 512, 1024, 2048};
+    kfec_ref_turbo_dec blocks[$];
+    string cases_path = $sformatf("%s/turbo_cases_%0d.txt", out_dir, seed);
+    string answers_path = $sformatf("%s/turbo_answers_%0d.txt", out_dir, seed);
+    string line;
+    string word;
+    string bits;
+    string lapp;
+    int unsigned id;
+    int unsigned half_iters;
+    int unsigned answered = 0;
+    int unsigned count = 16;
+    int fd;
+    int rc;
+
+    void'($value$plusargs("blocks=%d", count));
+    for (int unsigned n = 0; n < count; n++) begin
+      kfec_ref_turbo_dec dec = new();
+      int unsigned k = ks[n%8];
+      int unsigned f1;
+      int unsigned f2;
+      int unsigned filler = (n % 5 == 3) ? 1 + $urandom() % 15 : 0;
+      int et_mode = n % 3;
+      int unsigned max_iter = 1 + $urandom() % 6;
+      kfec_ref_bits_t c;
+      kfec_ref_bits_t message;
+      kfec_ref_bits_t parity;
+      kfec_ref_bits_t d[3];
+      kfec_ref_logmap_t mode;
+      void'(kfec_ref_qpp::lookup(k, f1, f2));
+      if (n % 4 == 0) begin
+        mode = table_of_kind(3);
+        mode.enable = 1'b0;
+      end else begin
+        mode = table_of_kind(n % 4 == 1 ? 0 : $urandom() % 4);
+      end
+
+      // Data with CRC24B in its last 24 bits
+      for (int unsigned i = 0; i < k; i++) c.push_back((i < filler) ? 1'b0 : 1'($urandom()));
+      for (int unsigned i = filler; i < k - 24; i++) message.push_back(c[i]);
+      parity = kfec_ref_crc::parity(message, 24, KFEC_REF_CRC24B);
+      for (int i = 0; i < 24; i++) c[k-24+i] = parity[i];
+      kfec_ref_turbo_enc::encode(c, k, f1, f2, d[0], d[1], d[2]);
+      channel.set_ebn0(0.2 * (n % 10));
+      dec.set_block(
+          k, f1, f2, filler,
+          (et_mode == 1) ? kfec_ref_turbo_dec::CRC_SEL_CB : kfec_ref_turbo_dec::CRC_SEL_NONE, 24'h0,
+          et_mode, max_iter);
+      dec.set_logmap(mode);
+      for (int unsigned i = 0; i < k + 4; i++) begin
+        int value[3];
+        for (int b = 0; b < 3; b++) value[b] = channel.quantise(channel.receive(d[b][i]));
+        if (i < k) begin
+          dec.ls[i]  = (i < filler) ? 31 : value[0];
+          dec.lp1[i] = (i < filler) ? 0 : value[1];
+          dec.lp2[i] = value[2];
+        end else begin
+          for (int b = 0; b < 3; b++) dec.tail[4*b+int'(i-k)] = value[b];
+        end
+      end
+      dec.run();
+      blocks.push_back(dec);
+    end
+
+    fd = $fopen(cases_path, "w");
+    expect_true(fd != 0, {"cannot write ", cases_path});
+    if (fd == 0) return;
+    foreach (blocks[b]) begin
+      kfec_ref_turbo_dec dec = blocks[b];
+      int entries[8];
+      foreach (entries[i]) entries[i] = int'(dec.logmap.entry[i]);
+      $fdisplay(fd, "block %0d %0d %0d %0d %0d %0d %0d %0d %0d %s %0d %s %s %s %s", b, dec.k,
+                dec.f1, dec.f2, dec.filler, dec.et_mode,
+                dec.crc_sel == kfec_ref_turbo_dec::CRC_SEL_CB, dec.max_iter, dec.logmap.enable,
+                ints_to_csv(entries), dec.logmap.shift, ints_to_csv(dec.ls), ints_to_csv(dec.lp1),
+                ints_to_csv(dec.lp2), ints_to_csv(dec.tail));
+    end
+    $fclose(fd);
+    fd = $fopen(answers_path, "w");
+    $fclose(fd);
+    rc = $system($sformatf("python3 dv/tb_ref/check_turbo.py %s %s", cases_path, answers_path));
+    expect_true(rc == 0, $sformatf("NumPy turbo decoder exit code %0d", rc));
+    fd = $fopen(answers_path, "r");
+    expect_true(fd != 0, {"cannot read ", answers_path});
+    if (fd == 0) return;
+
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      kfec_ref_turbo_dec dec;
+      string expected_bits = "";
+      if ($sscanf(line, "%s %d %d %s %s", word, id, half_iters, bits, lapp) != 5 || word != "block")
+        continue;
+      if (id >= blocks.size()) continue;
+      answered++;
+      dec = blocks[id];
+      foreach (dec.decisions[t]) expected_bits = {expected_bits, dec.decisions[t] ? "1" : "0"};
+      expect_true(
+          half_iters == dec.half_iters, $sformatf(
+          "block %0d K=%0d: %0d half-iterations, NumPy %0d", id, dec.k, dec.half_iters, half_iters
+          ));
+      expect_true(
+          bits == expected_bits, $sformatf(
+          "block %0d K=%0d log-MAP %0d: decisions differ from NumPy", id, dec.k, dec.logmap.enable
+          ));
+      expect_true(
+          lapp == ints_to_csv(dec.trace_lapp[dec.half_iters-1]), $sformatf(
+          "block %0d K=%0d log-MAP %0d: Lapp differs from NumPy", id, dec.k, dec.logmap.enable));
+    end
+    $fclose(fd);
+    expect_true(answered == blocks.size(), $sformatf(
+                "NumPy answered %0d of %0d blocks", answered, blocks.size()));
+    $display("turbo NumPy cross-check: %0d blocks in both modes", answered);
+  endtask
+
   // Exact metric bound from the tail vector, both modes
   task automatic test_metric_bound();
     int rc = $system("python3 dv/perf/metric_bound.py");
@@ -2514,6 +2633,7 @@ module tb_ref;
       test_logmap_decode();
     end
     if (part == "all" || part == "metric_bound") test_metric_bound();
+    if (part == "all" || part == "logmap_python") test_logmap_python();
 
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED: %0d checks, part %s, seed %0d", checks, part, seed);
