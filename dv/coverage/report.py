@@ -7,7 +7,7 @@ from pathlib import Path
 
 TARGET = 90.0
 BRANCH_ARMS = {"if", "else", "elsif", "case"}
-COVER_FILE = "dv/tb_top/kfec_tb_cover.sv"
+COVER_FILES = ("dv/tb_top/kfec_tb_cover.sv", "dv/tb_turbo_dec/tb_turbo_dec_cover.svh")
 EXCLUSIONS = Path("dv/coverage/exclusions.txt")
 KNOWN_FAILURES = Path("dv/known_failures.txt")
 POINT = re.compile(r"^C '(.*)' (\d+)$")
@@ -127,7 +127,7 @@ def main():
             return fail(f"{merged}:{number}: point without file, line or type")
         count = int(match[2])
         kind = fields["t"]
-        if fields["f"].endswith(COVER_FILE):
+        if fields["f"].endswith(COVER_FILES):
             if kind == "covergroup":
                 covers[fields["h"]] += count
             elif kind == "user":
@@ -202,7 +202,7 @@ def main():
 
     # COVER POINTS
     if not covers:
-        errors.append(f"no cover points from {COVER_FILE} in the data")
+        errors.append(f"no cover points from {' or '.join(COVER_FILES)} in the data")
     for name, count in sorted(covers.items()):
         print(f"cover {name:56} {count:10}")
         if count == 0:
