@@ -20,10 +20,10 @@ class tb_scoreboard;
   function void failure_case(tb_block blk, string expected_text, string seen_text);
     failed_blocks++;
     $display(
-        "FAILURE CASE: seed=%0d K=%0d f1=%0d f2=%0d F=%0d mode=%s max_iter=%0d crc_sel=%s %s; expected %s; seen %s",
+        "FAILURE CASE: seed=%0d K=%0d f1=%0d f2=%0d F=%0d mode=%s max_iter=%0d crc_sel=%s %s %s; expected %s; seen %s",
         seed, blk.k, blk.f1, blk.f2, blk.filler, blk.et_mode.name(), blk.max_iter,
-        blk.crc_sel.name(), blk.noiseless ? "noiseless" : $sformatf("Eb/N0=%.2f dB", blk.ebn0_db),
-        expected_text, seen_text);
+        blk.crc_sel.name(), blk.mode_text(), blk.noiseless ? "noiseless" : $sformatf
+        ("Eb/N0=%.2f dB", blk.ebn0_db), expected_text, seen_text);
   endfunction
 
   // Distance of the output to every traced copy, and the step of each mismatch.

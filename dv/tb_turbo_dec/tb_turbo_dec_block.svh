@@ -28,6 +28,7 @@ class tb_block;
   bit [23:0] crc_poly;
   kfec_et_mode_e et_mode;
   int unsigned max_iter;
+  kfec_ref_logmap_t logmap;  // the table goes to the decoder in max-log mode too
   bit [TAG_W-1:0] tag;
   bit half;
   int unsigned cb_index;
@@ -68,6 +69,9 @@ class tb_block;
     cb.crc_sel = crc_sel;
     cb.crc_poly = crc_poly;
     cb.et_mode = et_mode;
+    cb.logmap.enable = logmap.enable;
+    cb.logmap.correction.shift = LOGMAP_SHIFT_W'(logmap.shift);
+    foreach (logmap.entry[i]) cb.logmap.correction.entry[i] = LOGMAP_ENTRY_W'(logmap.entry[i]);
     cb.max_iter = ITER_W'(max_iter);
     cb.cb_index = C_W'(cb_index);
     cb.first = first;
@@ -75,9 +79,17 @@ class tb_block;
     return cb;
   endfunction
 
+  function string mode_text();
+    string entries = "";
+    foreach (logmap.entry[i]) entries = {entries, $sformatf("%0d", logmap.entry[i])};
+    return $sformatf(
+        "%s table=%s/%0d", logmap.enable ? "log-MAP" : "max-log", entries, logmap.shift
+    );
+  endfunction
+
   function string describe();
     return $sformatf(
-        "block %0d (%s) K=%0d f1=%0d f2=%0d F=%0d crc_sel=%s et=%s max_iter=%0d %s",
+        "block %0d (%s) K=%0d f1=%0d f2=%0d F=%0d crc_sel=%s et=%s max_iter=%0d %s %s",
         id,
         label,
         k,
@@ -87,6 +99,7 @@ class tb_block;
         crc_sel.name(),
         et_mode.name(),
         max_iter,
+        mode_text(),
         noiseless ? "noiseless" : $sformatf(
             "Eb/N0=%.2f dB", ebn0_db
         )
@@ -95,6 +108,7 @@ class tb_block;
 
   function void run_model();
     model.set_block(k, f1, f2, filler, int'(crc_sel), crc_poly, int'(et_mode), int'(max_iter));
+    model.set_logmap(logmap);
     foreach (ls[i]) begin
       model.ls[i]  = ls[i];
       model.lp1[i] = lp1[i];
@@ -110,6 +124,7 @@ class tb_stimulus;
   kfec_tb_rng rng;
   int unsigned next_cb_index;
   bit [TAG_W-1:0] next_tag;
+  kfec_ref_logmap_t logmap;  // mode of the blocks made next
 
   function new(longint unsigned seed);
     rng = new(seed);
@@ -181,6 +196,7 @@ class tb_stimulus;
     blk.crc_poly = (crc_sel == CRC_SEL_TB) ? tb_poly : KFEC_REF_CRC24B;
     blk.et_mode = et_mode;
     blk.max_iter = max_iter;
+    blk.logmap = logmap;
     blk.tag = next_tag;
     next_tag++;
     blk.cb_index = next_cb_index;

@@ -38,6 +38,7 @@ class tb_env;
     monitor = new(vif, settings, scoreboard, seeds.fork_seed());
     stimulus = new(seeds.fork_seed());
     kfec_tb_log::verbose = $test$plusargs("verbose");
+    logmap_blocks = new();
   endfunction
 
   task reset();
@@ -852,6 +853,7 @@ class tb_env;
   endtask
 
   `include "tb_turbo_dec_cover.svh"
+  `include "tb_turbo_dec_logmap.svh"
 
   task count_reads();
     read_last = 0;
@@ -962,8 +964,13 @@ class tb_env;
       "random_pairs": test_random_pairs();
       "bad_qpp": test_bad_qpp();
       "et_mid_half": test_et_mid_half();
-      default: kfec_tb_log::fatal($sformatf("unknown test %s", test_name));
+      default: begin
+        bit known;
+        run_logmap_test(test_name, known);
+        if (!known) kfec_tb_log::fatal($sformatf("unknown test %s", test_name));
+      end
     endcase
+    sample_logmap_cover();
     if (scoreboard.expected.size() != 0) begin
       kfec_tb_log::error($sformatf(
                          "%0d blocks sent but never handed out", scoreboard.expected.size()));
