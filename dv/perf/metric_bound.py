@@ -292,7 +292,7 @@ def span_maxima(levels, low, high):
     return spans
 
 
-def confirm(result, levels, corrected):
+def confirm(result, corrected):
     """Each maximum is reached by the direct recursion at its point."""
     for (step, state), (found, point) in result.items():
         point = np.array(point, dtype=np.int64)
@@ -383,9 +383,9 @@ def main():
     for mode, lsa_limit in LSA_LIMIT.items():
         low, high = box(lsa_limit, False)
         plain, nodes = pair_maxima(levels_plain, low, high)
-        confirm(plain, levels_plain, False)
+        confirm(plain, False)
         label = f"{mode}, |Lsa| <= {lsa_limit}, no correction"
-        print_table(f"{label} ({nodes} boxes searched)", plain)
+        print_table(f"{label} ({nodes} boxes split)", plain)
         key, value, point = worst(plain)
         print(f"  worst: step {key[0]} state {key[1]}, {value}, at {describe_point(point)}")
         summary.append((label, value))
@@ -409,9 +409,9 @@ def main():
             # Any table: each max-star adds its own correction in [0, 7].
             low, high = box(lsa_limit, True)
             free, nodes = pair_maxima(levels_corrected, low, high)
-            confirm(free, levels_corrected, True)
+            confirm(free, True)
             label = f"log-MAP, |Lsa| <= {lsa_limit}, any correction in [0, 7] at each max-star"
-            print_table(f"{label} ({nodes} boxes searched)", free)
+            print_table(f"{label} ({nodes} boxes split)", free)
             key, value, point = worst(free)
             print(f"  worst: step {key[0]} state {key[1]}, {value}, at {describe_point(point)}, "
                   "corrections " + " ".join(
@@ -424,8 +424,8 @@ def main():
                 f"{spread} (step {step})" for step, spread in enumerate(spans)))
             failed |= value >= PAIR_LIMIT
 
-            # Single-step tables reach the bound where the search's corrections are a
-            # threshold of the node differences.
+            # Tables of zeros and sevens that switch at one index, tried at the points found
+            # above, show how close a real table comes to that bound.
             reached = 0
             for shift in range(4):
                 for index in range(8):
