@@ -153,7 +153,7 @@ Every maximum of the recursions and of the output is taken by ``max*``::
     max*(x, y) = max(x, y) + corr[min(|x - y| >> S, 7)]  (log-MAP mode)
     max*(x, y) = max(x, y)                                (max-log mode)
 
-``corr[0..7]`` are the eight 3-bit entries of the job's correction table and ``S`` (0 to 3) its index shift. ``x - y`` is the exact difference, which for two state metrics is their 10-bit modulo difference, exact by `Metric width`_. ``max*`` is symmetric and ``max*(x + b, y + b) = max*(x, y) + b``. With a quantized table it is not associative, so every maximum over more than two values below is taken in the order given.
+``corr[0..7]`` are the eight 3-bit entries of the job's correction table (fields ``T[0..7]`` of its register, renamed here because ``T`` names the tail values) and ``S`` (0 to 3) its index shift. ``x - y`` is the exact difference, which for two state metrics is their 10-bit modulo difference, exact by `Metric width`_. ``max*`` is symmetric and ``max*(x + b, y + b) = max*(x, y) + b``. With a quantized table it is not associative, so every maximum over more than two values below is taken in the order given.
 
 Recursions
 ~~~~~~~~~~
