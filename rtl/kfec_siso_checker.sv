@@ -31,12 +31,10 @@ module kfec_siso_checker
   // CHECK ENABLE
   // Flops behind an internal reset net keep their random initial values until the first
   // clock edge, so no property is checked at that edge.
-  bit                         checks_on;
+  bit                 checks_on;
 
-  logic         [COUNT_W-1:0] pairs_in_q;
-  logic         [COUNT_W-1:0] pairs_out_q;
-  logic                       segment_open_q;
-  kfec_logmap_t               logmap_expected;
+  logic [COUNT_W-1:0] pairs_in_q;
+  logic [COUNT_W-1:0] pairs_out_q;
 
   initial begin
     checks_on = 1'b0;
@@ -141,6 +139,9 @@ module kfec_siso_checker
   // DECODING MODE
   // A segment is open from its start until every pair has come out and the engine is
   // idle, or until a clear.
+  logic         segment_open_q;
+  kfec_logmap_t logmap_expected;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       segment_open_q <= 1'b0;
