@@ -267,12 +267,16 @@ gate-build:
 	&& echo "gate build: done in $$((SECONDS - start)) s" \
 	|| { echo "gate build: FAILED, see $(GATE_WORK)/build.log"; exit 1; }
 
-# IDLE POWER
+# POWER
 # OpenSTA's power report at the typical corner on the netlist of make synth. Both
 # figures take their activity from the RTL of tb_top under Verilator, over windows
 # of POWER_CYCLES cycles: busy in the steady state of fig_throughput, idle in
 # power_idle with one queue enabled and empty. KFEC_POWER_TESTS has tb_top run the
-# test class of dv/power, which adds power_idle.
+# test class of dv/power, which adds power_idle, and dv/power counts the enabled
+# cycles of every clock gate in the window. Each gate output is annotated with two
+# toggles per enabled cycle, and power_report.py fails unless OpenSTA carries exactly
+# that on every gated net and its clock pins. The busy run also gives the block
+# interval and the split of busy power by unit.
 POWER_WORK ?= $(BUILD_DIR)/power
 POWER_CYCLES ?= 100000
 POWER_BUSY_START ?= 150000
@@ -288,7 +292,7 @@ power:
 	@test -f $(GATE_NETLIST) || { echo "no netlist at $(GATE_NETLIST), run make synth first"; exit 1; }
 	@test -f $(SYNTH_WORK)/elab/macros.txt || { echo "no macro list in $(SYNTH_WORK)/elab"; exit 1; }
 	mkdir -p $(POWER_WORK)
-	rm -f $(POWER_WORK)/*.saif $(POWER_WORK)/power_*
+	rm -f $(POWER_WORK)/*.saif $(POWER_WORK)/*.annotated $(POWER_WORK)/power_* $(POWER_WORK)/*_instances.txt
 	syn/filelist.sh dv/power/tb.f > $(POWER_WORK)/files.f
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
 	  --x-assign unique --x-initial unique --trace-saif --trace-underscore -j $(JOBS) +define+KFEC_POWER_TESTS \
@@ -303,15 +307,19 @@ power:
 	for run in busy idle; do \
 	  grep -q '^activity of $(POWER_CYCLES) cycles' $(POWER_WORK)/power_$${run}_sim.log \
 	    || { echo "no $$run activity window, see $(POWER_WORK)/power_$${run}_sim.log"; exit 1; }; \
-	  grep '^window' $(POWER_WORK)/power_$${run}_sim.log; \
+	  grep -E '^(window|block interval)' $(POWER_WORK)/power_$${run}_sim.log; \
 	  python3 dv/power/saif_flatten.py $(POWER_WORK)/$$run.saif tb_top/dut $(GATE_NETLIST) \
-	    $(POWER_WORK)/$${run}_pins.saif $(POWER_LIBS) || exit 1; \
+	    $(POWER_WORK)/power_$${run}_sim.log $(POWER_WORK)/$${run}_pins.saif $(POWER_LIBS) || exit 1; \
 	  $(POWER_ENV) KFEC_POWER_LIBS="$(POWER_LIBS)" KFEC_ACTIVITY=$(POWER_WORK)/$${run}_pins.saif \
+	    KFEC_ANNOTATED=$(POWER_WORK)/$${run}_pins.annotated KFEC_INSTANCE_POWER=$(POWER_WORK)/$${run}_instances.txt \
 	    KFEC_SCOPE=tb_top/dut sta -no_init -exit syn/power.tcl > $(POWER_WORK)/power_$$run.rpt 2>&1 \
 	    || { echo "OpenSTA FAILED, see $(POWER_WORK)/power_$$run.rpt"; exit 1; }; \
 	done
 	@echo "make power on RTL commit $$(git rev-parse --short HEAD), netlist $(GATE_NETLIST)"
-	python3 syn/power_report.py $(POWER_WORK)/power_busy.rpt $(POWER_WORK)/power_idle.rpt
+	python3 syn/power_units.py $(GATE_NETLIST) $(POWER_WORK)/busy_instances.txt $(POWER_WORK)/power_busy.rpt \
+	  $(POWER_LIBS)
+	python3 syn/power_report.py $(POWER_WORK)/power_busy.rpt $(POWER_WORK)/power_idle.rpt \
+	  $(POWER_WORK)/power_busy_sim.log $(POWER_WORK)/power_idle_sim.log
 
 # Line and branch coverage of the RTL over every test, with the test plan's cover points.
 # The data and verdicts of make test COVERAGE=1 are taken when its whole run was made from

@@ -4,6 +4,7 @@ foreach lib $::env(KFEC_POWER_LIBS) {
 read_verilog $::env(KFEC_NETLIST)
 link_design $::env(KFEC_TOP)
 read_sdc $::env(KFEC_ROOT)/syn/constraint.sdc
+puts "clock period [get_property [get_clocks clk_i] period] ns"
 
 set activity $::env(KFEC_ACTIVITY)
 if {[file extension $activity] eq ".saif"} {
@@ -13,6 +14,17 @@ if {[file extension $activity] eq ".saif"} {
 }
 
 report_activity_annotation
+
+# GATED CLOCKS
+# OpenSTA holds the toggle rate of a pin under one per slew. Before the clock tree is
+# built, one gate drives every clock pin of its unit, with a slew of tens to hundreds of
+# ns, so the rate annotated on the gated net was cut to a few percent of the clock. The
+# gated nets get the slew of the ideal clock at clk_i instead, as a clock tree gives them.
+set gates [get_cells -hierarchical -filter "ref_name == sg13g2_lgcp_1"]
+foreach cell $gates {
+  set net [get_nets -of_objects [get_pins -of_objects $cell -filter "lib_pin_name == GCLK"]]
+  set_assigned_transition -rise -fall 0.0 [get_pins -of_objects $net]
+}
 
 # TIE CELLS
 # OpenSTA gives an output without activity the default input activity, even a tie.
@@ -24,11 +36,84 @@ foreach cell [get_cells -hierarchical -filter "ref_name =~ sg13g2_tie*"] {
   }
 }
 
-# GATED CLOCKS
-foreach cell [get_cells -hierarchical -filter "ref_name == sg13g2_lgcp_1"] {
+# ACTIVITY OF THE GATED NETS
+proc activity_differs {first second} {
+  foreach index {0 1} {
+    set a [lindex $first $index]
+    set b [lindex $second $index]
+    if {abs($a - $b) > 1e-4 * max(abs($a), abs($b))} {
+      return 1
+    }
+  }
+  return 0
+}
+
+foreach cell $gates {
   set pin [get_pins -of_objects $cell -filter "lib_pin_name == GCLK"]
-  puts "gated clock [get_full_name $cell] net [get_full_name [get_nets -of_objects $pin]]\
-    activity [get_property $pin activity]"
+  set net [get_nets -of_objects $pin]
+  set gated [get_property $pin activity]
+  set loads [get_pins -of_objects $net -filter "direction == input"]
+  set differing 0
+  foreach load $loads {
+    set load_activity [get_property $load activity]
+    if {[activity_differs $gated $load_activity]} {
+      incr differing
+      if {$differing <= 3} {
+        puts "gated clock load [get_full_name $load] activity $load_activity"
+      }
+    }
+  }
+  puts "gated clock [get_full_name $cell] net [get_full_name $net] activity $gated\
+    loads [llength $loads] differing $differing"
+}
+
+# UNUSED ACTIVITY
+# Annotated pins that OpenSTA runs below their simulated rate, with the toggles lost.
+# It holds a pin under one toggle per slew, and it never visits the outputs of the SRAM
+# macros, whose libraries model no flop, so their read data and the logic it feeds
+# count as idle.
+if {[info exists ::env(KFEC_ANNOTATED)]} {
+  set file [open $::env(KFEC_ANNOTATED)]
+  set window [expr {[lindex [split [gets $file]] 1] * 1e-12}]
+  set limited {}
+  set lost 0.0
+  set missing 0
+  set on_macros 0
+  while {[gets $file line] >= 0} {
+    lassign [split $line] name toggles
+    set pin [get_pins -quiet $name]
+    if {$pin eq ""} {
+      incr missing
+      continue
+    }
+    set density [lindex [get_property $pin activity] 0]
+    set expected [expr {$toggles / $window}]
+    if {$density < 0.99 * $expected} {
+      if {[string match RM_IHPSG13_* [get_property [get_cells -of_objects $pin] ref_name]]} {
+        incr on_macros
+      }
+      lappend limited [list $name $expected $density]
+      set lost [expr {$lost + $expected - $density}]
+    }
+  }
+  close $file
+  puts "unused activity: [llength $limited] annotated pins below their simulated rate\
+    ($on_macros on SRAM macro outputs), [format %.4g $lost] toggles per second lost, $missing not found"
+  foreach entry [lrange [lsort -real -decreasing -index 1 $limited] 0 9] {
+    lassign $entry name expected density
+    puts "unused activity: $name [format %.4g $expected] simulated, [format %.4g $density] used"
+  }
 }
 
 report_power -digits 6
+
+# POWER BY INSTANCE
+if {[info exists ::env(KFEC_INSTANCE_POWER)]} {
+  array set keys {}
+  set scene [sta::parse_scene keys]
+  set file [open $::env(KFEC_INSTANCE_POWER) w]
+  foreach cell [get_cells *] {
+    puts $file "[get_full_name $cell] [lindex [sta::instance_power $cell $scene] 3]"
+  }
+  close $file
+}

@@ -1,0 +1,159 @@
+#!/usr/bin/env python3
+import re
+import sys
+from collections import Counter, deque
+from pathlib import Path
+
+# Units by the hierarchy prefix of the flattened instance names, first match taken. The
+# unit clock gates drive whole units before the clock tree is built, so they stand apart.
+UNITS = [
+    ("unit clock gates", r"(?:[\w\[\]]+\.)*?u_\w*clock(?:_gate)?\."),
+    ("turbo decoder engines", r"u_rx_path\.u_turbo_dec\.g_siso\["),
+    ("turbo memories", r"u_rx_path\.u_turbo_dec\.u_mem\."),
+    ("turbo decoder control", r"u_rx_path\.u_turbo_dec\."),
+    ("LLR buffer", r"u_rx_path\.u_llr_buf\."),
+    ("loader", r"u_rx_path\.u_loader\."),
+    ("Viterbi decoder", r"u_rx_path\.u_viterbi\."),
+    ("decode output", r"u_rx_path\.u_output\."),
+    ("receive path, other", r"u_rx_path\."),
+    ("transmit path", r"u_tx_path\."),
+    ("DMA read", r"u_dma_rd\."),
+    ("DMA write", r"u_dma_wr\."),
+    ("descriptor fetch", r"u_desc_fetch\."),
+    ("registers and statistics", r"u_csr\."),
+    ("queue scheduler", r"u_queue_sched\."),
+    ("interrupts", r"u_irq\."),
+    ("power controller", r"u_power_ctrl\."),
+]
+REST = "rest"
+UNIT_PATTERN = [(name, re.compile(pattern)) for name, pattern in UNITS]
+ANONYMOUS = re.compile(r"_\d+_$")
+
+
+def fail(message):
+    print(f"power units: {message}")
+    sys.exit(1)
+
+
+def unit_of(name):
+    for unit, pattern in UNIT_PATTERN:
+        if pattern.match(name):
+            return unit
+    return REST
+
+
+def net_name(text):
+    text = text.strip()
+    if text.startswith("\\"):
+        name, _, rest = text[1:].partition(" ")
+        return name + rest.strip()
+    return text
+
+
+def output_pins(libs):
+    names = set()
+    for lib in libs:
+        text = open(lib).read()
+        for group in re.finditer(r'(?:pin|bus)\s*\(\s*"?([\w\[\]]+)"?\s*\)\s*\{([^{}]*)', text):
+            if re.search(r'direction\s*:\s*"?output', group.group(2)):
+                names.add(re.sub(r"\[.*", "", group.group(1)))
+    return names
+
+
+# Nets each cell drives and reads
+def connections(netlist, outputs):
+    drives = {}
+    reads = {}
+    cell = re.compile(r"^\s*(\w+)\s+(\\\S+|\w+)\s*\((.*?)\);", re.MULTILINE | re.DOTALL)
+    for match in cell.finditer(open(netlist).read()):
+        if match.group(1) == "module":
+            continue
+        instance = match.group(2).lstrip("\\")
+        driven = drives.setdefault(instance, [])
+        read = reads.setdefault(instance, [])
+        for pin, connection in re.findall(r"\.(\w+)\s*\(\s*((?:[^()]|\{[^}]*\})*?)\s*\)", match.group(3)):
+            bits = connection.strip("{}").split(",") if connection.startswith("{") else [connection]
+            target = driven if pin in outputs else read
+            target.extend(net_name(bit) for bit in bits if bit.strip())
+    return drives, reads
+
+
+# A cell that synthesis left without a hierarchical name goes with the nearest named
+# cell that its output reaches, because logic sits in the unit whose flops it feeds. A
+# cell whose output reaches no named cell goes with the nearest named cell before it.
+def attribute(names, drives, reads):
+    units = {name: unit_of(name) for name in names if not ANONYMOUS.match(name)}
+    named = len(units)
+    driver = {}
+    loads = {}
+    for cell, nets in drives.items():
+        for net in nets:
+            driver[net] = cell
+    for cell, nets in reads.items():
+        for net in nets:
+            loads.setdefault(net, []).append(cell)
+
+    queue = deque(units)
+    while queue:
+        cell = queue.popleft()
+        for net in reads.get(cell, []):
+            source = driver.get(net)
+            if source is not None and source not in units:
+                units[source] = units[cell]
+                queue.append(source)
+    by_fanout = len(units) - named
+
+    queue = deque(units)
+    while queue:
+        cell = queue.popleft()
+        for net in drives.get(cell, []):
+            for load in loads.get(net, []):
+                if load not in units:
+                    units[load] = units[cell]
+                    queue.append(load)
+    by_fanin = len(units) - named - by_fanout
+    return units, (named, by_fanout, by_fanin)
+
+
+def main():
+    if len(sys.argv) < 5:
+        fail("usage: power_units.py <netlist> <instance power> <power report> <liberty>...")
+    netlist, instances, report = (Path(argument) for argument in sys.argv[1:4])
+    for path in (netlist, instances, report):
+        if not path.is_file():
+            fail(f"{path} is missing")
+    powers = {}
+    for line in instances.read_text().splitlines():
+        name, power = line.split()
+        powers[name] = float(power)
+    total = re.search(r"^Total\s+\S+\s+\S+\s+\S+\s+(\S+)", report.read_text(), re.MULTILINE)
+    if total is None:
+        fail(f"{report} has no Total line")
+    total = float(total.group(1))
+
+    drives, reads = connections(netlist, output_pins(sys.argv[4:]))
+    if set(drives) != set(powers):
+        fail(f"{len(set(powers) ^ set(drives))} instances differ between {instances} and {netlist}")
+    units, (named, by_fanout, by_fanin) = attribute(powers, drives, reads)
+
+    power = Counter()
+    cells = Counter()
+    for name, value in powers.items():
+        unit = units.get(name, REST)
+        power[unit] += value
+        cells[unit] += 1
+    summed = sum(power.values())
+    if abs(summed - total) > 1e-3 * total:
+        fail(f"instance powers add up to {summed * 1e3:.3f} mW, the report's total is {total * 1e3:.3f} mW")
+
+    print(f"busy power by unit: {named} cells placed by name, {by_fanout} by the cells they feed, "
+          f"{by_fanin} by the cells that feed them, {len(powers) - len(units)} by neither")
+    order = sorted((unit for unit in power if unit != REST), key=lambda unit: -power[unit])
+    print(f"{'unit':<26} {'cells':>8} {'mW':>9} {'share':>7}")
+    for unit in order + [REST]:
+        print(f"{unit:<26} {cells[unit]:>8} {power[unit] * 1e3:>9.3f} {100 * power[unit] / summed:>6.1f}%")
+    print(f"{'total':<26} {len(powers):>8} {summed * 1e3:>9.3f}")
+
+
+if __name__ == "__main__":
+    main()
