@@ -317,7 +317,7 @@ power:
 	done
 	@echo "make power on RTL commit $$(git rev-parse --short HEAD), netlist $(GATE_NETLIST)"
 	python3 syn/power_units.py $(GATE_NETLIST) $(POWER_WORK)/busy_instances.txt $(POWER_WORK)/power_busy.rpt \
-	  $(POWER_LIBS)
+	  $(POWER_WORK)/power_busy_sim.log $(POWER_LIBS)
 	python3 syn/power_report.py $(POWER_WORK)/power_busy.rpt $(POWER_WORK)/power_idle.rpt \
 	  $(POWER_WORK)/power_busy_sim.log $(POWER_WORK)/power_idle_sim.log
 

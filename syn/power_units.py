@@ -28,6 +28,7 @@ UNITS = [
 REST = "rest"
 UNIT_PATTERN = [(name, re.compile(pattern)) for name, pattern in UNITS]
 ANONYMOUS = re.compile(r"_\d+_$")
+MODULES_SHOWN = 15
 
 
 def fail(message):
@@ -78,11 +79,16 @@ def connections(netlist, outputs):
     return drives, reads
 
 
+# Module of a named cell, with generate indices dropped so that copies add up
+def module_of(name):
+    return re.sub(r"\[\d+\]", "[]", name.rsplit(".", 1)[0]) if "." in name else "(top)"
+
+
 # A cell that synthesis left without a hierarchical name goes with the nearest named
 # cell that its output reaches, because logic sits in the unit whose flops it feeds. A
 # cell whose output reaches no named cell goes with the nearest named cell before it.
 def attribute(names, drives, reads):
-    units = {name: unit_of(name) for name in names if not ANONYMOUS.match(name)}
+    units = {name: name for name in names if not ANONYMOUS.match(name)}
     named = len(units)
     driver = {}
     loads = {}
@@ -116,10 +122,10 @@ def attribute(names, drives, reads):
 
 
 def main():
-    if len(sys.argv) < 5:
-        fail("usage: power_units.py <netlist> <instance power> <power report> <liberty>...")
-    netlist, instances, report = (Path(argument) for argument in sys.argv[1:4])
-    for path in (netlist, instances, report):
+    if len(sys.argv) < 6:
+        fail("usage: power_units.py <netlist> <instance power> <power report> <simulation log> <liberty>...")
+    netlist, instances, report, log = (Path(argument) for argument in sys.argv[1:5])
+    for path in (netlist, instances, report, log):
         if not path.is_file():
             fail(f"{path} is missing")
     powers = {}
@@ -130,18 +136,27 @@ def main():
     if total is None:
         fail(f"{report} has no Total line")
     total = float(total.group(1))
+    period = re.search(r"^clock period (\S+) ns", report.read_text(), re.MULTILINE)
+    interval = re.search(r"^block interval: \d+ intervals in the window, mean (\S+)", log.read_text(),
+                         re.MULTILINE)
+    if period is None or interval is None:
+        fail(f"no clock period in {report} or no block interval in {log}")
+    block = float(interval.group(1)) * float(period.group(1)) * 1e-9
 
-    drives, reads = connections(netlist, output_pins(sys.argv[4:]))
+    drives, reads = connections(netlist, output_pins(sys.argv[5:]))
     if set(drives) != set(powers):
         fail(f"{len(set(powers) ^ set(drives))} instances differ between {instances} and {netlist}")
     units, (named, by_fanout, by_fanin) = attribute(powers, drives, reads)
 
     power = Counter()
     cells = Counter()
+    modules = Counter()
     for name, value in powers.items():
-        unit = units.get(name, REST)
+        owner = units.get(name)
+        unit = unit_of(owner) if owner is not None else REST
         power[unit] += value
         cells[unit] += 1
+        modules[module_of(owner) if owner is not None else REST] += value
     summed = sum(power.values())
     if abs(summed - total) > 1e-3 * total:
         fail(f"instance powers add up to {summed * 1e3:.3f} mW, the report's total is {total * 1e3:.3f} mW")
@@ -149,10 +164,14 @@ def main():
     print(f"busy power by unit: {named} cells placed by name, {by_fanout} by the cells they feed, "
           f"{by_fanin} by the cells that feed them, {len(powers) - len(units)} by neither")
     order = sorted((unit for unit in power if unit != REST), key=lambda unit: -power[unit])
-    print(f"{'unit':<26} {'cells':>8} {'mW':>9} {'share':>7}")
+    print(f"{'unit':<26} {'cells':>8} {'mW':>9} {'share':>7} {'uJ/block':>9}")
     for unit in order + [REST]:
-        print(f"{unit:<26} {cells[unit]:>8} {power[unit] * 1e3:>9.3f} {100 * power[unit] / summed:>6.1f}%")
-    print(f"{'total':<26} {len(powers):>8} {summed * 1e3:>9.3f}")
+        print(f"{unit:<26} {cells[unit]:>8} {power[unit] * 1e3:>9.3f} {100 * power[unit] / summed:>6.1f}% "
+              f"{power[unit] * block * 1e6:>9.3f}")
+    print(f"{'total':<26} {len(powers):>8} {summed * 1e3:>9.3f} {'':>7} {summed * block * 1e6:>9.3f}")
+    print(f"busy power of the {MODULES_SHOWN} largest modules, generate copies added together")
+    for module, value in modules.most_common(MODULES_SHOWN):
+        print(f"{value * 1e3:>9.3f} mW {100 * value / summed:>5.1f}% {module}")
 
 
 if __name__ == "__main__":
