@@ -108,7 +108,8 @@ def gate_counts(log, scope):
 
 def main():
     if len(sys.argv) < 7:
-        sys.exit("usage: saif_flatten.py <in.saif> <scope a/b> <netlist> <simulation log> <out.saif> <liberty>...")
+        sys.exit("usage: saif_flatten.py <in.saif> <scope a/b> <netlist> <simulation log> <out.saif> "
+                 "<liberty>...")
     source, scope, netlist, log, target = sys.argv[1:6]
     path = scope.split("/")
     instance = find(parse(open(source).read()), path)
@@ -135,8 +136,9 @@ def main():
     # the gate's latched enable high, whatever RTL net its netlist name happens to match.
     cycles, counts = gate_counts(log, scope)
     gates = {cell[:-len(GATE_INSTANCE) - 1]: cell for cell in cells[GATE_CELL]}
-    if len(gates) != len(cells[GATE_CELL]) or any(not cell.endswith("." + GATE_INSTANCE) for cell in gates.values()):
-        sys.exit(f"saif_flatten: a {GATE_CELL} cell of the netlist is not the {GATE_INSTANCE} of a clock-gate wrapper")
+    if any(not cell.endswith("." + GATE_INSTANCE) for cell in cells[GATE_CELL]):
+        sys.exit(f"saif_flatten: a {GATE_CELL} cell of the netlist is not the {GATE_INSTANCE} "
+                 "of a clock-gate wrapper")
     missing = sorted(set(gates) - set(counts))
     unmatched = sorted(set(counts) - set(gates))
     if missing or unmatched:
@@ -186,8 +188,8 @@ def main():
     print(f"saif_flatten: {len(rtl)} RTL nets under {scope}, window {window} ps, "
           f"{matched} matched to a driving cell pin of the netlist, {unusable} unusable cell names, "
           f"{len(driver)} named netlist nets driven by a cell")
-    print(f"saif_flatten: {len(gates)} gated clocks annotated from enabled-cycle counts over {cycles} cycles, "
-          f"{replaced} of them differing from their match by name")
+    print(f"saif_flatten: {len(gates)} gated clocks annotated from enabled-cycle counts over {cycles} "
+          f"cycles, {replaced} of them differing from their match by name")
 
 
 if __name__ == "__main__":
