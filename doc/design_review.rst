@@ -104,3 +104,33 @@ The plan for the radix-4 engines, the four-way banks and the faster loader was r
      - low
      - both are stated, as built and as planned, and the new loader is measured against its own budget of 24,000 cycles
      - ``tb_top/loader_time``
+
+Energy per block and log-MAP mode
+---------------------------------
+
+The plan for the energy work on the radix-4 decoder and for the log-MAP correction table was reviewed before design work by one reviewer who had no part in it. It worked both through ordinary operation, limits and mode changes, and the budgets, and checked the log-MAP width bound by exact arithmetic and by a search over LLRs and tables, the radix-4 grouping under max* at both levels, mixed-mode jobs with the loader one block ahead, per-word clock gating with write masks and the LIFO's read and write of one word in a cycle, and the energy arithmetic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - With the hard-decision copies in one RAM per parity, the CRC check and the decode output share one read port: job 1 (K = 6,144, early termination off, one iteration) is still being read out under write back-pressure while job 2 (K = 40, CRC early termination) finishes half-iteration 1 and its CRC check reads the other copy of the same RAM
+     - high
+     - the output reads first and the CRC check waits, as before; the copies sit in separate address ranges; ``kfec_turbo_mem_checker`` asserts one reader per cycle, in-order streams, and no read of the copy being written
+     - ``tb_turbo_dec/hd_port_share``, ``tb_top/dec_hd_port_share`` (both jobs checked bit for bit against the reference model)
+   * - One global table bound at descriptor read cannot be controlled by software: a queued log-MAP job that is not yet dispatched is read after software rewrites the table for another job, and silently decodes with the wrong table
+     - medium
+     - four table registers ``LOGMAP0`` to ``LOGMAP3`` selected by ``flags[5:4]``; the table is copied in the cycle in which the descriptor's first beat is accepted, and the interface specification states which writes that copy sees
+     - ``tb_top/logmap_dr14`` (a table write swept cycle by cycle over a descriptor read), ``tb_top/logmap_tables``, ``tb_dma`` (tables rewritten at random under traffic), the copy assertion of ``kfec_desc_fetch_checker``
+   * - Gated-clock activity was taken from the enable's toggle rate: the decoder's enable stays high for a whole block while its gate passes every edge, and its clock net read about 3 % of the clock rate
+     - medium
+     - every clock-gate output is annotated with two toggles per cycle in which its latched enable is high, counted in the same simulation, and given the ideal clock's slew; ``make power`` fails when any gated net or one of its clock pins is used at another rate. The low reading came from OpenSTA's cap of one toggle per slew on the unbuffered gate output (306 ns slew on 25,695 clock pins), which the slew setting removes, not from the enable's rate
+     - ``make power`` (gated-net check passes on every gate in the busy and idle runs; a halved count, a missing gate and the old slew, each applied to a copy as a deliberate test bug, make it fail)
+   * - The metric-width bound leaves out the tail vector as a start vector, in both modes: code 1 tail pairs (-32, -32), (31, -32), (-32, -32) give beta[K] a spread of 160, and the argument then allows 160 + 3G above 512
+     - low
+     - the exact largest compared distance in the first three steps from the tail vector is computed by branch and bound over every tail LLR and branch input, in both modes: 318 in max-log mode and at most 318 in log-MAP mode with any table, so the tail vector needs no saturation and max-log mode is unchanged
+     - ``tb_ref/ref_metric_bound`` (runs ``dv/perf/metric_bound.py``, which fails at 512), ``tb_turbo_dec/logmap_tail_case``, ``tb_top/logmap_tail`` (the review's tail LLRs with Lsa at its limit, both modes)
