@@ -55,7 +55,7 @@ class kfec_tb_figures extends kfec_tb_cover_tests;
   function int unsigned emptiest_queue(int unsigned num_queues);
     int unsigned best = 0;
     for (int unsigned q = 1; q < num_queues; q++)
-      if (env.queues[q].pending.size() < env.queues[best].pending.size()) best = q;
+    if (env.queues[q].pending.size() < env.queues[best].pending.size()) best = q;
     return best;
   endfunction
 
@@ -74,8 +74,22 @@ class kfec_tb_figures extends kfec_tb_cover_tests;
     env.poll_interval = 8;
     env.start_service();
     for (int unsigned n = 0; n < blocks; n++) begin
-      kfec_ref_desc d = turbo_desc(6144 - 24, 24, KFEC_REF_CRC24A, 0, 3 * 6144 + 12, 0, 0,
-                                   rng.range(1, 32), et_flags(ET_OFF), 8);
+      kfec_ref_desc d = turbo_desc(
+          6144 - 24,
+          24,
+          KFEC_REF_CRC24A,
+          0,
+          3 * 6144 + 12,
+          0,
+          0,
+          rng.range(
+              1, 32
+          ),
+          et_flags(
+              ET_OFF
+          ),
+          8
+      );
       jobs.push_back(env.decode_job(d, LLR_CHANNEL, 31, 0.7));
     end
     // Submitted together, so that no model run sits between two completions.
@@ -84,31 +98,34 @@ class kfec_tb_figures extends kfec_tb_cover_tests;
     env.stop_service();
     env.check_quiet();
     foreach (jobs[i])
-      kfec_tb_log::check(jobs[i].done && jobs[i].half_iters == 16,
-                         $sformatf("throughput block %0d: %0d half-iterations", i, jobs[i].half_iters));
-    kfec_tb_log::check(env.axi.cqe_response_cycles.size() == blocks,
-                       $sformatf("%0d completion writes for %0d blocks",
-                                 env.axi.cqe_response_cycles.size(), blocks));
+      kfec_tb_log::check(jobs[i].done && jobs[i].half_iters == 16, $sformatf(
+                         "throughput block %0d: %0d half-iterations", i, jobs[i].half_iters));
+    kfec_tb_log::check(
+        env.axi.cqe_response_cycles.size() == blocks, $sformatf(
+        "%0d completion writes for %0d blocks", env.axi.cqe_response_cycles.size(), blocks));
     // The first completion includes the pipeline fill, the second the first overlap.
     for (int unsigned i = 2; i < env.axi.cqe_response_cycles.size(); i++) begin
       longint unsigned interval = env.axi.cqe_response_cycles[i] - env.axi.cqe_response_cycles[i-1];
       intervals.push_back(interval);
       sum += interval;
       if (interval > worst) worst = interval;
-      kfec_tb_log::info($sformatf("completion %0d at cycle %0d, %0d cycles after the previous", i,
-                                  env.axi.cqe_response_cycles[i], interval));
+      kfec_tb_log::info($sformatf(
+                        "completion %0d at cycle %0d, %0d cycles after the previous",
+                        i,
+                        env.axi.cqe_response_cycles[i],
+                        interval
+                        ));
     end
     kfec_tb_log::check(intervals.size() >= 2, "too few steady-state intervals");
     if (intervals.size() == 0) return;
-    $display({"FIGURE throughput_cycles_per_block %0d target %0d budget %0d mean %0d intervals %0d",
-              " first %0d"}, worst, THROUGHPUT_TARGET, THROUGHPUT_BUDGET, sum / intervals.size(),
-             intervals.size(), env.axi.cqe_response_cycles[0] - jobs[0].submit_cycle);
-    kfec_tb_log::check(worst <= THROUGHPUT_TARGET,
-                       $sformatf("throughput %0d cycles per block, target %0d", worst,
-                                 THROUGHPUT_TARGET));
-    kfec_tb_log::check(worst <= THROUGHPUT_BUDGET,
-                       $sformatf("throughput %0d cycles per block, budget %0d", worst,
-                                 THROUGHPUT_BUDGET));
+    $display(
+        "FIGURE throughput_cycles_per_block %0d target %0d budget %0d mean %0d intervals %0d first %0d",
+        worst, THROUGHPUT_TARGET, THROUGHPUT_BUDGET, sum / intervals.size(), intervals.size(),
+        env.axi.cqe_response_cycles[0] - jobs[0].submit_cycle);
+    kfec_tb_log::check(worst <= THROUGHPUT_TARGET, $sformatf(
+                       "throughput %0d cycles per block, target %0d", worst, THROUGHPUT_TARGET));
+    kfec_tb_log::check(worst <= THROUGHPUT_BUDGET, $sformatf(
+                       "throughput %0d cycles per block, budget %0d", worst, THROUGHPUT_BUDGET));
   endtask
 
   // FIXED-POINT LOSS AND EARLY TERMINATION
@@ -134,8 +151,9 @@ class kfec_tb_figures extends kfec_tb_cover_tests;
     env.poll_interval = 32;
     env.start_service();
     for (int unsigned n = 0; n < last; n++) begin
-      kfec_ref_desc d = turbo_desc(FIGURE_A, 24, KFEC_REF_CRC24A, FIGURE_E, FIGURE_E, 0, 0,
-                                   rng.range(1, 32), flags, 8);
+      kfec_ref_desc d = turbo_desc(
+          FIGURE_A, 24, KFEC_REF_CRC24A, FIGURE_E, FIGURE_E, 0, 0, rng.range(1, 32), flags, 8
+      );
       kfec_tb_job job;
       int unsigned q;
       if (n < first) begin
@@ -158,9 +176,10 @@ class kfec_tb_figures extends kfec_tb_cover_tests;
       env.submit(q, job);
       if (n % 500 == 499) begin
         errors = 0;
-        foreach (jobs[i]) if (jobs[i].done && !(jobs[i].status == KFEC_REF_STATUS_OK && jobs[i].sent_match)) errors++;
-        kfec_tb_log::info($sformatf("%0d blocks submitted, %0d frame errors among those done", n + 1,
-                                    errors));
+        foreach (jobs[i])
+        if (jobs[i].done && !(jobs[i].status == KFEC_REF_STATUS_OK && jobs[i].sent_match)) errors++;
+        kfec_tb_log::info(
+            $sformatf("%0d blocks submitted, %0d frame errors among those done", n + 1, errors));
       end
     end
     env.wait_done();
@@ -175,11 +194,11 @@ class kfec_tb_figures extends kfec_tb_cover_tests;
                              output int unsigned shards, output int unsigned first,
                              output int unsigned last);
     shards = plusarg_int("shards", 1);
-    shard = plusarg_int("shard", 0);
+    shard  = plusarg_int("shard", 0);
     if (shards == 0 || shard >= shards)
       kfec_tb_log::fatal($sformatf("shard %0d of %0d does not exist", shard, shards));
     first = int'(longint'(blocks) * shard / shards);
-    last = int'(longint'(blocks) * (shard + 1) / shards);
+    last  = int'(longint'(blocks) * (shard + 1) / shards);
   endfunction
 
   // The draws of decode_job for a block, with no job made: the payload bytes, and one noise
@@ -191,8 +210,9 @@ class kfec_tb_figures extends kfec_tb_cover_tests;
 
   // FNV-1a over the columns, the payload and the LLRs, so that runs can compare their blocks
   function bit [31:0] block_digest(kfec_tb_job job);
-    kfec_ref_bytes_t bytes = {8'(job.desc.cols), job.sent,
-                              env.mem.read_bytes(job.input_addr, FIGURE_E)};
+    kfec_ref_bytes_t bytes = {
+      8'(job.desc.cols), job.sent, env.mem.read_bytes(job.input_addr, FIGURE_E)
+    };
     bit [31:0] digest = 32'h811c_9dc5;
     foreach (bytes[i]) digest = (digest ^ 32'(bytes[i])) * 32'h0100_0193;
     return digest;
@@ -213,9 +233,10 @@ class kfec_tb_figures extends kfec_tb_cover_tests;
       wrong_ok += jobs[i].status == KFEC_REF_STATUS_OK && !jobs[i].sent_match;
       half_iters += jobs[i].half_iters;
     end
-    $display("FIGURE_SHARD %s shard %0d of %0d first %0d count %0d blocks %0d frame_errors %0d half_iterations %0d passed_crc_but_wrong %0d target %.4f ebn0_db %.2f",
-             figure, shard, shards, first, jobs.size(), blocks, errors, half_iters, wrong_ok,
-             target, ebn0_db);
+    $display(
+        "FIGURE_SHARD %s shard %0d of %0d first %0d count %0d blocks %0d frame_errors %0d half_iterations %0d passed_crc_but_wrong %0d target %.4f ebn0_db %.2f",
+        figure, shard, shards, first, jobs.size(), blocks, errors, half_iters, wrong_ok, target,
+        ebn0_db);
   endfunction
 
   task automatic test_fig_fer();
@@ -239,24 +260,28 @@ class kfec_tb_figures extends kfec_tb_cover_tests;
       if (!(jobs[i].status == KFEC_REF_STATUS_OK && jobs[i].sent_match)) errors++;
       if (jobs[i].status == KFEC_REF_STATUS_OK && !jobs[i].sent_match) begin
         wrong_ok++;
-        kfec_tb_log::error($sformatf("block %0d passed its CRC with a payload that differs from the one sent",
-                                     first + i));
+        kfec_tb_log::error(
+            $sformatf(
+            "block %0d passed its CRC with a payload that differs from the one sent", first + i));
       end
-      kfec_tb_log::check(jobs[i].half_iters == 16,
-                         $sformatf("block %0d used %0d half-iterations with early termination off",
-                                   first + i, jobs[i].half_iters));
+      kfec_tb_log::check(jobs[i].half_iters == 16, $sformatf(
+                         "block %0d used %0d half-iterations with early termination off",
+                         first + i,
+                         jobs[i].half_iters
+                         ));
     end
     report_shard("fig_fer", shard, shards, first, blocks, FER_TARGET, ebn0_db, jobs, digests);
-    kfec_tb_log::check(blocks >= 2000 || $test$plusargs("short_figure"),
-                       $sformatf("only %0d blocks for the frame error rate", blocks));
+    kfec_tb_log::check(blocks >= 2000 || $test$plusargs("short_figure"), $sformatf(
+                       "only %0d blocks for the frame error rate", blocks));
     if (shards > 1) return;
     fer = real'(errors) / real'(blocks);
     wilson(errors, blocks, lo, hi);
-    $display("FIGURE fixed_point_fer_percent %.2f target %.2f errors %0d blocks %0d wilson95 %.2f %.2f ebn0_db %.2f passed_crc_but_wrong %0d",
-             100.0 * fer, 100.0 * FER_TARGET, errors, blocks, 100.0 * lo, 100.0 * hi, ebn0_db,
-             wrong_ok);
-    kfec_tb_log::check(fer <= FER_TARGET, $sformatf("frame error rate %.3f%% above the %.2f%% target",
-                                                    100.0 * fer, 100.0 * FER_TARGET));
+    $display(
+        "FIGURE fixed_point_fer_percent %.2f target %.2f errors %0d blocks %0d wilson95 %.2f %.2f ebn0_db %.2f passed_crc_but_wrong %0d",
+        100.0 * fer, 100.0 * FER_TARGET, errors, blocks, 100.0 * lo, 100.0 * hi, ebn0_db, wrong_ok);
+    kfec_tb_log::check(
+        fer <= FER_TARGET, $sformatf(
+        "frame error rate %.3f%% above the %.2f%% target", 100.0 * fer, 100.0 * FER_TARGET));
   endtask
 
   task automatic test_fig_et();
@@ -279,22 +304,22 @@ class kfec_tb_figures extends kfec_tb_cover_tests;
       if (!(jobs[i].status == KFEC_REF_STATUS_OK && jobs[i].sent_match)) errors++;
       if (jobs[i].status == KFEC_REF_STATUS_OK && !jobs[i].sent_match) begin
         wrong_ok++;
-        kfec_tb_log::error($sformatf("block %0d passed its CRC with a payload that differs from the one sent",
-                                     first + i));
+        kfec_tb_log::error(
+            $sformatf(
+            "block %0d passed its CRC with a payload that differs from the one sent", first + i));
       end
       half_iters += jobs[i].half_iters;
     end
-    report_shard("fig_et", shard, shards, first, blocks, ITERATIONS_TARGET, ebn0_db, jobs,
-                 digests);
-    kfec_tb_log::check(blocks >= 2000 || $test$plusargs("short_figure"),
-                       $sformatf("only %0d blocks for the early-termination figure", blocks));
+    report_shard("fig_et", shard, shards, first, blocks, ITERATIONS_TARGET, ebn0_db, jobs, digests);
+    kfec_tb_log::check(blocks >= 2000 || $test$plusargs("short_figure"), $sformatf(
+                       "only %0d blocks for the early-termination figure", blocks));
     if (shards > 1) return;
     iterations = real'(half_iters) / 2.0 / real'(blocks);
-    $display("FIGURE et_mean_iterations %.3f target %.1f blocks %0d half_iterations %0d passed_crc_but_wrong %0d frame_errors %0d ebn0_db %.2f",
-             iterations, ITERATIONS_TARGET, blocks, half_iters, wrong_ok, errors, ebn0_db);
-    kfec_tb_log::check(iterations <= ITERATIONS_TARGET,
-                       $sformatf("mean %.3f full iterations, target %.1f", iterations,
-                                 ITERATIONS_TARGET));
+    $display(
+        "FIGURE et_mean_iterations %.3f target %.1f blocks %0d half_iterations %0d passed_crc_but_wrong %0d frame_errors %0d ebn0_db %.2f",
+        iterations, ITERATIONS_TARGET, blocks, half_iters, wrong_ok, errors, ebn0_db);
+    kfec_tb_log::check(iterations <= ITERATIONS_TARGET, $sformatf(
+                       "mean %.3f full iterations, target %.1f", iterations, ITERATIONS_TARGET));
   endtask
 
   // DISPATCH
