@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import math
+import multiprocessing
 import pathlib
 import sys
 import time
@@ -14,6 +15,8 @@ CODE_RATE = 1.0 / 3.0
 EXTRINSIC_SCALE = 0.75
 LLR_MIN, LLR_MAX = -32, 31
 LSA_MAX = 95
+LOGMAP_LSA_MAX = 88
+LOGMAP_TABLE = (1, (3, 2, 1, 1, 0, 0, 0, 0))  # shift S and T[0..7] of the reset table
 EXTRINSIC_MIN, EXTRINSIC_MAX = -128, 127
 KNOWN_OTHER = -128
 FLOAT_NEGATIVE = -1.0e30
@@ -118,7 +121,9 @@ BUTTERFLY_U = np.array([1.0, -1.0, 1.0, -1.0], dtype=np.float32)[None, :, None]
 BUTTERFLY_P = np.array([1.0, 1.0, -1.0, -1.0], dtype=np.float32)[None, :, None]
 
 
-def half_iteration(lsa, lp, beta_end, fixed, alpha):
+# Max-log-MAP takes the larger of two metrics, log-MAP the exact
+# max*(x, y) = max(x, y) + ln(1 + exp(-|x - y|)) = ln(exp(x) + exp(y)).
+def half_iteration(lsa, lp, beta_end, fixed, alpha, combine=np.maximum):
     steps = lsa.shape[0]
     g = 0.5 * (BUTTERFLY_U * lsa[:, None, :] + BUTTERFLY_P * lp[:, None, :])
     alpha[0] = KNOWN_OTHER if fixed else FLOAT_NEGATIVE
@@ -127,8 +132,8 @@ def half_iteration(lsa, lp, beta_end, fixed, alpha):
     # FORWARD RECURSION
     for t in range(steps):
         even, odd, step, following = alpha[t, 0::2], alpha[t, 1::2], g[t], alpha[t + 1]
-        np.maximum(even + step, odd - step, out=following[0:4])
-        np.maximum(even - step, odd + step, out=following[4:8])
+        combine(even + step, odd - step, out=following[0:4])
+        combine(even - step, odd + step, out=following[4:8])
         following -= following[0]
 
     # BACKWARD RECURSION AND OUTPUT
@@ -138,31 +143,64 @@ def half_iteration(lsa, lp, beta_end, fixed, alpha):
     for t in range(steps - 1, -1, -1):
         even, odd, step = alpha[t, 0::2], alpha[t, 1::2], g[t]
         low, high = beta[0:4], beta[4:8]
-        same = np.maximum(even + low, odd + high) + step
-        other = np.maximum(even + high, odd + low) - step
-        q0 = np.maximum(np.maximum(same[0], same[2]), np.maximum(other[1], other[3]))
-        q1 = np.maximum(np.maximum(same[1], same[3]), np.maximum(other[0], other[2]))
+        same = combine(even + low, odd + high) + step
+        other = combine(even + high, odd + low) - step
+        q0 = combine(combine(same[0], same[2]), combine(other[1], other[3]))
+        q1 = combine(combine(same[1], same[3]), combine(other[0], other[2]))
         lraw[t] = q0 - q1 - lsa[t]
         following = np.empty_like(beta)
-        np.maximum(low + step, high - step, out=following[0::2])
-        np.maximum(low - step, high + step, out=following[1::2])
+        combine(low + step, high - step, out=following[0::2])
+        combine(low - step, high + step, out=following[1::2])
         beta = following - following[0]
     return lraw
 
 
-def extrinsic_of(lraw, fixed, scale):
+# np.logaddexp gives the same within a rounding step but takes about twice as long.
+def exact_max_star(x, y, out=None):
+    correction = np.subtract(x, y)
+    np.abs(correction, out=correction)
+    np.negative(correction, out=correction)
+    np.exp(correction, out=correction)
+    np.log1p(correction, out=correction)
+    return np.add(np.maximum(x, y), correction, out=out)
+
+
+# The fixed-point max* of the correction table: max(x, y) + T[min(|x - y| >> S, 7)]
+def table_max_star(shift, entries):
+    table = np.array(entries, dtype=np.float32)
+
+    def combine(x, y, out=None):
+        index = np.minimum(np.floor(np.abs(x - y) / (1 << shift)), 7).astype(np.intp)
+        return np.add(np.maximum(x, y), table[index], out=out)
+    return combine
+
+
+def extrinsic_of(lraw, fixed, scale, log_map):
+    if fixed and log_map:
+        return np.clip(lraw, EXTRINSIC_MIN, EXTRINSIC_MAX)
     if fixed:
         return np.clip(np.floor((3.0 * lraw + 2.0) / 4.0), EXTRINSIC_MIN, EXTRINSIC_MAX)
     return scale * lraw
 
 
-def a_priori_sum(ls, la, fixed):
+def a_priori_sum(ls, la, fixed, log_map):
     total = ls + la
-    return np.clip(total, -LSA_MAX, LSA_MAX) if fixed else total
+    if not fixed:
+        return total
+    limit = LOGMAP_LSA_MAX if log_map else LSA_MAX
+    return np.clip(total, -limit, limit)
 
 
 # Inputs are (K, blocks) in decoder order; returns the decisions of the last half-iteration.
-def decode(ls, lp1, lp2, tail1, tail2, pi, iterations, fixed, extrinsic_scale=EXTRINSIC_SCALE):
+# The fixed-point log-MAP decoder uses the reset table, the floating-point one the exact max*.
+def decode(ls, lp1, lp2, tail1, tail2, pi, iterations, fixed, extrinsic_scale=EXTRINSIC_SCALE,
+           log_map=False):
+    if not log_map:
+        combine = np.maximum
+    elif fixed:
+        combine = table_max_star(*LOGMAP_TABLE)
+    else:
+        combine = exact_max_star
     beta1 = tail_beta(*tail1, fixed)
     beta2 = tail_beta(*tail2, fixed)
     alpha = np.empty((ls.shape[0] + 1, 8, ls.shape[1]), dtype=np.float32)
@@ -170,14 +208,14 @@ def decode(ls, lp1, lp2, tail1, tail2, pi, iterations, fixed, extrinsic_scale=EX
     decisions = np.zeros(ls.shape, dtype=np.uint8)
     for h in range(1, 2 * iterations + 1):
         if h % 2 == 1:
-            lsa = a_priori_sum(ls, extrinsic, fixed)
-            lraw = half_iteration(lsa, lp1, beta1, fixed, alpha)
-            extrinsic = extrinsic_of(lraw, fixed, extrinsic_scale)
+            lsa = a_priori_sum(ls, extrinsic, fixed, log_map)
+            lraw = half_iteration(lsa, lp1, beta1, fixed, alpha, combine)
+            extrinsic = extrinsic_of(lraw, fixed, extrinsic_scale, log_map)
             decisions = (lsa + lraw < 0).astype(np.uint8)
         else:
-            lsa = a_priori_sum(ls[pi], extrinsic[pi], fixed)
-            lraw = half_iteration(lsa, lp2, beta2, fixed, alpha)
-            extrinsic[pi] = extrinsic_of(lraw, fixed, extrinsic_scale)
+            lsa = a_priori_sum(ls[pi], extrinsic[pi], fixed, log_map)
+            lraw = half_iteration(lsa, lp2, beta2, fixed, alpha, combine)
+            extrinsic[pi] = extrinsic_of(lraw, fixed, extrinsic_scale, log_map)
             decisions[pi] = (lsa + lraw < 0).astype(np.uint8)
     return decisions
 
@@ -200,26 +238,33 @@ def frame_errors(ebn0_db, blocks, seed, **options):
     return int(np.count_nonzero(frame_error_flags(ebn0_db, blocks, seed, **options)))
 
 
+# Chunks are independent, so the worker processes change the time a run takes and nothing else.
 def frame_error_flags(ebn0_db, blocks, seed, iterations=8, fixed=False, llr_scale=1.0,
-                      extrinsic_scale=EXTRINSIC_SCALE):
-    pi = qpp(K)
-    flags = []
-    done = 0
-    while done < blocks:
-        size = min(CHUNK, blocks - done)
-        entropy = [seed, int(round(ebn0_db * 1000)) + 10000, done // CHUNK]
-        rng = np.random.default_rng(np.random.SeedSequence(entropy))
-        c, coded, noise = transmit(rng, size, pi)
-        received = receive(coded, noise, ebn0_db)
-        if fixed:
-            llr = quantise(received, llr_gain(ebn0_db, llr_scale))
-        else:
-            llr = received * llr_gain(ebn0_db, 1.0)
-        ls, lp1, lp2, tail1, tail2 = split_streams(llr, K)
-        decisions = decode(ls, lp1, lp2, tail1, tail2, pi, iterations, fixed, extrinsic_scale)
-        flags.append((decisions.T != c).any(axis=1))
-        done += size
+                      extrinsic_scale=EXTRINSIC_SCALE, log_map=False, jobs=1):
+    chunks = [(ebn0_db, seed, first, min(CHUNK, blocks - first), iterations, fixed, llr_scale,
+               extrinsic_scale, log_map) for first in range(0, blocks, CHUNK)]
+    if jobs > 1 and len(chunks) > 1:
+        with multiprocessing.Pool(min(jobs, len(chunks))) as pool:
+            flags = pool.starmap(chunk_error_flags, chunks)
+    else:
+        flags = [chunk_error_flags(*chunk) for chunk in chunks]
     return np.concatenate(flags)
+
+
+def chunk_error_flags(ebn0_db, seed, first, size, iterations, fixed, llr_scale, extrinsic_scale,
+                      log_map):
+    pi = qpp(K)
+    entropy = [seed, int(round(ebn0_db * 1000)) + 10000, first // CHUNK]
+    rng = np.random.default_rng(np.random.SeedSequence(entropy))
+    c, coded, noise = transmit(rng, size, pi)
+    received = receive(coded, noise, ebn0_db)
+    if fixed:
+        llr = quantise(received, llr_gain(ebn0_db, llr_scale))
+    else:
+        llr = received * llr_gain(ebn0_db, 1.0)
+    ls, lp1, lp2, tail1, tail2 = split_streams(llr, K)
+    decisions = decode(ls, lp1, lp2, tail1, tail2, pi, iterations, fixed, extrinsic_scale, log_map)
+    return (decisions.T != c).any(axis=1)
 
 
 def log_linear_fit(points):
@@ -232,6 +277,17 @@ def log_linear_fit(points):
     return (math.log(TARGET_FER) - intercept) / slope, slope
 
 
+def model_options(args):
+    scale = args.extrinsic_scale
+    if scale is None:
+        scale = 1.0 if args.log_map else EXTRINSIC_SCALE
+    return {"extrinsic_scale": scale, "log_map": args.log_map, "jobs": args.jobs}
+
+
+def mode_name(args):
+    return "log-MAP" if args.log_map else "max-log-MAP"
+
+
 def threshold(args):
     start = time.time()
 
@@ -239,8 +295,7 @@ def threshold(args):
     coarse = []
     ebn0 = args.coarse_start
     while True:
-        errors = frame_errors(ebn0, args.coarse_blocks, args.seed,
-                              extrinsic_scale=args.extrinsic_scale)
+        errors = frame_errors(ebn0, args.coarse_blocks, args.seed, **model_options(args))
         coarse.append((ebn0, errors, args.coarse_blocks))
         print(f"coarse {ebn0:.3f} dB: {errors}/{args.coarse_blocks}", flush=True)
         if errors < TARGET_FER * args.coarse_blocks / 3 or ebn0 > 6.0:
@@ -256,8 +311,7 @@ def threshold(args):
     fine = []
     for offset in range(-(args.fine_points // 2), args.fine_points // 2 + 1):
         ebn0 = round(centre + offset * args.fine_step, 3)
-        errors = frame_errors(ebn0, args.fine_blocks, args.seed,
-                              extrinsic_scale=args.extrinsic_scale)
+        errors = frame_errors(ebn0, args.fine_blocks, args.seed, **model_options(args))
         fine.append((ebn0, errors, args.fine_blocks))
         print(f"fine {ebn0:.3f} dB: {errors}/{args.fine_blocks} "
               f"FER {errors / args.fine_blocks:.4f}", flush=True)
@@ -273,7 +327,8 @@ def threshold(args):
     total_blocks = sum(p[2] for p in coarse + fine)
     elapsed = time.time() - start
     print(f"slope {slope / math.log(10):.2f} decades per dB")
-    print(f"threshold {estimate:.3f} dB (95% interval {low:.3f} to {high:.3f} dB), "
+    print(f"{mode_name(args)} threshold {estimate:.3f} dB "
+          f"(95% interval {low:.3f} to {high:.3f} dB), "
           f"{total_blocks} blocks, seed {args.seed}, {elapsed:.0f} s")
     return estimate
 
@@ -282,13 +337,12 @@ def threshold(args):
 # smallest scale that McNemar's test does not find worse than the best one at 95% is chosen.
 def sweep_scale(args):
     start = time.time()
-    reference = frame_errors(args.ebn0, args.blocks, args.seed,
-                             extrinsic_scale=args.extrinsic_scale)
+    reference = frame_errors(args.ebn0, args.blocks, args.seed, **model_options(args))
     print(f"float at {args.ebn0:.3f} dB: {reference}/{args.blocks}", flush=True)
     flags = {}
     for scale in args.scales:
         flags[scale] = frame_error_flags(args.ebn0, args.blocks, args.seed, fixed=True,
-                                         llr_scale=scale)
+                                         llr_scale=scale, **model_options(args))
         print(f"quantised scale {scale:g} at {args.ebn0:.3f} dB: "
               f"{flags[scale].sum()}/{args.blocks}", flush=True)
     best = min(args.scales, key=lambda scale: (flags[scale].sum(), scale))
@@ -309,9 +363,10 @@ def fer(args):
     start = time.time()
     for ebn0 in args.ebn0:
         errors = frame_errors(ebn0, args.blocks, args.seed, fixed=args.quantised,
-                              llr_scale=args.scale, extrinsic_scale=args.extrinsic_scale)
+                              llr_scale=args.scale, **model_options(args))
         low, high = wilson(errors, args.blocks)
-        print(f"{'quantised' if args.quantised else 'float'} {ebn0:.3f} dB: {errors}/{args.blocks} "
+        print(f"{'quantised' if args.quantised else 'float'} {mode_name(args)} {ebn0:.3f} dB: "
+              f"{errors}/{args.blocks} "
               f"FER {errors / args.blocks:.4f} (95% {low:.4f} to {high:.4f})", flush=True)
     print(f"seed {args.seed}, {time.time() - start:.0f} s")
 
@@ -356,7 +411,12 @@ def histogram(args):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=2024)
-    parser.add_argument("--extrinsic-scale", type=float, default=EXTRINSIC_SCALE)
+    parser.add_argument("--log-map", action="store_true",
+                        help="exact max* in floating point, the reset table when quantised")
+    parser.add_argument("--extrinsic-scale", type=float,
+                        help=f"floating-point extrinsic scale, {EXTRINSIC_SCALE} for max-log-MAP "
+                             "and 1 for log-MAP by default")
+    parser.add_argument("--jobs", type=int, default=2, help="worker processes")
     commands = parser.add_subparsers(dest="command", required=True)
 
     command = commands.add_parser("threshold")
