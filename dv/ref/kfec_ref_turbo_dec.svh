@@ -6,6 +6,7 @@ class kfec_ref_turbo_dec;
   localparam int KNOWN_OTHER = -128;  // KNOWN vector, states other than 0
   localparam int NII_CLAMP = 64;
   localparam int LSA_MAX = 95;
+  localparam int LSA_MAX_LOGMAP = 88;
   localparam int SPAN_MAX = 384;
   localparam int PAIR_LIMIT = 512;
   localparam int ET_OFF = 0;
@@ -14,6 +15,8 @@ class kfec_ref_turbo_dec;
   localparam int CRC_SEL_NONE = 0;
   localparam int CRC_SEL_CB = 1;
   localparam int CRC_SEL_TB = 2;
+  localparam int LOGMAP_ENTRIES = 8;
+  localparam bit [31:0] LOGMAP_TABLE_RESET = 32'h0100_0253;
 
   // CODE BLOCK
   int unsigned k;
@@ -24,6 +27,7 @@ class kfec_ref_turbo_dec;
   bit [23:0] crc_poly;  // used for CRC_SEL_TB
   int et_mode;
   int max_iter;
+  kfec_ref_logmap_t logmap;  // enable 0 for max-log
 
   // SOFT INPUT, DECODER ORDER
   int ls[];
@@ -103,6 +107,45 @@ class kfec_ref_turbo_dec;
     foreach (tail[i]) tail[i] = 0;
   endfunction
 
+  // Mode from the descriptor's log-MAP flag and the selected table register
+  static function kfec_ref_logmap_t logmap_mode(bit enable, bit [31:0] table_register);
+    kfec_ref_logmap_t mode;
+    mode.enable = enable;
+    for (int i = 0; i < LOGMAP_ENTRIES; i++) mode.entry[i] = table_register[3*i+:3];
+    mode.shift = table_register[25:24];
+    return mode;
+  endfunction
+
+  function void set_logmap(kfec_ref_logmap_t mode);
+    logmap = mode;
+  endfunction
+
+  // MAX-STAR
+  // The index is the exact difference shifted right and capped at the last entry.
+  static function int correction(int diff, kfec_ref_logmap_t mode);
+    int unsigned index;
+    if (!mode.enable) return 0;
+    index = ((diff < 0) ? -diff : diff) >> mode.shift;
+    if (index > LOGMAP_ENTRIES - 1) index = LOGMAP_ENTRIES - 1;
+    return int'(mode.entry[index]);
+  endfunction
+
+  static function int max_star(int x, int y, kfec_ref_logmap_t mode);
+    return ((x > y) ? x : y) + correction(x - y, mode);
+  endfunction
+
+  // Eight-way max-star of the output, always this tree by state index, because max-star
+  // with a quantized table is not associative.
+  function int output_tree(const ref int value[STATES]);
+    int low = max_star(
+        max_star(value[0], value[1], logmap), max_star(value[2], value[3], logmap), logmap
+    );
+    int high = max_star(
+        max_star(value[4], value[5], logmap), max_star(value[6], value[7], logmap), logmap
+    );
+    return max_star(low, high, logmap);
+  endfunction
+
   // BOUND ASSERTIONS
   protected function void bound_error(string text);
     bound_errors++;
@@ -176,6 +219,7 @@ class kfec_ref_turbo_dec;
   protected function void run_half(int h, ref int extrinsic_new[], ref bit decision[],
                                    ref int lapp_out[]);
     int code = (h % 2 == 1) ? 1 : 2;
+    int lsa_limit = logmap.enable ? LSA_MAX_LOGMAP : LSA_MAX;
     int m = int'(k) / 2;
     int windows = (m + WINDOW - 1) / WINDOW;
     int lsa[];
@@ -210,7 +254,7 @@ class kfec_ref_turbo_dec;
         int p = (code == 1) ? j : qpp[j];
         int la = (h == 1) ? 0 : extrinsic[p];
         pos[t] = p;
-        lsa[t] = kfec_ref_util::sat(ls[p] + la, -LSA_MAX, LSA_MAX);
+        lsa[t] = kfec_ref_util::sat(ls[p] + la, -lsa_limit, lsa_limit);
         lp[t]  = (code == 1) ? lp1[j] : lp2[j];
       end
 
@@ -230,7 +274,7 @@ class kfec_ref_turbo_dec;
             c[i] = alpha[t*STATES+s] + gamma(u, parity[s][u], lsa[t], lp[t]);
           end
           check_pair(c[0], c[1], "alpha", t + 1);
-          next_alpha[n] = (c[0] > c[1]) ? c[0] : c[1];
+          next_alpha[n] = max_star(c[0], c[1], logmap);
           alpha[(t+1)*STATES+n] = next_alpha[n];
         end
         check_vector(next_alpha, "alpha", t + 1);
@@ -265,18 +309,20 @@ class kfec_ref_turbo_dec;
 
           // OUTPUT
           for (int u = 0; u < 2; u++) begin
+            int value[STATES];
             for (int s = 0; s < STATES; s++) begin
               int a = alpha[t*STATES+s] - alpha[t*STATES];
               int b = beta[next_state[s][u]] - beta[0];
-              int value = a + ((parity[s][u] == 0) ? lp[t] : 0) + b;
-              if (s == 0 || value > q[u]) q[u] = value;
+              value[s] = a + ((parity[s][u] == 0) ? lp[t] : 0) + b;
             end
+            q[u] = output_tree(value);
           end
           lraw = q[0] - q[1];
           lapp = lsa[t] + lraw;
           decision[pos[t]] = (lapp < 0);
           lapp_out[pos[t]] = lapp;
-          extrinsic_new[pos[t]] = kfec_ref_util::sat((3 * lraw + 2) >>> 2, -128, 127);
+          if (logmap.enable) extrinsic_new[pos[t]] = kfec_ref_util::sat(lraw, -128, 127);
+          else extrinsic_new[pos[t]] = kfec_ref_util::sat((3 * lraw + 2) >>> 2, -128, 127);
 
           // BETA STEP
           for (int s = 0; s < STATES; s++) begin
@@ -285,7 +331,7 @@ class kfec_ref_turbo_dec;
               c[u] = beta[next_state[s][u]] + gamma(u, parity[s][u], lsa[t], lp[t]);
             end
             check_pair(c[0], c[1], "beta", t);
-            next_beta[s] = (c[0] > c[1]) ? c[0] : c[1];
+            next_beta[s] = max_star(c[0], c[1], logmap);
           end
           beta = next_beta;
           check_vector(beta, "beta", t);
