@@ -196,8 +196,9 @@ module tb_top;
     &qreqn_high_q |-> sys.qacceptn && !sys.qdeny)
   else $error("Q-channel accepts or denies with QREQn high");
 
-  assert property (@(posedge clk) disable iff (!sys.rst_ni)
-    !$isunknown({sys.irq, sys.qacceptn, sys.qdeny, sys.qactive}))
+  assert property (@(posedge clk) disable iff (!sys.rst_ni) !$isunknown(
+      {sys.irq, sys.qacceptn, sys.qdeny, sys.qactive}
+  ))
   else $error("irq_o or a Q-channel output unknown");
 
   // MEMORY MODEL AND INTERRUPT MONITOR CLOCK
@@ -220,7 +221,7 @@ module tb_top;
 `ifdef KFEC_POWER_TESTS
     kfec_power_pkg::kfec_power_tests tests;
 `else
-    kfec_tb_loader_tests tests;
+    kfec_tb_logmap_tests tests;
 `endif
     static string name = "smoke";
     static longint unsigned seed = 1;
