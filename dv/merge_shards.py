@@ -7,10 +7,18 @@ from pathlib import Path
 REQUIRED_BLOCKS = 2000
 SHARD = re.compile(
     r"FIGURE_SHARD (\w+) shard (\d+) of (\d+) first (\d+) count (\d+) blocks (\d+) frame_errors (\d+) "
-    r"half_iterations (\d+) passed_crc_but_wrong (\d+) target ([0-9.]+) ebn0_db (-?[0-9.]+)")
-BLOCK = re.compile(r"FIGURE_BLOCK (\d+) input ([0-9a-f]{8}) frame_error ([01]) half_iterations (\d+)")
+    r"half_iterations (\d+) passed_crc_but_wrong (\d+) target ([0-9.]+) ebn0_db (-?[0-9.]+)"
+    r"(?: logmap_frame_errors (\d+) logmap_half_iterations (\d+))?")
+BLOCK = re.compile(
+    r"FIGURE_BLOCK (\d+) input ([0-9a-f]{8}) frame_error ([01]) half_iterations (\d+)"
+    r"(?: logmap_frame_error ([01]) logmap_half_iterations (\d+))?")
 FIELDS = ["figure", "shard", "shards", "first", "count", "blocks", "errors", "half_iterations",
-          "wrong_ok", "target", "ebn0_db"]
+          "wrong_ok", "target", "ebn0_db", "logmap_errors", "logmap_half_iterations"]
+# Figures of one mode, and the figure that decodes every block in both modes
+FER_LINES = {"fig_fer": "fixed_point_fer_percent",
+             "fig_fer_logmap": "logmap_fixed_point_fer_percent"}
+ET_LINES = {"fig_et": "et_mean_iterations", "fig_et_logmap": "logmap_et_mean_iterations"}
+TWO_MODES = "fig_gain"
 
 
 def wilson(errors, total, z=1.959964):
@@ -43,18 +51,30 @@ def read_shard(path, errors):
             if index in blocks:
                 errors.append(f"{path}:{number}: block {index} twice")
                 return None
-            blocks[index] = (match[2], int(match[3]), int(match[4]))
+            twin = (int(match[5]), int(match[6])) if match[5] is not None else None
+            blocks[index] = (match[2], int(match[3]), int(match[4]), twin)
     if shard is None:
         errors.append(f"{path} has no shard line")
         return None
     for key in FIELDS[1:9]:
         shard[key] = int(shard[key])
+    two_modes = shard["logmap_errors"] is not None
+    if two_modes != (shard["figure"] == TWO_MODES):
+        errors.append(f"{path}: figure {shard['figure']} with{'' if two_modes else 'out'} "
+                      "log-MAP results on its shard line")
+        return None
     span = range(shard["first"], shard["first"] + shard["count"])
     if sorted(blocks) != list(span):
         errors.append(f"{path}: block lines do not cover blocks {span.start} to {span.stop - 1}")
+    elif any((block[3] is not None) != two_modes for block in blocks.values()):
+        errors.append(f"{path}: block lines and the shard line disagree on the modes")
     elif (sum(block[1] for block in blocks.values()) != shard["errors"]
           or sum(block[2] for block in blocks.values()) != shard["half_iterations"]):
         errors.append(f"{path}: block lines do not add up to the shard line")
+    elif two_modes and (
+            sum(block[3][0] for block in blocks.values()) != int(shard["logmap_errors"])
+            or sum(block[3][1] for block in blocks.values()) != int(shard["logmap_half_iterations"])):
+        errors.append(f"{path}: log-MAP results of the block lines do not add up to the shard line")
     return shard, blocks
 
 
@@ -86,8 +106,10 @@ def main():
         if overlap:
             errors.append(f"{len(overlap)} blocks of {logs[index]} are in an earlier shard as well")
         blocks.update(shard_blocks)
+        twin = (f", log-MAP {shard['logmap_errors']} frame errors"
+                if shard["logmap_errors"] is not None else "")
         print(f"shard {index}: blocks {shard['first']} to {shard['first'] + shard['count'] - 1}, "
-              f"{shard['errors']} frame errors, {shard['half_iterations']} half-iterations")
+              f"{shard['errors']} frame errors, {shard['half_iterations']} half-iterations{twin}")
     if first is None or any(result is None for result in shards):
         errors.append("not every shard could be read")
         for error in errors:
@@ -109,21 +131,31 @@ def main():
         errors.append(f"{wrong_ok} blocks passed their CRC with a payload that differs from the one sent")
     if total == 0:
         errors.append("no blocks")
-    elif first["figure"] == "fig_fer":
+    elif first["figure"] in FER_LINES:
         fer = frame_errors / total
         low, high = wilson(frame_errors, total)
-        print(f"FIGURE fixed_point_fer_percent {100 * fer:.2f} target {100 * target:.2f} errors "
+        print(f"FIGURE {FER_LINES[first['figure']]} {100 * fer:.2f} target {100 * target:.2f} errors "
               f"{frame_errors} blocks {total} wilson95 {100 * low:.2f} {100 * high:.2f} ebn0_db "
               f"{first['ebn0_db']} passed_crc_but_wrong {wrong_ok}")
         if fer > target:
             errors.append(f"frame error rate {100 * fer:.3f}% above the {100 * target:.2f}% target")
-    elif first["figure"] == "fig_et":
+    elif first["figure"] in ET_LINES:
         iterations = half_iterations / 2 / total
-        print(f"FIGURE et_mean_iterations {iterations:.3f} target {target:.1f} blocks {total} "
+        print(f"FIGURE {ET_LINES[first['figure']]} {iterations:.3f} target {target:.1f} blocks {total} "
               f"half_iterations {half_iterations} passed_crc_but_wrong {wrong_ok} frame_errors "
               f"{frame_errors} ebn0_db {first['ebn0_db']}")
         if iterations > target:
             errors.append(f"mean {iterations:.3f} full iterations, target {target:.1f}")
+    elif first["figure"] == TWO_MODES:
+        # No target: the verdict is that of the shards, whose blocks were held against the model.
+        logmap_errors = sum(block[3][0] for block in blocks.values())
+        only_maxlog = sum(block[1] and not block[3][0] for block in blocks.values())
+        only_logmap = sum(block[3][0] and not block[1] for block in blocks.values())
+        print(f"FIGURE logmap_gain maxlog_fer_percent {100 * frame_errors / total:.2f} "
+              f"logmap_fer_percent {100 * logmap_errors / total:.2f} maxlog_errors {frame_errors} "
+              f"logmap_errors {logmap_errors} only_maxlog_wrong {only_maxlog} only_logmap_wrong "
+              f"{only_logmap} blocks {total} ebn0_db {first['ebn0_db']} passed_crc_but_wrong "
+              f"{wrong_ok}")
     else:
         errors.append(f"no verdict for figure {first['figure']}")
     for error in errors:

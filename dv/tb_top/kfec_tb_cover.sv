@@ -15,6 +15,7 @@ module kfec_tb_cover (
   localparam bit [11:0] STAT_FIRST = 12'h040;
   localparam bit [11:0] STAT_CLEAR = 12'h07c;
   localparam bit [11:0] QUEUE_BASE_ADDR = 12'h100;
+  localparam bit [11:0] LOGMAP_ADDR = 12'h020;
 
   typedef struct {
     bit [1:0] id;
@@ -22,18 +23,18 @@ module kfec_tb_cover (
   } burst_t;
 
   // COVER GROUPS
-  covergroup turbo_k with function sample(bit decode, int unsigned index);
+  covergroup turbo_k with function sample (bit decode, int unsigned index);
     encode: coverpoint index iff (!decode) {bins k[] = {[0 : NUM_K - 1]};}
     decode: coverpoint index iff (decode) {bins k[] = {[0 : NUM_K - 1]};}
   endgroup
 
-  covergroup redundancy_version with function sample(bit decode, int unsigned rv);
+  covergroup redundancy_version with function sample (bit decode, int unsigned rv);
     encode: coverpoint rv iff (!decode) {bins rv[] = {[0 : 3]};}
     decode: coverpoint rv iff (decode) {bins rv[] = {[0 : 3]};}
   endgroup
 
   // 0 E below K, 1 E equal to the circular buffer, 2 E above it
-  covergroup e_size with function sample(bit decode, int unsigned relation);
+  covergroup e_size with function sample (bit decode, int unsigned relation);
     encode: coverpoint relation iff (!decode) {
       bins below_k = {0}; bins equal_buffer = {1}; bins above_buffer = {2};
     }
@@ -42,89 +43,119 @@ module kfec_tb_cover (
     }
   endgroup
 
-  covergroup filler_first_block with function sample(bit decode);
+  covergroup filler_first_block with function sample (bit decode);
     encode: coverpoint decode {bins seen = {0};}
     decode: coverpoint decode {bins seen = {1};}
   endgroup
 
   // 0 one code block, 1 several of one size, 2 several of both sizes
-  covergroup segmentation with function sample(bit decode, int unsigned shape);
+  covergroup segmentation with function sample (bit decode, int unsigned shape);
     encode: coverpoint shape iff (!decode) {bins one_block = {0}; bins both_sizes = {2};}
     decode: coverpoint shape iff (decode) {bins one_block = {0}; bins both_sizes = {2};}
   endgroup
 
-  covergroup early_termination with function sample(int unsigned mode, bit stopped);
+  covergroup early_termination with function sample (int unsigned mode, bit stopped);
     mode: coverpoint mode {bins off = {0}; bins crc = {1}; bins unchanged = {2};}
     stop: coverpoint mode iff (stopped) {bins crc = {1}; bins unchanged = {2};}
   endgroup
 
-  covergroup short_blocks with function sample(bit turbo_k40, bit cc_k16, bit decode);
+  covergroup short_blocks with function sample (bit turbo_k40, bit cc_k16, bit decode);
     turbo_k40_decode: coverpoint turbo_k40 iff (decode) {bins seen = {1};}
     cc_k16_decode: coverpoint cc_k16 iff (decode) {bins seen = {1};}
     cc_k16_encode: coverpoint cc_k16 iff (!decode) {bins seen = {1};}
   endgroup
 
-  covergroup desc_check with function sample(int unsigned check);
+  covergroup desc_check with function sample (int unsigned check);
     failing: coverpoint check {
-      bins opcode = {CHECK_OPCODE}; bins tb_size = {CHECK_TB_SIZE};
-      bins tb_crc_len = {CHECK_TB_CRC_LEN}; bins cols = {CHECK_COLS}; bins e0 = {CHECK_E0};
-      bins e1 = {CHECK_E1}; bins c = {CHECK_C}; bins c_minus = {CHECK_C_MINUS};
-      bins filler = {CHECK_FILLER}; bins rv = {CHECK_RV}; bins k_plus = {CHECK_K_PLUS};
-      bins qpp_plus = {CHECK_QPP_PLUS}; bins k_minus = {CHECK_K_MINUS};
-      bins qpp_minus = {CHECK_QPP_MINUS}; bins sizes = {CHECK_SIZES};
-      bins multi_block = {CHECK_MULTI_BLOCK}; bins first_block = {CHECK_FIRST_BLOCK};
-      bins max_iter = {CHECK_MAX_ITER}; bins et_mode = {CHECK_ET_MODE};
-      bins et_crc = {CHECK_ET_CRC}; bins cc_c = {CHECK_CC_C}; bins cc_c_minus = {CHECK_CC_C_MINUS};
-      bins cc_filler = {CHECK_CC_FILLER}; bins cc_k = {CHECK_CC_K};
-      bins cc_k_range = {CHECK_CC_K_RANGE}; bins cc_combine = {CHECK_CC_COMBINE};
+      bins opcode = {CHECK_OPCODE};
+      bins tb_size = {CHECK_TB_SIZE};
+      bins tb_crc_len = {CHECK_TB_CRC_LEN};
+      bins cols = {CHECK_COLS};
+      bins e0 = {CHECK_E0};
+      bins e1 = {CHECK_E1};
+      bins c = {CHECK_C};
+      bins c_minus = {CHECK_C_MINUS};
+      bins filler = {CHECK_FILLER};
+      bins rv = {CHECK_RV};
+      bins k_plus = {CHECK_K_PLUS};
+      bins qpp_plus = {CHECK_QPP_PLUS};
+      bins k_minus = {CHECK_K_MINUS};
+      bins qpp_minus = {CHECK_QPP_MINUS};
+      bins sizes = {CHECK_SIZES};
+      bins multi_block = {CHECK_MULTI_BLOCK};
+      bins first_block = {CHECK_FIRST_BLOCK};
+      bins max_iter = {CHECK_MAX_ITER};
+      bins et_mode = {CHECK_ET_MODE};
+      bins et_crc = {CHECK_ET_CRC};
+      bins cc_c = {CHECK_CC_C};
+      bins cc_c_minus = {CHECK_CC_C_MINUS};
+      bins cc_filler = {CHECK_CC_FILLER};
+      bins cc_k = {CHECK_CC_K};
+      bins cc_k_range = {CHECK_CC_K_RANGE};
+      bins cc_combine = {CHECK_CC_COMBINE};
     }
   endgroup
 
-  covergroup bus_error with function sample(bit write, int unsigned id);
+  covergroup bus_error with function sample (bit write, int unsigned id);
     read_client: coverpoint id iff (!write) {
       bins desc_fetch = {0}; bins llr_gather = {1}; bins harq_gather = {2}; bins tb_gather = {3};
     }
     write_client: coverpoint id iff (write) {
-      bins harq_write_back = {0}; bins hard_bits = {1}; bins coded_bits = {2};
+      bins harq_write_back = {0};
+      bins hard_bits = {1};
+      bins coded_bits = {2};
       bins completion = {3};
     }
   endgroup
 
-  covergroup abort_stage with function sample(int unsigned stage);
+  covergroup abort_stage with function sample (int unsigned stage);
     stage: coverpoint stage {
-      bins desc_fetch = {0}; bins loader = {1}; bins turbo_dec = {2}; bins viterbi = {3};
-      bins rx_output = {4}; bins tx_seg = {5}; bins turbo_enc = {6}; bins cc_enc = {7};
+      bins desc_fetch = {0};
+      bins loader = {1};
+      bins turbo_dec = {2};
+      bins viterbi = {3};
+      bins rx_output = {4};
+      bins tx_seg = {5};
+      bins turbo_enc = {6};
+      bins cc_enc = {7};
       bins rate_match = {8};
     }
   endgroup
 
   // 0 CQ full, 1 SQ wrap, 2 CQ wrap, 3 coalescing by count, 4 coalescing by timer
-  covergroup queue_events with function sample(int unsigned event_kind);
+  covergroup queue_events with function sample (int unsigned event_kind);
     event_kind: coverpoint event_kind {
-      bins cq_full = {0}; bins sq_wrap = {1}; bins cq_wrap = {2}; bins coalesce_count = {3};
+      bins cq_full = {0};
+      bins sq_wrap = {1};
+      bins cq_wrap = {2};
+      bins coalesce_count = {3};
       bins coalesce_timer = {4};
     }
   endgroup
 
-  covergroup reset_events with function sample(int unsigned event_kind);
+  covergroup reset_events with function sample (int unsigned event_kind);
     event_kind: coverpoint event_kind {bins mid_traffic = {0}; bins first_cycle_access = {1};}
   endgroup
 
   // 0 accept, 1 deny with a job in flight, 2 deny with a pending descriptor,
   // 3 deny with a coalescing timer running, 4 exit, 5 wake-up while stopped
-  covergroup qchannel with function sample(int unsigned event_kind);
+  covergroup qchannel with function sample (int unsigned event_kind);
     event_kind: coverpoint event_kind {
-      bins accept = {0}; bins deny_in_flight = {1}; bins deny_pending = {2}; bins deny_timer = {3};
-      bins exit_stop = {4}; bins wake_up = {5};
+      bins accept = {0};
+      bins deny_in_flight = {1};
+      bins deny_pending = {2};
+      bins deny_timer = {3};
+      bins exit_stop = {4};
+      bins wake_up = {5};
     }
   endgroup
 
-  covergroup statistics with function sample(int unsigned event_kind);
+  covergroup statistics with function sample (int unsigned event_kind);
     event_kind: coverpoint event_kind {bins clear_in_traffic = {0}; bins saturation = {1};}
   endgroup
 
   // 0 kill rises in the transmit launch cycle, 1 in the transmit start cycle
-  covergroup tx_kill with function sample(int unsigned kill_cycle);
+  covergroup tx_kill with function sample (int unsigned kill_cycle);
     rises_in: coverpoint kill_cycle {bins launch_cycle = {0}; bins start_cycle = {1};}
   endgroup
 
@@ -133,12 +164,27 @@ module kfec_tb_cover (
   // staging-bank collision at a row end with an even column count, 4 one
   // beside a NULL partner, 5 one as the last of E, 6 one in a part walked one
   // position per cycle
-  covergroup walk_picks with function sample(int unsigned kind);
+  covergroup walk_picks with function sample (int unsigned kind);
     kind: coverpoint kind {
-      bins two_in_row = {0}; bins two_across_row = {1}; bins two_one_column = {2};
-      bins split_row_end = {3}; bins one_null_partner = {4}; bins one_last = {5};
+      bins two_in_row = {0};
+      bins two_across_row = {1};
+      bins two_one_column = {2};
+      bins split_row_end = {3};
+      bins one_null_partner = {4};
+      bins one_last = {5};
       bins one_single_part = {6};
     }
+  endgroup
+
+  // Table register and shift of a log-MAP job, taken at its descriptor read
+  covergroup logmap_table with function sample (int unsigned index, int unsigned shift);
+    register: coverpoint index {bins logmap[] = {[0 : NUM_LOGMAP_TABLES - 1]};}
+    shift: coverpoint shift {bins shift[] = {[0 : 3]};}
+  endgroup
+
+  // 0 max-log to log-MAP, 1 log-MAP to max-log, from one code block to the next in the engines
+  covergroup logmap_mode_change with function sample (int unsigned change);
+    change: coverpoint change {bins to_logmap = {0}; bins to_max_log = {1};}
   endgroup
 
   turbo_k            turbo_k_cover = new;
@@ -157,6 +203,8 @@ module kfec_tb_cover (
   statistics         statistics_cover = new;
   tx_kill            tx_kill_cover = new;
   walk_picks         walk_picks_cover = new;
+  logmap_table       logmap_table_cover = new;
+  logmap_mode_change logmap_mode_cover = new;
 
   // HELPERS
   function automatic int unsigned k_index(int unsigned k);
@@ -178,6 +226,8 @@ module kfec_tb_cover (
 
   // JOB OUTCOMES FROM DESCRIPTORS AND COMPLETION ENTRIES
   kfec_ref_desc desc_by_tag[int unsigned];
+  bit [31:0] table_by_tag[int unsigned];  // table register of a log-MAP job at its descriptor read
+  int unsigned table_index_by_tag[int unsigned];
 
   function automatic void sample_completion(kfec_ref_bytes_t entry);
     int unsigned sw_tag = 32'(kfec_ref_desc::field(entry, 0, 4));
@@ -189,6 +239,10 @@ module kfec_tb_cover (
 
     if (!desc_by_tag.exists(sw_tag)) return;
     desc = desc_by_tag[sw_tag];
+    if (table_by_tag.exists(sw_tag) && status != KFEC_REF_STATUS_DESC_ERROR) begin
+      logmap_table_cover.sample(table_index_by_tag[sw_tag], table_by_tag[sw_tag][25:24]);
+      table_by_tag.delete(sw_tag);
+    end
     if (status == KFEC_REF_STATUS_DESC_ERROR) begin
       desc_check_cover.sample(int'(desc.validate()));
       return;
@@ -196,10 +250,11 @@ module kfec_tb_cover (
     if (status != KFEC_REF_STATUS_OK && status != KFEC_REF_STATUS_CRC_FAIL) return;
 
     decode = desc.opcode == KFEC_REF_OP_TURBO_DEC || desc.opcode == KFEC_REF_OP_CC_DEC;
-    turbo = desc.turbo();
+    turbo  = desc.turbo();
     for (int unsigned r = 0; r < desc.c; r++) begin
-      int unsigned relation = e_relation(turbo, desc.k_of(r), (r == 0) ? desc.filler : 0,
-                                         desc.e_of(r));
+      int unsigned relation = e_relation(
+          turbo, desc.k_of(r), (r == 0) ? desc.filler : 0, desc.e_of(r)
+      );
       if (relation < 3) e_size_cover.sample(decode, relation);
     end
     short_blocks_cover.sample(turbo && desc.k_plus == 40 && desc.c == 1,
@@ -219,11 +274,11 @@ module kfec_tb_cover (
 
   // AXI4 MONITOR
   kfec_ref_bytes_t desc_bytes;
-  burst_t          write_bursts[$];
-  kfec_ref_bytes_t write_data[$];
+  burst_t          write_bursts       [$];
+  kfec_ref_bytes_t write_data         [$];
   kfec_ref_bytes_t write_beats;
-  kfec_ref_bytes_t entries_waiting[$];
-  int unsigned     entry_queues[$];
+  kfec_ref_bytes_t entries_waiting    [$];
+  int unsigned     entry_queues       [$];
   int unsigned     reads_outstanding;
   int unsigned     writes_outstanding;
 
@@ -247,7 +302,7 @@ module kfec_tb_cover (
       write_beats.delete();
       entries_waiting.delete();
       entry_queues.delete();
-      reads_outstanding = 0;
+      reads_outstanding  = 0;
       writes_outstanding = 0;
     end else begin
       if (axi.arvalid && axi.arready) reads_outstanding++;
@@ -267,6 +322,10 @@ module kfec_tb_cover (
               desc = new();
               desc.from_bytes(desc_bytes);
               desc_by_tag[desc.sw_tag] = desc;
+              if (desc.opcode == KFEC_REF_OP_TURBO_DEC && desc.flags[FLAG_LOGMAP]) begin
+                table_index_by_tag[desc.sw_tag] = desc.flags[FLAG_TABLE_LSB+:LOGMAP_SEL_W];
+                table_by_tag[desc.sw_tag] = logmap_registers[desc.flags[FLAG_TABLE_LSB+:LOGMAP_SEL_W]];
+              end
             end
             desc_bytes.delete();
           end
@@ -314,6 +373,7 @@ module kfec_tb_cover (
   longint unsigned cq_base[NUM_QUEUES];
   int unsigned cq_log2[NUM_QUEUES];
   longint unsigned stat_value[NUM_QUEUES][NUM_STATS];
+  bit [31:0] logmap_registers[NUM_LOGMAP_TABLES];
 
   function automatic int unsigned cq_queue(longint unsigned addr);
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
@@ -356,8 +416,10 @@ module kfec_tb_cover (
   function automatic void register_write(bit [11:0] addr, bit [31:0] data);
     int unsigned queue;
     bit [11:0] offset;
+    if (addr >= LOGMAP_ADDR && addr < LOGMAP_ADDR + 4 * NUM_LOGMAP_TABLES)
+      logmap_registers[(addr-LOGMAP_ADDR)/4] = data;
     if (addr < QUEUE_BASE_ADDR) return;
-    queue = (addr - QUEUE_BASE_ADDR) / 12'h080;
+    queue  = (addr - QUEUE_BASE_ADDR) / 12'h080;
     offset = (addr - QUEUE_BASE_ADDR) % 12'h080;
     if (queue >= NUM_QUEUES) return;
     case (offset)
@@ -383,6 +445,7 @@ module kfec_tb_cover (
       lite_addrs.delete();
       lite_data.delete();
       foreach (stat_value[q, i]) stat_value[q][i] = 0;
+      foreach (logmap_registers[i]) logmap_registers[i] = 32'(LOGMAP_TABLE_RESET);
       foreach (cq_base[q]) begin
         cq_base[q] = 0;
         cq_log2[q] = 1;
@@ -458,6 +521,31 @@ module kfec_tb_cover (
     end
   end
 
+  // LOG-MAP MODE OF CONSECUTIVE CODE BLOCKS
+  // A code block starts with the first half-iteration of code 1, the only start of engine 0
+  // without stored NII vectors on code 1.
+  logic mode_seen_q;
+  logic mode_logmap_q;
+  logic block_start;
+  logic block_logmap;
+
+  assign block_start = tb_top.dut.u_rx_path.u_turbo_dec.g_siso[0].u_siso.ctrl_siso_start_i
+      && !tb_top.dut.u_rx_path.u_turbo_dec.g_siso[0].u_siso.ctrl_siso_code_i
+      && !tb_top.dut.u_rx_path.u_turbo_dec.g_siso[0].u_siso.ctrl_siso_nii_valid_i;
+  assign block_logmap = tb_top.dut.u_rx_path.u_turbo_dec.g_siso[0].u_siso.ctrl_siso_logmap_i.enable;
+
+  always @(posedge clk) begin
+    if (!sys.rst_ni) begin
+      mode_seen_q   <= 1'b0;
+      mode_logmap_q <= 1'b0;
+    end else if (block_start) begin
+      if (mode_seen_q && block_logmap != mode_logmap_q)
+        logmap_mode_cover.sample(block_logmap ? 0 : 1);
+      mode_seen_q   <= 1'b1;
+      mode_logmap_q <= block_logmap;
+    end
+  end
+
   // Q-CHANNEL
   // The deny reasons are the busy flags that the controller reads, taken one
   // cycle before QDENY rises because the decision is registered.
@@ -502,15 +590,15 @@ module kfec_tb_cover (
     logic [NUM_TAGS-1:0] kill;
     string state;
     if (!sys.rst_ni) begin
-      tx_kill_q = '0;
-      tx_tag_q = '0;
+      tx_kill_q  = '0;
+      tx_tag_q   = '0;
       tx_state_q = "";
     end else begin
-      kill = tb_top.dut.u_tx_path.job_kill_i;
+      kill  = tb_top.dut.u_tx_path.job_kill_i;
       state = tb_top.dut.u_tx_path.job_state_q.name();
       for (int t = 0; t < NUM_TAGS; t++) begin
         if (kill[t] && !tx_kill_q[t] && !kfec_tb_tx_probe::kill_seen[t]) begin
-          kfec_tb_tx_probe::kill_seen[t] = 1;
+          kfec_tb_tx_probe::kill_seen[t]  = 1;
           kfec_tb_tx_probe::kill_cycle[t] = sys.cycle;
         end
       end
@@ -523,7 +611,7 @@ module kfec_tb_cover (
         kfec_tb_tx_probe::tag = tx_tag_q;
       end
       if (state != tx_state_q && state == "JOB_START") begin
-        kfec_tb_tx_probe::start_seen = 1;
+        kfec_tb_tx_probe::start_seen  = 1;
         kfec_tb_tx_probe::start_cycle = sys.cycle;
       end
 
@@ -537,7 +625,7 @@ module kfec_tb_cover (
           kfec_tb_tx_probe::kills_at_start++;
         end
       end
-      tx_kill_q = kill;
+      tx_kill_q  = kill;
       tx_state_q = state;
     end
   end

@@ -13,6 +13,8 @@ class kfec_tb_job;
   int unsigned sq_index;
   kfec_ref_desc desc;
   kfec_ref_job model;
+  kfec_ref_job other_model;  // a second outcome that the interface allows, when set
+  bit took_other;  // the job matched other_model
   kfec_ref_bytes_t desc_bytes;
   bit valid_desc;
   longint unsigned input_addr;
@@ -60,8 +62,8 @@ class kfec_tb_job;
   endfunction
 
   function string describe();
-    return $sformatf("job %0d (queue %0d, SQ index %0d): %s", uid, queue, sq_index,
-                     desc.to_string());
+    return
+        $sformatf("job %0d (queue %0d, SQ index %0d): %s", uid, queue, sq_index, desc.to_string());
   endfunction
 endclass
 
@@ -143,6 +145,7 @@ class kfec_tb_env extends kfec_tb_write_policy;
   longint unsigned owned_lo;  // buffer of a live job that the last checked write fell in
   longint unsigned owned_hi;
   bit [1:0] owned_id;
+  bit [31:0] logmap_tables[NUM_LOGMAP_TABLES];  // table registers as the next descriptor reads see them
 
   function new(virtual kfec_sys_if vsys, virtual kfec_axi_if vaxi, virtual kfec_axil_if vaxil,
                longint unsigned seed);
@@ -155,6 +158,7 @@ class kfec_tb_env extends kfec_tb_write_policy;
     axi.policy = this;
     regs = new(vaxil, rng.fork_seed());
     foreach (queues[q]) queues[q] = new(q);
+    reset_logmap_tables();
     alloc_cursor = {16'h0, 16'(rng.range(1, 16'hfffe)), 32'h0} + 64'(rng.range(0, 32'h0fff_ffff));
     if (!kfec_ref_desc_builder::load_table()) kfec_tb_log::fatal("QPP table not loaded");
   endfunction
@@ -264,15 +268,20 @@ class kfec_tb_env extends kfec_tb_write_policy;
   endfunction
 
   // REGISTERS
-  task automatic reg_write(bit [11:0] addr, bit [31:0] data,
-                           bit [1:0] expect_resp = AXI_RESP_OKAY, bit [3:0] strb = 4'hf);
+  task automatic reg_write(bit [11:0] addr, bit [31:0] data, bit [1:0] expect_resp = AXI_RESP_OKAY,
+                           bit [3:0] strb = 4'hf);
     bit [1:0] resp;
     regs.write(addr, data, resp, strb);
     kfec_tb_log::debug($sformatf("register write %03h = %08h: response %0d", addr, data, resp));
     if (regs.reset_hit) return;
-    kfec_tb_log::check(resp == expect_resp,
-                       $sformatf("register write %03h = %08h (strobe %b): response %0d, expected %0d",
-                                 addr, data, strb, resp, expect_resp));
+    kfec_tb_log::check(resp == expect_resp, $sformatf(
+                       "register write %03h = %08h (strobe %b): response %0d, expected %0d",
+                       addr,
+                       data,
+                       strb,
+                       resp,
+                       expect_resp
+                       ));
   endtask
 
   task automatic reg_read(input bit [11:0] addr, output bit [31:0] data,
@@ -281,19 +290,35 @@ class kfec_tb_env extends kfec_tb_write_policy;
     regs.read(addr, data, resp);
     kfec_tb_log::debug($sformatf("register read %03h = %08h: response %0d", addr, data, resp));
     if (regs.reset_hit) return;
-    kfec_tb_log::check(resp == expect_resp,
-                       $sformatf("register read %03h: response %0d, expected %0d", addr, resp,
-                                 expect_resp));
+    kfec_tb_log::check(resp == expect_resp, $sformatf(
+                       "register read %03h: response %0d, expected %0d", addr, resp, expect_resp));
   endtask
 
   task automatic reg_expect(bit [11:0] addr, bit [31:0] expected, bit [31:0] mask = '1,
                             string what = "");
     bit [31:0] value;
     reg_read(addr, value);
-    kfec_tb_log::check((value & mask) == (expected & mask),
-                       $sformatf("register %03h%s reads %08h, expected %08h under mask %08h",
-                                 addr, what == "" ? "" : {" (", what, ")"}, value, expected, mask));
+    kfec_tb_log::check((value & mask) == (expected & mask), $sformatf(
+                       "register %03h%s reads %08h, expected %08h under mask %08h",
+                       addr,
+                       what == "" ? "" : {" (", what, ")"},
+                       value,
+                       expected,
+                       mask
+                       ));
   endtask
+
+  // LOG-MAP TABLES
+  // Jobs prepared after a write are modelled with the new table, so a test writes a table
+  // only while no queued job selects it, or models such a job itself.
+  task automatic write_logmap_table(int unsigned index, bit [31:0] value);
+    reg_write(REG_LOGMAP0 + 12'(4 * index), value);
+    logmap_tables[index] = value & 32'(LOGMAP_REGISTER_MASK);
+  endtask
+
+  function void reset_logmap_tables();
+    foreach (logmap_tables[i]) logmap_tables[i] = 32'(LOGMAP_TABLE_RESET);
+  endfunction
 
   task automatic queue_status(input int unsigned q, output int unsigned state,
                               output int unsigned in_flight, output int unsigned dropped,
@@ -391,7 +416,7 @@ class kfec_tb_env extends kfec_tb_write_policy;
   // jobs.
   function kfec_tb_job prepare(kfec_ref_desc d, bit random_tag = 1, kfec_ref_bytes_t llr = {},
                                longint unsigned harq_addr = 0, kfec_ref_mem image = null);
-    kfec_tb_job job = new();
+    kfec_tb_job  job = new();
     int unsigned window;
     job.desc = d;
     if (random_tag) d.sw_tag = rng.word32();
@@ -412,7 +437,8 @@ class kfec_tb_env extends kfec_tb_write_policy;
     fill_random(job.input_addr, job.input_len);
     if (llr.size() != 0) mem.write_bytes(job.input_addr, llr);
 
-    if (job.valid_desc) job.output_len = job.decode() ? int'((64'(d.tb_size) + 7) / 8) : coded_bytes(d);
+    if (job.valid_desc)
+      job.output_len = job.decode() ? int'((64'(d.tb_size) + 7) / 8) : coded_bytes(d);
     else job.output_len = 256;
     job.output_addr = alloc(job.output_len);
     job.guard_lo = job.output_addr - GUARD_BYTES;
@@ -420,12 +446,12 @@ class kfec_tb_env extends kfec_tb_write_policy;
     fill_random(job.guard_lo, window);
     job.background = mem.read_bytes(job.guard_lo, window);
 
-    d.input_addr = job.input_addr;
-    d.output_addr = job.output_addr;
+    d.input_addr   = job.input_addr;
+    d.output_addr  = job.output_addr;
     if (d.opcode == KFEC_REF_OP_TURBO_DEC) begin
       job.harq_len = 0;
       for (int unsigned r = 0; r < d.c && r < 16; r++)
-        job.harq_len += kfec_ref_util::pad8(3 * ((r < d.c_minus) ? d.k_minus : d.k_plus) + 12);
+      job.harq_len += kfec_ref_util::pad8(3 * ((r < d.c_minus) ? d.k_minus : d.k_plus) + 12);
       if (!job.valid_desc) job.harq_len = 0;
       if (harq_addr != 0) begin
         job.harq_addr = harq_addr;
@@ -433,13 +459,14 @@ class kfec_tb_env extends kfec_tb_write_policy;
         job.harq_addr = alloc(job.harq_len == 0 ? 64 : job.harq_len, 8);
         fill_random(job.harq_addr - GUARD_BYTES, job.harq_len + 2 * GUARD_BYTES);
       end
-      job.harq_background = mem.read_bytes(job.harq_addr - GUARD_BYTES,
-                                           job.harq_len + 2 * GUARD_BYTES);
+      job.harq_background =
+          mem.read_bytes(job.harq_addr - GUARD_BYTES, job.harq_len + 2 * GUARD_BYTES);
       d.harq_addr = job.harq_addr;
     end
 
     job.desc_bytes = d.to_bytes();
     job.model = new();
+    foreach (logmap_tables[i]) job.model.set_logmap_table(i, logmap_tables[i]);
     if (image != null) begin
       image.write_bytes(job.input_addr, mem.read_bytes(job.input_addr, job.input_len));
       job.model.run(job.desc_bytes, image);
@@ -447,13 +474,20 @@ class kfec_tb_env extends kfec_tb_write_policy;
       job.model.run(job.desc_bytes, mem);
     end
     if (job.model.bound_errors != 0)
-      kfec_tb_log::error($sformatf("reference decoder reports %0d metric bound violations for %s",
-                                   job.model.bound_errors, job.describe()));
+      kfec_tb_log::error($sformatf(
+                         "reference decoder reports %0d metric bound violations for %s",
+                         job.model.bound_errors,
+                         job.describe()
+                         ));
     if (job.valid_desc && !job.model.modelled)
       kfec_tb_log::fatal($sformatf("no reference for %s: %s", job.describe(), job.model.message));
     if (job.valid_desc && job.model.out_bytes.size() != job.output_len)
-      kfec_tb_log::fatal($sformatf("reference gives %0d output bytes, expected %0d for %s",
-                                   job.model.out_bytes.size(), job.output_len, job.describe()));
+      kfec_tb_log::fatal($sformatf(
+                         "reference gives %0d output bytes, expected %0d for %s",
+                         job.model.out_bytes.size(),
+                         job.output_len,
+                         job.describe()
+                         ));
     return job;
   endfunction
 
@@ -461,8 +495,21 @@ class kfec_tb_env extends kfec_tb_write_policy;
                                    int unsigned e0, int unsigned e1, int unsigned e_switch,
                                    int unsigned rv, int unsigned cols);
     kfec_ref_desc d = kfec_ref_desc_builder::build(
-        turbo ? KFEC_REF_OP_TURBO_ENC : KFEC_REF_OP_CC_ENC, a, l_tb, poly, e0, e1, e_switch, rv,
-        cols, 0, 1, 0, 0, 0);
+        turbo ? KFEC_REF_OP_TURBO_ENC : KFEC_REF_OP_CC_ENC,
+        a,
+        l_tb,
+        poly,
+        e0,
+        e1,
+        e_switch,
+        rv,
+        cols,
+        0,
+        1,
+        0,
+        0,
+        0
+    );
     return prepare(d);
   endfunction
 
@@ -470,7 +517,8 @@ class kfec_tb_env extends kfec_tb_write_policy;
   function kfec_tb_job random_encode(bit turbo, int unsigned max_bits = 6144,
                                      int unsigned max_e = 0);
     kfec_ref_desc d = kfec_ref_desc_builder::random_valid(
-        turbo ? KFEC_REF_OP_TURBO_ENC : KFEC_REF_OP_CC_ENC, max_bits);
+        turbo ? KFEC_REF_OP_TURBO_ENC : KFEC_REF_OP_CC_ENC, max_bits
+    );
     if (max_e != 0) begin
       if (d.e_switch > 0 && d.e0 > max_e) d.e0 = rng.range(1, max_e);
       if (d.e_switch < d.c && d.e1 > max_e) d.e1 = rng.range(1, max_e);
@@ -483,14 +531,27 @@ class kfec_tb_env extends kfec_tb_write_policy;
   function kfec_tb_job make_decode(bit turbo, int unsigned a, int unsigned l_tb, bit [23:0] poly,
                                    int unsigned e0, int unsigned e1, int unsigned e_switch,
                                    int unsigned rv, int unsigned cols, int unsigned flags,
-                                   int unsigned max_iter, int magnitude = 31,
-                                   real ebn0_db = 100.0, longint unsigned harq_addr = 0,
-                                   kfec_ref_mem image = null);
+                                   int unsigned max_iter, int magnitude = 31, real ebn0_db = 100.0,
+                                   longint unsigned harq_addr = 0, kfec_ref_mem image = null);
     kfec_ref_desc d = kfec_ref_desc_builder::build(
-        turbo ? KFEC_REF_OP_TURBO_DEC : KFEC_REF_OP_CC_DEC, a, l_tb, poly, e0, e1, e_switch, rv,
-        cols, flags, max_iter, 0, 0, 0);
-    return decode_job(d, (ebn0_db >= 100.0) ? LLR_NOISELESS : LLR_CHANNEL, magnitude, ebn0_db,
-                      harq_addr, image);
+        turbo ? KFEC_REF_OP_TURBO_DEC : KFEC_REF_OP_CC_DEC,
+        a,
+        l_tb,
+        poly,
+        e0,
+        e1,
+        e_switch,
+        rv,
+        cols,
+        flags,
+        max_iter,
+        0,
+        0,
+        0
+    );
+    return decode_job(
+        d, (ebn0_db >= 100.0) ? LLR_NOISELESS : LLR_CHANNEL, magnitude, ebn0_db, harq_addr, image
+    );
   endfunction
 
   // A decode job for the descriptor d, whose LLRs come from encoding a random TB with the
@@ -515,8 +576,10 @@ class kfec_tb_env extends kfec_tb_write_policy;
     scratch.write_bytes(64'h1000, payload);
     encoder.run_desc(encode_desc, scratch);
     if (encoder.check != CHECK_PASS)
-      kfec_tb_log::fatal($sformatf("decode job cannot be encoded (%s): %s",
-                                   kfec_ref_check_text(encoder.check), d.to_string()));
+      kfec_tb_log::fatal(
+          $sformatf(
+          "decode job cannot be encoded (%s): %s", kfec_ref_check_text(encoder.check), d.to_string()
+          ));
     case (source)
       LLR_CHANNEL: begin
         if (channel == null) channel = new(rng.word32(), ebn0_db);
@@ -621,8 +684,9 @@ class kfec_tb_env extends kfec_tb_write_policy;
         mismatches++;
       end
     end
-    kfec_tb_log::check(mismatches == 0, $sformatf("%s of %s: %0d bytes differ, first %s", what,
-                                                  job.describe(), mismatches, first));
+    kfec_tb_log::check(
+        mismatches == 0, $sformatf(
+        "%s of %s: %0d bytes differ, first %s", what, job.describe(), mismatches, first));
     return mismatches == 0;
   endfunction
 
@@ -630,15 +694,20 @@ class kfec_tb_env extends kfec_tb_write_policy;
     kfec_ref_bytes_t head_guard = job.background[0:GUARD_BYTES-1];
     kfec_ref_bytes_t tail_guard = job.background[GUARD_BYTES+job.output_len:$];
     void'(compare_range(job, job.guard_lo, head_guard, "bytes before the output buffer"));
-    void'(compare_range(job, job.output_addr + job.output_len, tail_guard,
-                        "bytes after the output buffer"));
+    void'(compare_range(
+        job, job.output_addr + job.output_len, tail_guard, "bytes after the output buffer"
+    ));
   endfunction
 
   function void check_harq_guards(kfec_tb_job job);
     kfec_ref_bytes_t head_guard = job.harq_background[0:GUARD_BYTES-1];
     kfec_ref_bytes_t tail_guard = job.harq_background[GUARD_BYTES+job.harq_len:$];
-    void'(compare_range(job, job.harq_addr - GUARD_BYTES, head_guard, "bytes before the HARQ buffer"));
-    void'(compare_range(job, job.harq_addr + job.harq_len, tail_guard, "bytes after the HARQ buffer"));
+    void'(compare_range(
+        job, job.harq_addr - GUARD_BYTES, head_guard, "bytes before the HARQ buffer"
+    ));
+    void'(compare_range(
+        job, job.harq_addr + job.harq_len, tail_guard, "bytes after the HARQ buffer"
+    ));
   endfunction
 
   function void check_completion(kfec_tb_queue sq, kfec_tb_job job, kfec_ref_bytes_t got,
@@ -651,11 +720,16 @@ class kfec_tb_env extends kfec_tb_write_policy;
     job.cqe_bytes = got;
     job.done = 1;
     job.done_cycle = now();
-    sq.statuses[status & 7]++;
+    sq.statuses[status&7]++;
 
-    kfec_tb_log::check(sq_index == job.sq_index,
-                       $sformatf("completion in queue %0d carries SQ index %0d, expected %0d for %s",
-                                 sq.id, sq_index, job.sq_index, job.describe()));
+    kfec_tb_log::check(sq_index == job.sq_index, $sformatf(
+                       "completion in queue %0d carries SQ index %0d, expected %0d for %s",
+                       sq.id,
+                       sq_index,
+                       job.sq_index,
+                       job.describe()
+                       ));
+    if (job.other_model != null) pick_model(job, got, phase);
 
     // EXPECTED ENTRY
     if (job.expect_fetch_error) begin
@@ -682,36 +756,45 @@ class kfec_tb_env extends kfec_tb_write_policy;
       if (job.expect_bus_error) expected[6] = KFEC_REF_STATUS_BUS_ERROR;
     end
     if (job.expect_abort)
-      kfec_tb_log::check(status == KFEC_REF_STATUS_ABORTED,
-                         $sformatf("%s completed %s, expected ABORTED", job.describe(),
-                                   status_name(status)));
+      kfec_tb_log::check(status == KFEC_REF_STATUS_ABORTED, $sformatf(
+                         "%s completed %s, expected ABORTED", job.describe(), status_name(status)));
     foreach (expected[i])
-      if (expected[i] != got[i])
-        diff = {diff, $sformatf(" byte %0d: %02h, expected %02h;", i, got[i], expected[i])};
-    kfec_tb_log::check(diff == "", $sformatf("completion entry of %s (status %s):%s",
-                                             job.describe(), status_name(status), diff));
+    if (expected[i] != got[i])
+      diff = {diff, $sformatf(" byte %0d: %02h, expected %02h;", i, got[i], expected[i])};
+    kfec_tb_log::check(
+        diff == "", $sformatf(
+        "completion entry of %s (status %s):%s", job.describe(), status_name(status), diff));
 
     // ABORT ORDER
     if (job.may_abort && job.abort_group >= 0) begin
       if (status == KFEC_REF_STATUS_ABORTED) sq.group_aborted[job.abort_group] = 1;
       else if (sq.group_aborted.exists(job.abort_group) && status != KFEC_REF_STATUS_BUS_ERROR)
-        kfec_tb_log::error($sformatf("%s completed %s after an earlier job of the abort completed ABORTED",
-                                     job.describe(), status_name(status)));
+        kfec_tb_log::error($sformatf(
+                           "%s completed %s after an earlier job of the abort completed ABORTED",
+                           job.describe(),
+                           status_name(
+                               status
+                           )
+                           ));
     end
 
     // DATA
     if (job.expect_fetch_error || !job.valid_desc) begin
-      void'(compare_range(job, job.guard_lo, job.background, "output area of a job that moves no data"));
+      void'(compare_range(
+          job, job.guard_lo, job.background, "output area of a job that moves no data"
+      ));
       if (job.input_watch != null)
-        kfec_tb_log::check(job.input_watch.reads == 0,
-                           $sformatf("input of %s read %0d times though it moves no data",
-                                     job.describe(), job.input_watch.reads));
+        kfec_tb_log::check(job.input_watch.reads == 0, $sformatf(
+                           "input of %s read %0d times though it moves no data",
+                           job.describe(),
+                           job.input_watch.reads
+                           ));
     end else if (status == KFEC_REF_STATUS_OK || status == KFEC_REF_STATUS_CRC_FAIL) begin
       void'(compare_range(job, job.output_addr, job.model.out_bytes, "output"));
       if (job.sent.size() != 0) begin
         job.sent_match = 1;
         foreach (job.sent[i])
-          if (mem.read_byte(job.output_addr + i) != job.sent[i]) job.sent_match = 0;
+        if (mem.read_byte(job.output_addr + i) != job.sent[i]) job.sent_match = 0;
       end
       check_guards(job);
       if (job.harq_len != 0 && !job.harq_shared)
@@ -721,11 +804,26 @@ class kfec_tb_env extends kfec_tb_write_policy;
     end
     if (job.harq_len != 0 && !job.harq_shared) check_harq_guards(job);
     if (job.expect_sent)
-      kfec_tb_log::check(status == KFEC_REF_STATUS_OK && job.sent_match,
-                         $sformatf("%s completed %s and %s the sent payload", job.describe(),
-                                   status_name(status), job.sent_match ? "returned" : "did not return"));
+      kfec_tb_log::check(status == KFEC_REF_STATUS_OK && job.sent_match, $sformatf(
+                         "%s completed %s and %s the sent payload",
+                         job.describe(),
+                         status_name(
+                             status
+                         ),
+                         job.sent_match ? "returned" : "did not return"
+                         ));
     job.half_iters = {got[9], got[8]};
     kfec_tb_log::debug($sformatf("done %s: %s", job.describe(), status_name(status)));
+  endfunction
+
+  // A job with two allowed outcomes is held against the one whose entry and output it matches.
+  function void pick_model(kfec_tb_job job, kfec_ref_bytes_t got, bit phase);
+    kfec_ref_job other = job.other_model;
+    job.other_model = null;
+    if (got != other.cqe.to_bytes(job.sq_index, phase)) return;
+    if (mem.read_bytes(job.output_addr, other.out_bytes.size()) != other.out_bytes) return;
+    job.model = other;
+    job.took_other = 1;
   endfunction
 
   function void take_completion(kfec_tb_queue sq, kfec_ref_bytes_t got, bit phase);
@@ -733,8 +831,9 @@ class kfec_tb_env extends kfec_tb_write_policy;
     if (sq.pending.size() == 0) begin
       string text = "";
       foreach (got[i]) text = {text, $sformatf("%02h", got[15-i])};
-      kfec_tb_log::error($sformatf("completion in queue %0d slot %0d with no job outstanding: %s",
-                                   sq.id, sq.cq_seen, text));
+      kfec_tb_log::error(
+          $sformatf(
+          "completion in queue %0d slot %0d with no job outstanding: %s", sq.id, sq.cq_seen, text));
       return;
     end
     job = sq.pending.pop_front();
@@ -746,12 +845,12 @@ class kfec_tb_env extends kfec_tb_write_policy;
 
   task automatic drain(int unsigned q);
     kfec_tb_queue sq = queues[q];
-    int unsigned seen = 0;
+    int unsigned  seen = 0;
     if (!sq.configured) return;
     forever begin
       longint unsigned addr = sq.cq_base + 16 * sq.cq_seen;
       kfec_ref_bytes_t got;
-      if (mem.read_byte(addr + 7)[0] != sq.phase) break;
+      if (mem.read_byte(addr + 7) [0] != sq.phase) break;
       got = mem.read_bytes(addr, 16);
       take_completion(sq, got, sq.phase);
       sq.cq_seen = (sq.cq_seen + 1) & (sq.cq_size() - 1);
@@ -767,8 +866,7 @@ class kfec_tb_env extends kfec_tb_write_policy;
     if (count < 0) sq.cq_head = sq.cq_seen;
     else sq.cq_head = (sq.cq_head + count) & (sq.cq_size() - 1);
     value = sq.cq_head;
-    if (rng.chance(30))
-      value = value | (32'(rng.range(0, 255)) & ~32'(sq.cq_size() - 1) & 32'hff);
+    if (rng.chance(30)) value = value | (32'(rng.range(0, 255)) & ~32'(sq.cq_size() - 1) & 32'hff);
     sq.cq_head_written = sq.cq_head;
     reg_write(queue_reg(q, Q_CQ_HEAD), value);
   endtask
@@ -789,9 +887,9 @@ class kfec_tb_env extends kfec_tb_write_policy;
           bit [31:0] value;
           reg_read(REG_IRQ_STATUS, value);
           if (my_epoch != epoch) break;
-          kfec_tb_log::check((value & irq_enable_value) != 0,
-                             $sformatf("irq_o high with IRQ_STATUS %08h and IRQ_ENABLE %08h", value,
-                                       irq_enable_value));
+          kfec_tb_log::check(
+              (value & irq_enable_value) != 0, $sformatf(
+              "irq_o high with IRQ_STATUS %08h and IRQ_ENABLE %08h", value, irq_enable_value));
           for (int q = 0; q < NUM_QUEUES; q++) if (value[4+q]) q_error_irqs[q]++;
           if (value != 0) reg_write(REG_IRQ_STATUS, value);
         end
@@ -820,9 +918,13 @@ class kfec_tb_env extends kfec_tb_write_policy;
     queue_status(q, state, in_flight, dropped, phase);
     if (!sq.configured) return;
     waiting = (tail - sq.cq_head_written) & (sq.cq_size() - 1);
-    kfec_tb_log::check(waiting + in_flight <= sq.cq_size() - 1,
-                       $sformatf("queue %0d: %0d completions waiting and %0d jobs in flight in a CQ of %0d",
-                                 q, waiting, in_flight, sq.cq_size()));
+    kfec_tb_log::check(waiting + in_flight <= sq.cq_size() - 1, $sformatf(
+                       "queue %0d: %0d completions waiting and %0d jobs in flight in a CQ of %0d",
+                       q,
+                       waiting,
+                       in_flight,
+                       sq.cq_size()
+                       ));
     kfec_tb_log::check(in_flight <= NUM_TAGS, $sformatf("queue %0d: IN_FLIGHT %0d", q, in_flight));
   endtask
 
@@ -863,11 +965,11 @@ class kfec_tb_env extends kfec_tb_write_policy;
         start = now();
       end
       if (now() - start > limit) begin
-        kfec_tb_log::error($sformatf("%0d jobs not completed, none for %0d cycles", outstanding(),
-                                     limit));
+        kfec_tb_log::error($sformatf(
+                           "%0d jobs not completed, none for %0d cycles", outstanding(), limit));
         foreach (queues[q])
-          foreach (queues[q].pending[i])
-            kfec_tb_log::info($sformatf("  waiting: %s", queues[q].pending[i].describe()));
+        foreach (queues[q].pending[i])
+        kfec_tb_log::info($sformatf("  waiting: %s", queues[q].pending[i].describe()));
         kfec_tb_log::info(axi.summary());
         kfec_tb_log::info(axi.open_bursts());
         return;
@@ -886,12 +988,12 @@ class kfec_tb_env extends kfec_tb_write_policy;
       bit phase;
       if (!sq.configured) continue;
       queue_status(q, state, in_flight, dropped, phase);
-      kfec_tb_log::check(in_flight == 0, $sformatf("queue %0d: %0d jobs in flight at the end", q,
-                                                   in_flight));
+      kfec_tb_log::check(in_flight == 0, $sformatf(
+                         "queue %0d: %0d jobs in flight at the end", q, in_flight));
       reg_expect(queue_reg(q, Q_SQ_HEAD), sq.sq_tail, 32'hff, $sformatf("SQ_HEAD of queue %0d", q));
       reg_expect(queue_reg(q, Q_CQ_TAIL), sq.cq_seen, 32'hff, $sformatf("CQ_TAIL of queue %0d", q));
-      kfec_tb_log::check(phase == sq.phase, $sformatf("queue %0d: PHASE %0d, expected %0d", q,
-                                                      phase, sq.phase));
+      kfec_tb_log::check(phase == sq.phase, $sformatf(
+                         "queue %0d: PHASE %0d, expected %0d", q, phase, sq.phase));
     end
     kfec_tb_log::check(axi.idle(), "AXI transactions outstanding at the end");
   endtask
@@ -908,6 +1010,7 @@ class kfec_tb_env extends kfec_tb_write_policy;
     vsys.rst_ni = 1'b1;
     foreach (live[i]) live[i].dropped = 1;
     live.delete();
+    reset_logmap_tables();
     owned_hi = 0;
     foreach (queues[q]) begin
       queues[q].configured = 0;

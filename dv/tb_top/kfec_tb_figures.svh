@@ -9,6 +9,11 @@ class kfec_tb_figures extends kfec_tb_cover_tests;
   localparam int unsigned FIGURE_K = 512;
   localparam int unsigned FIGURE_A = 488;
   localparam int unsigned FIGURE_E = 3 * FIGURE_K + 12;
+  // Floating-point 1% points of K = 512, rate 1/3, eight iterations, from
+  // dv/perf/float_turbo.py threshold, with and without --log-map
+  localparam real LOGMAP_FLOAT_THRESHOLD_DB = 0.918;
+  localparam real MAXLOG_FLOAT_POINT_DB = 0.998;
+  localparam int unsigned LOGMAP_FLAG = 1 << FLAG_LOGMAP;  // table select 0, the reset table
 
   function new(kfec_tb_env env, longint unsigned seed);
     super.new(env, seed);
@@ -132,10 +137,12 @@ class kfec_tb_figures extends kfec_tb_cover_tests;
   // K = 512 blocks of one code block (A = 488 and a 24-bit TB CRC, E = 1548, rv 0) through
   // the channel model at the given Eb/N0, many jobs in flight over four queues. Blocks first
   // to last - 1 are submitted. The blocks ahead of first are drawn and dropped, so that every
-  // block has the columns, payload and noise it has in a run of all blocks.
+  // block has the columns, payload and noise it has in a run of all blocks. With twin set,
+  // every block is also decoded a second time, from the same LLR bytes with twin_flags.
   task automatic run_channel_blocks(real ebn0_db, int unsigned flags, int unsigned first,
                                     int unsigned last, ref kfec_tb_job jobs[$],
-                                    ref bit [31:0] digests[$]);
+                                    ref bit [31:0] digests[$], input bit twin,
+                                    input int unsigned twin_flags, ref kfec_tb_job twins[$]);
     kfec_ref_channel channel = new(plusarg_int("channel_seed", 12), ebn0_db);
     kfec_tb_rng payload_rng = new(plusarg_int("channel_seed", 12));
     int unsigned errors = 0;
@@ -155,7 +162,6 @@ class kfec_tb_figures extends kfec_tb_cover_tests;
           FIGURE_A, 24, KFEC_REF_CRC24A, FIGURE_E, FIGURE_E, 0, 0, rng.range(1, 32), flags, 8
       );
       kfec_tb_job job;
-      int unsigned q;
       if (n < first) begin
         drop_block(d, channel, payload_rng);
         // The simulator frees the objects of a draw only once time moves, so the dropped blocks
@@ -165,15 +171,21 @@ class kfec_tb_figures extends kfec_tb_cover_tests;
       end
       job = env.decode_job(d, LLR_CHANNEL, 31, ebn0_db, 0, null, channel, payload_rng);
       digests.push_back(block_digest(job));
-      q = emptiest_queue(4);
       job.light = 1;
       jobs.push_back(job);
-      // Wait for room without polling the registers, so the waiting costs little.
-      while (env.queues[q].pending.size() >= env.queues[q].sq_size() - 1) begin
-        env.idle(32);
-        q = emptiest_queue(4);
+      if (twin) begin
+        kfec_ref_desc twin_desc = d.copy();
+        kfec_tb_job   twin_job;
+        twin_desc.flags = twin_flags;
+        twin_job = env.prepare(twin_desc, 1, env.mem.read_bytes(job.input_addr, FIGURE_E));
+        twin_job.sent = job.sent;
+        twin_job.light = 1;
+        twins.push_back(twin_job);
+        submit_figure_job(job);
+        submit_figure_job(twin_job);
+      end else begin
+        submit_figure_job(job);
       end
-      env.submit(q, job);
       if (n % 500 == 499) begin
         errors = 0;
         foreach (jobs[i])
@@ -185,6 +197,16 @@ class kfec_tb_figures extends kfec_tb_cover_tests;
     env.wait_done();
     env.stop_service();
     env.check_quiet();
+  endtask
+
+  // Wait for room without polling the registers, so the waiting costs little.
+  task automatic submit_figure_job(kfec_tb_job job);
+    int unsigned q = emptiest_queue(4);
+    while (env.queues[q].pending.size() >= env.queues[q].sq_size() - 1) begin
+      env.idle(32);
+      q = emptiest_queue(4);
+    end
+    env.submit(q, job);
   endtask
 
   // SHARDS
@@ -218,78 +240,135 @@ class kfec_tb_figures extends kfec_tb_cover_tests;
     return digest;
   endfunction
 
-  // One line per block and one for the shard, which dv/merge_shards.py reads
+  // Eb/N0 as the figure lines print it, two decimals unless the point needs three
+  function string ebn0_text(real ebn0_db);
+    real hundredths = ebn0_db * 100.0;
+    if (hundredths - $floor(
+            hundredths + 0.5
+        ) > 1.0e-6 || $floor(
+            hundredths + 0.5
+        ) - hundredths > 1.0e-6)
+      return $sformatf("%.3f", ebn0_db);
+    return $sformatf("%.2f", ebn0_db);
+  endfunction
+
+  function bit frame_error(kfec_tb_job job);
+    return !(job.status == KFEC_REF_STATUS_OK && job.sent_match);
+  endfunction
+
+  // One line per block and one for the shard, which dv/merge_shards.py reads. The twins of a
+  // two-mode figure add their log-MAP outcome to each line.
   function void report_shard(string figure, int unsigned shard, int unsigned shards,
                              int unsigned first, int unsigned blocks, real target, real ebn0_db,
-                             kfec_tb_job jobs[$], bit [31:0] digests[$]);
+                             kfec_tb_job jobs[$], bit [31:0] digests[$], kfec_tb_job twins[$] = {});
     int unsigned errors = 0;
     int unsigned wrong_ok = 0;
     longint unsigned half_iters = 0;
+    int unsigned twin_errors = 0;
+    longint unsigned twin_half_iters = 0;
     foreach (jobs[i]) begin
-      bit error = !(jobs[i].status == KFEC_REF_STATUS_OK && jobs[i].sent_match);
-      $display("FIGURE_BLOCK %0d input %08h frame_error %0d half_iterations %0d", first + i,
-               digests[i], error, jobs[i].half_iters);
+      bit error = frame_error(jobs[i]);
+      string twin_text = "";
+      if (twins.size() != 0) begin
+        twin_text = $sformatf(
+            " logmap_frame_error %0d logmap_half_iterations %0d",
+            frame_error(
+                twins[i]
+            ),
+            twins[i].half_iters
+        );
+        twin_errors += frame_error(twins[i]);
+        twin_half_iters += twins[i].half_iters;
+        wrong_ok += twins[i].status == KFEC_REF_STATUS_OK && !twins[i].sent_match;
+      end
+      $display("FIGURE_BLOCK %0d input %08h frame_error %0d half_iterations %0d%s", first + i,
+               digests[i], error, jobs[i].half_iters, twin_text);
       errors += error;
       wrong_ok += jobs[i].status == KFEC_REF_STATUS_OK && !jobs[i].sent_match;
       half_iters += jobs[i].half_iters;
     end
     $display(
-        "FIGURE_SHARD %s shard %0d of %0d first %0d count %0d blocks %0d frame_errors %0d half_iterations %0d passed_crc_but_wrong %0d target %.4f ebn0_db %.2f",
+        "FIGURE_SHARD %s shard %0d of %0d first %0d count %0d blocks %0d frame_errors %0d half_iterations %0d passed_crc_but_wrong %0d target %.4f ebn0_db %s%s",
         figure, shard, shards, first, jobs.size(), blocks, errors, half_iters, wrong_ok, target,
-        ebn0_db);
+        ebn0_text(ebn0_db), twins.size() == 0 ? "" : $sformatf
+        (" logmap_frame_errors %0d logmap_half_iterations %0d", twin_errors, twin_half_iters));
   endfunction
 
-  task automatic test_fig_fer();
+  // Every block of a figure completes, and none passes its CRC with a wrong payload.
+  function void check_figure_jobs(kfec_tb_job jobs[$], int unsigned first, int unsigned half_iters,
+                                  string mode, output int unsigned errors,
+                                  output int unsigned wrong_ok);
+    errors   = 0;
+    wrong_ok = 0;
+    foreach (jobs[i]) begin
+      kfec_tb_log::check(jobs[i].done, $sformatf(
+                         "%s figure block %0d not completed", mode, first + i));
+      errors += frame_error(jobs[i]);
+      if (jobs[i].status == KFEC_REF_STATUS_OK && !jobs[i].sent_match) begin
+        wrong_ok++;
+        kfec_tb_log::error($sformatf(
+                           "%s block %0d passed its CRC with a payload that differs from the one sent",
+                           mode,
+                           first + i
+                           ));
+      end
+      if (half_iters != 0)
+        kfec_tb_log::check(jobs[i].half_iters == half_iters, $sformatf(
+                           "%s block %0d used %0d half-iterations with early termination off",
+                           mode,
+                           first + i,
+                           jobs[i].half_iters
+                           ));
+    end
+  endfunction
+
+  // The log-MAP figures use the reset table, which LOGMAP0 must hold.
+  task automatic expect_reset_table();
+    env.reg_expect(REG_LOGMAP0, 32'(LOGMAP_TABLE_RESET), '1, "LOGMAP0 before the figure");
+  endtask
+
+  // FRAME ERROR RATE
+  task automatic run_fer_figure(string figure, string line_name, real ebn0_db, int unsigned flags,
+                                string mode);
     int unsigned blocks = plusarg_int("blocks", 2000);
-    real ebn0_db = kfec_ref_channel::FLOAT_THRESHOLD_DB + 0.25;
     kfec_tb_job jobs[$];
+    kfec_tb_job none[$];
     bit [31:0] digests[$];
     int unsigned shard;
     int unsigned shards;
     int unsigned first;
     int unsigned last;
-    int unsigned errors = 0;
-    int unsigned wrong_ok = 0;
+    int unsigned errors;
+    int unsigned wrong_ok;
     real fer;
     real lo;
     real hi;
     shard_blocks(blocks, shard, shards, first, last);
-    run_channel_blocks(ebn0_db, et_flags(ET_OFF), first, last, jobs, digests);
-    foreach (jobs[i]) begin
-      kfec_tb_log::check(jobs[i].done, "figure block not completed");
-      if (!(jobs[i].status == KFEC_REF_STATUS_OK && jobs[i].sent_match)) errors++;
-      if (jobs[i].status == KFEC_REF_STATUS_OK && !jobs[i].sent_match) begin
-        wrong_ok++;
-        kfec_tb_log::error(
-            $sformatf(
-            "block %0d passed its CRC with a payload that differs from the one sent", first + i));
-      end
-      kfec_tb_log::check(jobs[i].half_iters == 16, $sformatf(
-                         "block %0d used %0d half-iterations with early termination off",
-                         first + i,
-                         jobs[i].half_iters
-                         ));
-    end
-    report_shard("fig_fer", shard, shards, first, blocks, FER_TARGET, ebn0_db, jobs, digests);
+    run_channel_blocks(ebn0_db, flags, first, last, jobs, digests, 0, 0, none);
+    check_figure_jobs(jobs, first, 16, mode, errors, wrong_ok);
+    report_shard(figure, shard, shards, first, blocks, FER_TARGET, ebn0_db, jobs, digests);
     kfec_tb_log::check(blocks >= 2000 || $test$plusargs("short_figure"), $sformatf(
                        "only %0d blocks for the frame error rate", blocks));
     if (shards > 1) return;
     fer = real'(errors) / real'(blocks);
     wilson(errors, blocks, lo, hi);
     $display(
-        "FIGURE fixed_point_fer_percent %.2f target %.2f errors %0d blocks %0d wilson95 %.2f %.2f ebn0_db %.2f passed_crc_but_wrong %0d",
-        100.0 * fer, 100.0 * FER_TARGET, errors, blocks, 100.0 * lo, 100.0 * hi, ebn0_db, wrong_ok);
+        "FIGURE %s %.2f target %.2f errors %0d blocks %0d wilson95 %.2f %.2f ebn0_db %s passed_crc_but_wrong %0d",
+        line_name, 100.0 * fer, 100.0 * FER_TARGET, errors, blocks, 100.0 * lo, 100.0 * hi,
+        ebn0_text(ebn0_db), wrong_ok);
     kfec_tb_log::check(
         fer <= FER_TARGET, $sformatf(
         "frame error rate %.3f%% above the %.2f%% target", 100.0 * fer, 100.0 * FER_TARGET));
   endtask
 
-  task automatic test_fig_et();
+  // EARLY TERMINATION
+  task automatic run_et_figure(string figure, string line_name, real ebn0_db, int unsigned flags,
+                               string mode);
     int unsigned blocks = plusarg_int("blocks", 2000);
-    real ebn0_db = kfec_ref_channel::FLOAT_THRESHOLD_DB + 1.0;
     kfec_tb_job jobs[$];
-    int unsigned errors = 0;
-    int unsigned wrong_ok = 0;
+    kfec_tb_job none[$];
+    int unsigned errors;
+    int unsigned wrong_ok;
     longint unsigned half_iters = 0;
     bit [31:0] digests[$];
     int unsigned shard;
@@ -298,28 +377,85 @@ class kfec_tb_figures extends kfec_tb_cover_tests;
     int unsigned last;
     real iterations;
     shard_blocks(blocks, shard, shards, first, last);
-    run_channel_blocks(ebn0_db, et_flags(ET_CRC), first, last, jobs, digests);
-    foreach (jobs[i]) begin
-      kfec_tb_log::check(jobs[i].done, "figure block not completed");
-      if (!(jobs[i].status == KFEC_REF_STATUS_OK && jobs[i].sent_match)) errors++;
-      if (jobs[i].status == KFEC_REF_STATUS_OK && !jobs[i].sent_match) begin
-        wrong_ok++;
-        kfec_tb_log::error(
-            $sformatf(
-            "block %0d passed its CRC with a payload that differs from the one sent", first + i));
-      end
-      half_iters += jobs[i].half_iters;
-    end
-    report_shard("fig_et", shard, shards, first, blocks, ITERATIONS_TARGET, ebn0_db, jobs, digests);
+    run_channel_blocks(ebn0_db, flags, first, last, jobs, digests, 0, 0, none);
+    check_figure_jobs(jobs, first, 0, mode, errors, wrong_ok);
+    foreach (jobs[i]) half_iters += jobs[i].half_iters;
+    report_shard(figure, shard, shards, first, blocks, ITERATIONS_TARGET, ebn0_db, jobs, digests);
     kfec_tb_log::check(blocks >= 2000 || $test$plusargs("short_figure"), $sformatf(
                        "only %0d blocks for the early-termination figure", blocks));
     if (shards > 1) return;
     iterations = real'(half_iters) / 2.0 / real'(blocks);
     $display(
-        "FIGURE et_mean_iterations %.3f target %.1f blocks %0d half_iterations %0d passed_crc_but_wrong %0d frame_errors %0d ebn0_db %.2f",
-        iterations, ITERATIONS_TARGET, blocks, half_iters, wrong_ok, errors, ebn0_db);
+        "FIGURE %s %.3f target %.1f blocks %0d half_iterations %0d passed_crc_but_wrong %0d frame_errors %0d ebn0_db %s",
+        line_name, iterations, ITERATIONS_TARGET, blocks, half_iters, wrong_ok, errors, ebn0_text(
+        ebn0_db));
     kfec_tb_log::check(iterations <= ITERATIONS_TARGET, $sformatf(
                        "mean %.3f full iterations, target %.1f", iterations, ITERATIONS_TARGET));
+  endtask
+
+  task automatic test_fig_fer();
+    run_fer_figure("fig_fer", "fixed_point_fer_percent",
+                   kfec_ref_channel::FLOAT_THRESHOLD_DB + 0.25, et_flags(ET_OFF), "max-log");
+  endtask
+
+  task automatic test_fig_et();
+    run_et_figure("fig_et", "et_mean_iterations", kfec_ref_channel::FLOAT_THRESHOLD_DB + 1.0,
+                  et_flags(ET_CRC), "max-log");
+  endtask
+
+  task automatic test_fig_fer_logmap();
+    expect_reset_table();
+    run_fer_figure("fig_fer_logmap", "logmap_fixed_point_fer_percent",
+                   LOGMAP_FLOAT_THRESHOLD_DB + 0.25, et_flags(ET_OFF) | LOGMAP_FLAG, "log-MAP");
+  endtask
+
+  task automatic test_fig_et_logmap();
+    expect_reset_table();
+    run_et_figure("fig_et_logmap", "logmap_et_mean_iterations", LOGMAP_FLOAT_THRESHOLD_DB + 1.0,
+                  et_flags(ET_CRC) | LOGMAP_FLAG, "log-MAP");
+  endtask
+
+  // GAIN OF LOG-MAP
+  // Each block is decoded in max-log mode and again, from the same LLR bytes, in log-MAP mode
+  // with the reset table, at the floating-point max-log-MAP 1% point. The figure has no
+  // target, and the blocks are held against the model in their own mode like any other.
+  task automatic test_fig_gain();
+    int unsigned blocks = plusarg_int("blocks", 2000);
+    kfec_tb_job jobs[$];
+    kfec_tb_job twins[$];
+    bit [31:0] digests[$];
+    int unsigned shard;
+    int unsigned shards;
+    int unsigned first;
+    int unsigned last;
+    int unsigned errors;
+    int unsigned twin_errors;
+    int unsigned wrong_ok;
+    int unsigned twin_wrong_ok;
+    int unsigned only_maxlog = 0;
+    int unsigned only_logmap = 0;
+    expect_reset_table();
+    shard_blocks(blocks, shard, shards, first, last);
+    run_channel_blocks(MAXLOG_FLOAT_POINT_DB, et_flags(ET_OFF), first, last, jobs, digests, 1,
+                       et_flags(ET_OFF) | LOGMAP_FLAG, twins);
+    check_figure_jobs(jobs, first, 16, "max-log", errors, wrong_ok);
+    check_figure_jobs(twins, first, 16, "log-MAP", twin_errors, twin_wrong_ok);
+    kfec_tb_log::check(twins.size() == jobs.size(), $sformatf(
+                       "%0d log-MAP blocks for %0d max-log blocks", twins.size(), jobs.size()));
+    report_shard("fig_gain", shard, shards, first, blocks, 0.0, MAXLOG_FLOAT_POINT_DB, jobs,
+                 digests, twins);
+    kfec_tb_log::check(blocks >= 2000 || $test$plusargs("short_figure"), $sformatf(
+                       "only %0d blocks for the log-MAP gain", blocks));
+    if (shards > 1) return;
+    foreach (jobs[i]) begin
+      only_maxlog += frame_error(jobs[i]) && !frame_error(twins[i]);
+      only_logmap += !frame_error(jobs[i]) && frame_error(twins[i]);
+    end
+    $display(
+        "FIGURE logmap_gain maxlog_fer_percent %.2f logmap_fer_percent %.2f maxlog_errors %0d logmap_errors %0d only_maxlog_wrong %0d only_logmap_wrong %0d blocks %0d ebn0_db %s passed_crc_but_wrong %0d",
+        100.0 * real'(errors) / real'(blocks), 100.0 * real'(twin_errors) / real'(blocks), errors,
+        twin_errors, only_maxlog, only_logmap, blocks, ebn0_text(MAXLOG_FLOAT_POINT_DB),
+        wrong_ok + twin_wrong_ok);
   endtask
 
   // DISPATCH
@@ -328,6 +464,9 @@ class kfec_tb_figures extends kfec_tb_cover_tests;
       "fig_throughput": test_fig_throughput();
       "fig_fer": test_fig_fer();
       "fig_et": test_fig_et();
+      "fig_fer_logmap": test_fig_fer_logmap();
+      "fig_et_logmap": test_fig_et_logmap();
+      "fig_gain": test_fig_gain();
       default: super.run(name);
     endcase
   endtask

@@ -7,6 +7,8 @@ package kfec_tb_pkg;
   localparam bit [11:0] REG_VERSION = 12'h004;
   localparam bit [11:0] REG_IRQ_STATUS = 12'h010;
   localparam bit [11:0] REG_IRQ_ENABLE = 12'h014;
+  localparam bit [11:0] REG_LOGMAP0 = 12'h020;  // LOGMAP1 to LOGMAP3 follow at steps of 4
+  localparam bit [31:0] LOGMAP_REGISTER_MASK = 32'h03ff_ffff;
   localparam bit [11:0] QUEUE_BASE = 12'h100;
   localparam bit [11:0] QUEUE_STRIDE = 12'h080;
   localparam bit [11:0] Q_SQ_BASE_LO = 12'h00;
@@ -65,4 +67,5 @@ package kfec_tb_pkg;
   `include "kfec_tb_audit_tests.svh"
   `include "kfec_tb_sweep_tests.svh"
   `include "kfec_tb_loader_tests.svh"
+  `include "kfec_tb_logmap_tests.svh"
 endpackage
