@@ -4,7 +4,7 @@ class kfec_tb_logmap_tests extends kfec_tb_loader_tests;
   localparam int unsigned TAIL_BYTES = 12;
   // Port timing of a table write against a descriptor read, from the interface
   // specification's section on the log-MAP correction tables
-  localparam int unsigned COPY_LATENCY = 0;  // first descriptor beat to the copy cycle
+  localparam int unsigned COPY_LATENCY = 4;  // first descriptor beat to the copy cycle
   localparam int unsigned BVALID_DELAY = 2;  // later of AW and W to the first bvalid
 
   function new(kfec_tb_env env, longint unsigned seed);
@@ -292,6 +292,11 @@ class kfec_tb_logmap_tests extends kfec_tb_loader_tests;
       env.write_logmap_table(i, 32'hfc00_0000);
       env.reg_expect(REG_LOGMAP0 + 12'(4 * i), 0, '1, $sformatf(
                      "LOGMAP%0d after writing only bits 31:26", i));
+      // A partial strobe is refused and changes nothing.
+      env.write_logmap_table(i, 32'h0100_0249);
+      env.reg_write(REG_LOGMAP0 + 12'(4 * i), 32'h0212_3456, AXI_RESP_SLVERR, 4'(rng.range(1, 14)));
+      env.reg_expect(REG_LOGMAP0 + 12'(4 * i), 32'h0100_0249, '1, $sformatf(
+                     "LOGMAP%0d after a write with a partial strobe", i));
     end
     // The other registers keep their own values.
     for (int unsigned i = 0; i < NUM_LOGMAP_TABLES; i++)
