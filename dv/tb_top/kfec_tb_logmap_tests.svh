@@ -318,75 +318,94 @@ class kfec_tb_logmap_tests extends kfec_tb_loader_tests;
 
   // TAIL VECTOR AT ITS LIMIT
   // The code 1 tail pairs (-32, -32), (31, -32), (-32, -32) start the backward recursion of
-  // engine 1's last window with its widest spread, while strong and consistent LLRs drive Lsa
-  // to its limit. The last three steps of code 1 carry Ls = +31 on data bits of 0 and
-  // Lp = -32, the worst compare of the specification's bound. The soft buffer is placed in a
-  // HARQ region and combined with zero LLRs, so every value reaches the decoder as written.
-  // Each job runs in both modes.
+  // engine 1's last window with its widest spread, while strong LLRs drive Lsa to its limit.
+  // The last three steps of code 1 carry Ls = +31 and Lp = -32, the worst compare of the
+  // specification's bound, on data bits of 0 when the rest is noiseless. The soft buffer is
+  // placed in a HARQ region and combined with zero LLRs, so every value reaches the decoder as
+  // written. Each buffer is decoded in both modes. A noisy buffer gives the modes different
+  // outputs now and then, which a noiseless one seldom does.
   task automatic test_logmap_tail();
     int unsigned ks[3] = '{40, 512, 1024};
+    int unsigned differing = 0;
     env.setup(2, 4, 4);
     env.start_service();
     foreach (ks[i]) begin
-      for (int unsigned variant = 0; variant < 2; variant++) begin
-        for (int unsigned logmap = 0; logmap < 2; logmap++)
-        env.submit(rng.range(0, 1), tail_job(ks[i], variant == 1, logmap, rng.range(0, 3)));
+      for (int unsigned variant = 0; variant < 3; variant++) begin
+        kfec_ref_desc d;
+        kfec_ref_bytes_t soft_buffer;
+        kfec_ref_bytes_t sent;
+        kfec_tb_job pair[2];
+        tail_buffer(ks[i], variant != 0, variant == 2, d, soft_buffer, sent);
+        foreach (pair[logmap])
+        pair[logmap] = tail_job(d, soft_buffer, sent, logmap, rng.range(0, 3));
+        if (pair[0].model.out_bytes != pair[1].model.out_bytes) differing++;
+        foreach (pair[logmap]) env.submit(rng.range(0, 1), pair[logmap]);
+        kfec_tb_log::info($sformatf(
+                          "tail test: K %0d, %s, %s",
+                          ks[i],
+                          variant != 0 ? "both codes" : "code 1",
+                          variant == 2 ? "noisy" : "noiseless"
+                          ));
       end
     end
     finish();
+    kfec_tb_log::info(
+        $sformatf("%0d of %0d buffers decode differently in the two modes", differing, 3 * $size(ks)
+        ));
   endtask
 
   // Code 1 takes its tail from T[0], T[4], T[8], T[1], T[5], T[9], code 2 from T[2], T[6],
   // T[10], T[3], T[7], T[11]. both_codes puts the pattern on code 2 as well.
-  function kfec_tb_job tail_job(int unsigned k, bit both_codes, bit logmap,
-                                int unsigned table_index);
-    int unsigned e = 3 * k + 12;
-    kfec_ref_desc d = turbo_desc(
-        k - 24, 24, KFEC_REF_CRC24A, 0, e, 0, 0, rng.range(1, 32), et_flags(ET_OFF), 8
-    );
-    kfec_ref_desc template = d.copy();
+  function void tail_buffer(int unsigned k, bit both_codes, bit noisy, output kfec_ref_desc d,
+                            output kfec_ref_bytes_t soft_buffer, output kfec_ref_bytes_t sent);
+    kfec_ref_desc template;
     kfec_tb_job clean;
-    kfec_ref_bytes_t soft_buffer;
-    kfec_ref_bytes_t zeros;
-    kfec_ref_desc combine = d.copy();
-    longint unsigned harq_addr;
-    kfec_tb_job job;
     int unsigned code1[6] = '{0, 4, 8, 1, 5, 9};
     int unsigned code2[6] = '{2, 6, 10, 3, 7, 11};
     int values[6] = '{-32, -32, 31, -32, -32, -32};
-    // A payload whose code block ends in three zeros, so that Ls = +31 agrees with it. One
-    // iteration is enough for the noiseless template.
+    d = turbo_desc(k - 24, 24, KFEC_REF_CRC24A, 0, 3 * k + 12, 0, 0, rng.range(1, 32),
+                   et_flags(ET_OFF), 8);
+    template = d.copy();
+    // A noiseless payload whose code block ends in three zeros, so that Ls = +31 agrees with
+    // it. One iteration is enough for the template.
     template.max_iter = 1;
-    for (int unsigned tries = 0; tries < 200; tries++) begin
-      clean = env.decode_job(template, LLR_NOISELESS, 31);
-      if (clean.model.decoded[k-1] == 0 && clean.model.decoded[k-2] == 0
-          && clean.model.decoded[k-3] == 0)
-        break;
+    if (noisy) begin
+      clean = env.decode_job(template, LLR_CHANNEL, 31, 1.0);
+    end else begin
+      for (int unsigned tries = 0; tries < 200; tries++) begin
+        clean = env.decode_job(template, LLR_NOISELESS, 31);
+        if (clean.model.decoded[k-1] == 0 && clean.model.decoded[k-2] == 0
+            && clean.model.decoded[k-3] == 0)
+          break;
+      end
+      kfec_tb_log::check(
+          clean.model.decoded[k-1] == 0 && clean.model.decoded[k-2] == 0
+                         && clean.model.decoded[k-3] == 0,
+          "no payload found whose code block ends in three zeros");
     end
-    kfec_tb_log::check(
-        clean.model.decoded[k-1] == 0 && clean.model.decoded[k-2] == 0
-                       && clean.model.decoded[k-3] == 0,
-        "no payload found whose code block ends in three zeros");
     soft_buffer = clean.model.harq_out_bytes;
+    sent = clean.sent;
     for (int unsigned step = k - 3; step < k; step++) begin
       soft_buffer[3*step]   = 8'd31;
       soft_buffer[3*step+1] = 8'(-32);
     end
     foreach (code1[i]) soft_buffer[3*k+code1[i]] = 8'(values[i]);
     if (both_codes) foreach (code2[i]) soft_buffer[3*k+code2[i]] = 8'(values[i]);
-    repeat (e) zeros.push_back(8'h00);
-    harq_addr = env.alloc(soft_buffer.size(), 8);
+  endfunction
+
+  // A combine job with zero LLRs on a HARQ region that holds the buffer
+  function kfec_tb_job tail_job(kfec_ref_desc d, kfec_ref_bytes_t soft_buffer,
+                                kfec_ref_bytes_t sent, bit logmap, int unsigned table_index);
+    kfec_ref_desc combine = d.copy();
+    kfec_ref_bytes_t zeros;
+    longint unsigned harq_addr = env.alloc(soft_buffer.size(), 8);
+    kfec_tb_job job;
+    repeat (d.e1) zeros.push_back(8'h00);
     env.fill_random(harq_addr - GUARD_BYTES, soft_buffer.size() + 2 * GUARD_BYTES);
     env.mem.write_bytes(harq_addr, soft_buffer);
     combine.flags = et_flags(ET_OFF, 1) | mode_flags(logmap, table_index);
     job = env.prepare(combine, 1, zeros, harq_addr);
-    job.sent = clean.sent;
-    kfec_tb_log::info($sformatf(
-                      "tail test: K %0d, %s, %s",
-                      k,
-                      both_codes ? "both codes" : "code 1",
-                      logmap ? "log-MAP" : "max-log"
-                      ));
+    job.sent = sent;
     return job;
   endfunction
 
