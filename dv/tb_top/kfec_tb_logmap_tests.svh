@@ -447,37 +447,29 @@ class kfec_tb_logmap_tests extends kfec_tb_loader_tests;
     foreach (sq.pending[i]) sq.pending[i].may_abort = 0;
     env.enable_queue(1);
     env.doorbell(1);
-    run_after_upset(tables);
+    run_after_upset();
   endtask
 
-  // Jobs of both modes and every table that must return their data, after an abort or reset
-  task automatic run_after_upset(bit [31:0] tables[NUM_LOGMAP_TABLES]);
+  // Jobs of both modes and every table after an abort or reset. Max-log jobs on clean LLRs
+  // must return their data. A log-MAP job is held against the model only, because an
+  // arbitrary table need not decode a clean block.
+  task automatic run_after_upset();
     for (int unsigned n = 0; n < 8; n++) begin
       int unsigned k = k_at(rng.range(0, 120));
+      int unsigned e = rng.range(k + 4, 3 * k + 12);
+      int unsigned et_mode = rng.chance(50) ? ET_OFF : ET_CRC;
+      bit logmap = n % 2 == 0;
+      int unsigned flags = et_flags(et_mode) | mode_flags(logmap, n / 2);
+      int unsigned cols = rng.range(1, 32);
+      int unsigned iterations = rng.range(1, 4);
       kfec_ref_desc d = turbo_desc(
-          k - 24,
-          24,
-          KFEC_REF_CRC24A,
-          0,
-          rng.range(
-              k + 4, 3 * k + 12
-          ),
-          0,
-          0,
-          rng.range(
-              1, 32
-          ),
-          et_flags(
-              rng.chance(50) ? ET_OFF : ET_CRC
-          ) | mode_flags(
-              n % 2 == 0, n / 2
-          ),
-          rng.range(
-              1, 4)
+          k - 24, 24, KFEC_REF_CRC24A, 0, e, 0, 0, cols, flags, iterations
       );
-      env.submit(rng.range(0, 1), clean_job(d, clean_source()));
+      kfec_tb_job job = clean_job(d, clean_source());
+      if (logmap) job.expect_sent = 0;
+      env.submit(rng.range(0, 1), job);
       env.submit(rng.range(0, 1), channel_job(
-                 k, et_flags(ET_OFF) | mode_flags(n % 2 == 1, n / 2), 3, 1.0));
+                 k, et_flags(ET_OFF) | mode_flags(!logmap, n / 2), 3, 1.0));
     end
     finish();
   endtask
@@ -515,7 +507,7 @@ class kfec_tb_logmap_tests extends kfec_tb_loader_tests;
                  k_at(rng.range(0, 120)), et_flags(ET_OFF) | mode_flags(1, n), 3, 1.0));
     env.wait_done();
     write_four_tables(tables);
-    run_after_upset(tables);
+    run_after_upset();
   endtask
 
   // TABLE WRITE AGAINST A DESCRIPTOR READ
@@ -603,6 +595,10 @@ class kfec_tb_logmap_tests extends kfec_tb_loader_tests;
     end
   endtask
 
+  function bit reads_seen(kfec_tb_job job);
+    return desc_beat_cycle.exists(desc_addr(job)) && llr_read_cycle.exists(job.input_addr);
+  endfunction
+
   function longint unsigned desc_addr(kfec_tb_job job);
     return env.queues[job.queue].sq_base + 64 * job.sq_index;
   endfunction
@@ -681,6 +677,8 @@ class kfec_tb_logmap_tests extends kfec_tb_loader_tests;
     kfec_ref_job new_models[NUM_LOGMAP_TABLES];
     bit [31:0] new_tables[NUM_LOGMAP_TABLES];
     longint unsigned doorbell_cycle;
+    string outcome[NUM_LOGMAP_TABLES];
+    bit either_job[NUM_LOGMAP_TABLES];
     foreach (jobs[t]) begin
       bit [31:0] old_table = env.logmap_tables[t];
       do new_tables[t] = random_table(rng.range(0, 3)); while (new_tables[t] == old_table);
@@ -701,7 +699,13 @@ class kfec_tb_logmap_tests extends kfec_tb_loader_tests;
         int unsigned order[NUM_LOGMAP_TABLES] = '{0, 1, 2, 3};
         order.shuffle();
         foreach (order[i]) begin
-          env.cycles(rng.range(0, 60));
+          case (rng.range(
+              0, 2
+          ))
+            0: env.cycles(rng.range(0, 60));
+            1: env.cycles(rng.range(200, 2000));
+            default: env.cycles(rng.range(3000, 8000));
+          endcase
           env.reg_write(REG_LOGMAP0 + 12'(4 * order[i]), new_tables[order[i]]);
         end
       end
@@ -710,14 +714,9 @@ class kfec_tb_logmap_tests extends kfec_tb_loader_tests;
           longint unsigned lower;
           longint unsigned upper;
           longint unsigned bvalid_cycle;
-          while (!(desc_beat_cycle.exists(
-              desc_addr(jobs[t])
-          ) && llr_read_cycle.exists(
-              jobs[t].input_addr
-          ) && table_write_cycles.exists(
-              t
-          ) && table_write_cycles[t].size() != 0) && !jobs[t].done)
-          env.cycles(1);
+          bit written;
+          // A write not seen by the job's first LLR read comes after its copy cycle.
+          while (!reads_seen(jobs[t]) && !jobs[t].done) env.cycles(1);
           if (jobs[t].done) begin
             kfec_tb_log::error($sformatf(
                                "%s completed before its reads were seen", jobs[t].describe()));
@@ -725,26 +724,47 @@ class kfec_tb_logmap_tests extends kfec_tb_loader_tests;
           end
           lower = desc_beat_cycle[desc_addr(jobs[t])] + COPY_LATENCY;
           upper = llr_read_cycle[jobs[t].input_addr];
-          bvalid_cycle = table_write_cycles[t][0];
+          written = table_write_cycles.exists(t) && table_write_cycles[t].size() != 0;
+          bvalid_cycle = written ? table_write_cycles[t][0] : env.now() + 1;
           if (bvalid_cycle <= lower) begin
             jobs[t].model = new_models[t];
             required_new++;
+            outcome[t] = "new";
           end else if (bvalid_cycle >= upper) begin
             required_old++;
+            outcome[t] = "old";
           end else begin
             jobs[t].other_model = new_models[t];
             either++;
+            either_job[t] = 1;
+            outcome[t] = "either";
           end
+          outcome[t] = $sformatf(
+              "LOGMAP%0d written %s %0d, copy bound %0d, LLR read %0d: %s",
+              t,
+              written ? "at" : "after",
+              bvalid_cycle - !written,
+              lower,
+              upper,
+              outcome[t]
+          );
         end
       end
     join
     env.wait_done();
     foreach (jobs[t]) env.logmap_tables[t] = new_tables[t];
+    foreach (jobs[t])
+      if (either_job[t])
+        outcome[t] = {
+          outcome[t], jobs[t].took_other ? ", took the new table" : ", took the old table"
+        };
     kfec_tb_log::info($sformatf(
-                      "busy round from doorbell at %0d: jobs took %0d new tables",
+                      "busy round from the doorbell at edge %0d: %s; %s; %s; %s",
                       doorbell_cycle,
-                      jobs[0].took_other + jobs[1].took_other
-                                + jobs[2].took_other + jobs[3].took_other
+                      outcome[0],
+                      outcome[1],
+                      outcome[2],
+                      outcome[3]
                       ));
   endtask
 
@@ -811,6 +831,11 @@ class kfec_tb_logmap_tests extends kfec_tb_loader_tests;
                       required_old,
                       either
                       ));
+    kfec_tb_log::check(required_new != 0 && required_old != 0, $sformatf(
+                       "busy rounds gave %0d writes before the copy bound and %0d after the first LLR read, expected both",
+                       required_new,
+                       required_old
+                       ));
     env.stop_service();
     watching = 0;
     env.check_quiet();
