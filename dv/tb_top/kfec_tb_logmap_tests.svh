@@ -1,7 +1,6 @@
 // LOG-MAP TESTS
 class kfec_tb_logmap_tests extends kfec_tb_loader_tests;
   localparam int unsigned LOGMAP_FLAG = 1 << FLAG_LOGMAP;
-  localparam int unsigned TAIL_BYTES = 12;
   // Port timing of a table write against a descriptor read, from the interface
   // specification's section on the log-MAP correction tables
   localparam int unsigned COPY_LATENCY = 4;  // first descriptor beat to the copy cycle
@@ -58,26 +57,10 @@ class kfec_tb_logmap_tests extends kfec_tb_loader_tests;
   // A turbo decode job of one code block of size K through the channel at ebn0_db
   function kfec_tb_job channel_job(int unsigned k, int unsigned flags, int unsigned max_iter,
                                    real ebn0_db);
-    kfec_ref_desc d = turbo_desc(
-        k - 24,
-        24,
-        KFEC_REF_CRC24A,
-        0,
-        rng.range(
-            k + 4, 3 * k + 12
-        ),
-        0,
-        rng.chance(
-            80
-        ) ? 0 : rng.range(
-            1, 3
-        ),
-        rng.range(
-            1, 32
-        ),
-        flags,
-        max_iter
-    );
+    int unsigned  e = rng.range(k + 4, 3 * k + 12);
+    int unsigned  rv = rng.chance(80) ? 0 : rng.range(1, 3);
+    int unsigned  cols = rng.range(1, 32);
+    kfec_ref_desc d = turbo_desc(k - 24, 24, KFEC_REF_CRC24A, 0, e, 0, rv, cols, flags, max_iter);
     return env.decode_job(d, LLR_CHANNEL, 31, ebn0_db);
   endfunction
 
@@ -95,7 +78,7 @@ class kfec_tb_logmap_tests extends kfec_tb_loader_tests;
   endtask
 
   // LOG-MAP AND MAX-LOG BACK TO BACK
-  // Transport blocks of two or three code blocks in one queue, the mode changing from job to
+  // Transport blocks of two code blocks in one queue, the mode changing from job to
   // job and the table from one log-MAP job to the next, so the loader fills the next block of
   // the other mode while one decodes.
   task automatic test_logmap_back_to_back();
@@ -113,24 +96,8 @@ class kfec_tb_logmap_tests extends kfec_tb_loader_tests;
       int unsigned a = rng.range(6200, 12000);
       int unsigned et_mode = rng.chance(50) ? ET_OFF : ET_CRC;
       bit logmap = (n % 2 == 0) == first_logmap;
-      kfec_ref_desc d = turbo_desc(
-          a,
-          24,
-          KFEC_REF_CRC24A,
-          0,
-          0,
-          0,
-          0,
-          rng.range(
-              1, 32
-          ),
-          et_flags(
-              et_mode
-          ) | mode_flags(
-              logmap, rng.range(0, 3)
-          ),
-          1
-      );
+      int unsigned flags = et_flags(et_mode) | mode_flags(logmap, rng.range(0, 3));
+      kfec_ref_desc d = turbo_desc(a, 24, KFEC_REF_CRC24A, 0, 0, 0, 0, rng.range(1, 32), flags, 1);
       d.e_switch = rng.range(0, d.c);
       d.e0 = rng.range(d.k_plus + 4, 3 * d.k_plus + 12);
       d.e1 = rng.range(d.k_plus + 4, 3 * d.k_plus + 12);
@@ -207,31 +174,15 @@ class kfec_tb_logmap_tests extends kfec_tb_loader_tests;
         env.submit(rng.range(0, 3), job);
       end
       begin
-        kfec_ref_desc d;
         int unsigned  k = k_at(rng.range(0, 80));
-        env.submit(rng.range(0, 3), channel_job(
-                   k, et_flags(ET_OFF) | (rng.range(1, 3) << FLAG_TABLE_LSB), rng.range(1, 4), 0.5
+        int unsigned  select = rng.range(1, 3) << FLAG_TABLE_LSB;
+        int unsigned  ignored = LOGMAP_FLAG | (rng.range(0, 3) << FLAG_TABLE_LSB);
+        int unsigned  e = rng.range(k, 3 * k + 12);
+        kfec_ref_desc d;
+        env.submit(rng.range(0, 3), channel_job(k, et_flags(ET_OFF) | select, rng.range(1, 4), 0.5
                    ));
-        d = kfec_ref_desc_builder::build(
-            KFEC_REF_OP_CC_DEC,
-            200 - 16,
-            16,
-            KFEC_REF_CRC16,
-            0,
-            600,
-            0,
-            0,
-            rng.range(
-                1, 32
-            ),
-            LOGMAP_FLAG | (rng.range(
-                0, 3
-            ) << FLAG_TABLE_LSB),
-            1,
-            0,
-            0,
-            0
-        );
+        d = cc_desc(200, 16, KFEC_REF_CRC16, 600, rng.range(1, 32));
+        d.flags = ignored;
         env.submit(rng.range(0, 3), env.decode_job(d, LLR_CHANNEL, 31, 1.0));
         d = kfec_ref_desc_builder::build(
             KFEC_REF_OP_TURBO_ENC,
@@ -239,9 +190,7 @@ class kfec_tb_logmap_tests extends kfec_tb_loader_tests;
             24,
             KFEC_REF_CRC24A,
             0,
-            rng.range(
-                k, 3 * k + 12
-            ),
+            e,
             0,
             rng.range(
                 0, 3
@@ -249,9 +198,7 @@ class kfec_tb_logmap_tests extends kfec_tb_loader_tests;
             rng.range(
                 1, 32
             ),
-            LOGMAP_FLAG | (rng.range(
-                0, 3
-            ) << FLAG_TABLE_LSB),
+            ignored,
             1,
             0,
             0,
@@ -411,7 +358,7 @@ class kfec_tb_logmap_tests extends kfec_tb_loader_tests;
 
   // ABORT IN MID-DECODE
   // A queue is aborted while a log-MAP block of K = 6144 iterates, with more log-MAP jobs
-  // behind it; jobs of both modes then complete with their data.
+  // behind it. Jobs of both modes and every table follow.
   task automatic test_logmap_abort();
     kfec_tb_queue sq;
     int group;
@@ -475,8 +422,8 @@ class kfec_tb_logmap_tests extends kfec_tb_loader_tests;
   endtask
 
   // RESET IN MID-DECODE
-  // A reset while a log-MAP block iterates returns the tables to their reset value, and jobs
-  // of both modes then complete with their data.
+  // A reset while a log-MAP block iterates returns the tables to their reset value. Log-MAP
+  // jobs on the reset tables, then jobs of both modes and every table, follow.
   task automatic test_logmap_reset();
     bit [31:0] tables[NUM_LOGMAP_TABLES];
     bit [31:0] id_value;
