@@ -32,8 +32,8 @@ test_filter=${2:-}
 # do not set the wall time by starting last. The order has no other effect. It
 # follows the simulation times with coverage, longest first, and a sharded test
 # counts by its shards.
-long_tests=(tb_top/fig_et tb_top/fig_et_logmap tb_top/fig_gain tb_ref/ref_channel_fer
-  tb_top/fig_fer tb_top/fig_fer_logmap tb_top/stats_counts_1
+long_tests=(tb_top/fig_et tb_top/fig_gain tb_ref/ref_channel_fer tb_top/fig_fer
+  tb_top/fig_fer_logmap tb_top/fig_et_logmap tb_top/stats_counts_1
   tb_top/audit_c16 tb_top/turbo_k_sweep tb_top/dec_k_sweep_odd tb_top/dec_k_sweep_even
   tb_top/tx_abort_cc_2 tb_top/tx_abort_cc tb_top/stats_counts_2 tb_top/cc_dec_sweep_all
   tb_top/fig_throughput tb_top/tx_kill_sweep tb_ref/ref_decode_turbo tb_turbo_dec/noiseless_all_k
