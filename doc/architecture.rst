@@ -76,6 +76,8 @@ One address generator serves both engines. It runs two recursions, for ``pi(2k)`
 
 Each engine runs a forward unit over window ``w`` while its backward unit works on window ``w - 1`` from a window LIFO. A window of 32 steps is 16 pairs. The LIFO carries one entry per pair: the branch inputs of both steps, the forward metrics of the even step relative to state 0, and both write positions, so the backward unit has the address of every extrinsic it writes. The forward unit computes alpha two steps on and the backward unit beta two steps back, each with a four-way add-compare-select per state. The four candidates of a state are grouped by the state between the two steps: the first level compares the two paths through one intermediate state, the second compares the two winners. Each comparison is then one that a radix-2 step makes, so the spread bound of the specification keeps the 10-bit modulo compare exact. A flat four-way compare is not exact in 10 bits, because candidates through different intermediate states can lie 635 apart. The two-step branch sums are registered ahead of each loop, so a loop is one add, two levels of compare and select, and the metric register. The metrics of the odd step are formed off the loops by one radix-2 step each, beta in the backward unit and alpha in the output unit from the LIFO entry, which keeps the entry at 124 bits. The output unit forms the outputs of both steps per cycle. Everything outside the loops (input saturation, branch metrics, the eight-state maximum trees and the 0.75 scaling) is pipelined. The half-iteration drains before the next one reads, so every extrinsic is read once and written once per half-iteration, and no bank sees two reads or two writes in one cycle.
 
+Log-MAP mode uses the same engines. Each maximum of the recursions, of the odd-step metrics and of the output trees is a ``max*``: the compare and select as in max-log mode, and beside it the magnitude of the compare's own difference, shifted and clamped, selects one of the table's eight entries, which is added to the winner. The table reaches the engines as a per-block constant from the code-block record, through the iteration controller, and each engine copies it at the start of a half-iteration. In max-log mode the table is zero, so one datapath serves both modes. The second level of the radix-4 tree compares the two first-level winners with their corrections folded into one three-input sum, so that the corrected first-level metrics, which the odd-step outputs, the NII store and the LIFO need, are formed beside the loop rather than in it. The grouping stays exact under ``max*``, because a branch metric added to both arguments passes through it, so the engine still equals two radix-2 steps bit for bit. The output trees pair the states by index, as the specification fixes, because ``max*`` with a quantized table is not associative.
+
 The iteration controller runs up to ``2 max_iter`` half-iterations and checks each finished hard-decision copy with the CRC unit, eight bits per cycle, while the next half-iteration runs. Two copies alternate. A copy handed to the output is not overwritten until the output releases it.
 
 Both hard-decision copies of one parity share a two-port RAM, copy ``c`` at words ``{c, a}``, which maps to one 512 x 16 SRAM macro per parity. Word ``a`` holds offsets ``8a`` to ``8a + 7`` of both segment halves, half 0 in the low byte. The two engines write one offset of opposite halves per parity in every cycle, so their decisions go in as one write with a bit mask. A natural-order read of a 16-bit word reads one word of both RAMs and registers it before any logic. Below the split word ``K/32`` the word is the half-0 byte. From the split on, half 1 is offset by ``s = (K/4) mod 8`` pair indices, so the low ``s`` bits of each natural word come from the word before it, which the same reader fetched last and keeps in flops. The split word and the two after it take those bits from flops written beside the RAM instead, because a reader may start there (the first word read is ``F >> 4``, at most 3). A reader therefore reads in natural order without gaps in its own stream, which the memory checker asserts, and the read latency stays three cycles.
@@ -127,6 +129,8 @@ LLR buffer           the loader's, the turbo decoder's or the Viterbi decoder's 
 ===================  ============================================================================
 
 The decoder select of the receive path sits on the LLR buffer's clock. The register bank, the scheduler with its completion writer, and the statistics wake on their own accesses and work, inside ``kfec_csr`` and ``kfec_queue_sched``. A kill lasts until the job's completion entry is issued, so waking every unit on any kill costs a few hundred cycles per abort and saves a per-tag match in each unit.
+
+Arrays at or below the wrapper's macro threshold are flops, and each word, or a small group of words, has its own ``kfec_clock_gate`` opened only in the cycle that writes it, with the write mask selecting bits inside the word. The group size balances the gate's own clock pin against the flops it clocks, so every array of the design has one gate per word. The window LIFOs (two engines of 32 entries of 124 bits) then clock one entry per cycle instead of all 32.
 
 Every SRAM macro sits on its unit's gated clock. The macros have no retention pin, so their low-power state is memory enable low with the clock stopped. The RAM wrappers hold the enable low in every cycle without an access, and the gate stops the clock when the unit has no work.
 

@@ -55,6 +55,15 @@ fixed-point loss                2,000 K = 512 blocks, A = 488 with a 24-bit TB C
                                 E = 1,548, rv 0, eight fixed iterations, at 1.25 dB
 early termination               2,000 blocks at 2.00 dB, CRC early termination, at most      ``make test TB=top TEST=fig_et``
                                 eight iterations; mean of half-iterations / 2
+floating-point log-MAP 1 %      NumPy log-MAP, exact max* in floating point, no extrinsic    ``python3 dv/perf/float_turbo.py --seed 2024 --log-map threshold``
+point                           scaling, K = 512, R = 1/3, eight iterations
+log-MAP fixed-point loss        the blocks of the fixed-point loss figure in log-MAP mode    ``make test TB=top TEST=fig_fer_logmap``
+                                with the reset table, at the floating-point log-MAP
+                                1 % point + 0.25 dB (1.168 dB)
+log-MAP early termination       the early-termination figure in log-MAP mode, at the        ``make test TB=top TEST=fig_et_logmap``
+                                floating-point log-MAP 1 % point + 1 dB (1.918 dB)
+gain of log-MAP mode            the same 2,000 blocks in both modes at the floating-point    ``make test TB=top TEST=fig_gain``
+                                max-log 1 % point (0.998 dB); reported, no target
 loader time at K = 6,144        K = 6,144, E = 18,444, eight fixed iterations, alone in     ``make test TB=top TEST=loader_time``
                                 the block, memory latency 2 cycles without backpressure;
                                 from the first read of the LLR input to the response of
@@ -64,6 +73,33 @@ loader time at K = 6,144        K = 6,144, E = 18,444, eight fixed iterations, a
 ==============================  ==========================================================  =====================================================
 
 Every block of the two channel figures is also compared bit for bit with the model, and a block that passes its CRC while differing from what was sent fails the test. The channel noise and the payloads come from their own seed, so the figures do not depend on simulation timing.
+
+Log-MAP mode
+------------
+
+The engine testbench compares both modes with its step model, whose ``max*`` comes from the reference model. The turbo decoder testbench and the top level compare every block with the reference model in the mode and table of its job. A flat four-way compare in place of the grouped one, applied to a copy of the forward unit by ``dv/tb_siso/flat_compare.sh`` (a deliberate test bug), fails ten log-MAP tests of ``tb_siso``. In max-log mode and with a table of equal entries it passes, because no flat compare there reaches 512.
+
+=========================================  ===============================================================================
+test                                       what it checks
+=========================================  ===============================================================================
+``tb_siso/logmap_*``                       reset, zero, all-seven and random tables, every shift, mixed modes per segment, gaps, extreme LLRs, clears and resets
+``tb_siso/largest_spread``                 the largest compare spread a search finds in each mode (381 in max-log mode, 381 in log-MAP mode with a table whose last entry is 7 and ``S = 3``, 357 with the reset table)
+``tb_turbo_dec/logmap_all_k``              every K of the QPP table noiseless, with the reset, zero, all-seven and random tables and every shift
+``tb_turbo_dec/logmap_noisy``              noisy blocks in log-MAP mode, decision by decision
+``tb_turbo_dec/logmap_et``                 early termination by CRC and by unchanged decisions in both modes
+``tb_turbo_dec/logmap_kill``               a kill in mid-decode of a log-MAP block, then further blocks
+``tb_turbo_dec/logmap_mode_changes``       mode and table changes between consecutive blocks
+``tb_turbo_dec/logmap_tail_case``          the widest tail vector of the design review with ``Lsa`` at its limit
+``tb_ref/ref_logmap``                      the reset table's derivation, hand-worked ``max*`` and output trees, job flags
+``tb_ref/ref_logmap_numpy``                the model against an independent NumPy decoder in both modes
+``tb_ref/ref_metric_bound``                the exact compare bound from the tail vector, which fails at 512
+``tb_top/logmap_back_to_back``             multi-block jobs of both modes alternating, each loaded while the one before it decodes
+``tb_top/logmap_tables``                   a different table in each register, one of each shift
+``tb_top/logmap_reg_reset``                reset values of the four registers, bits 31:26, partial strobes, reset after writes
+``tb_top/logmap_tail``                     the widest tail vector with ``Lsa`` at its limit, in both modes
+``tb_top/logmap_abort``, ``logmap_reset``  an abort or a reset while a log-MAP block iterates, then further jobs
+``tb_top/logmap_dr14``                     a table write swept cycle by cycle over a descriptor read, checked against the copy-cycle rule of the interface specification, then writes during busy descriptor reads
+=========================================  ===============================================================================
 
 Loader and LLR buffer
 ---------------------
@@ -119,6 +155,8 @@ Coverage
 
 * A line is a source line that Verilator attaches to a coverage point. It is covered when every point that lists it was hit at least once.
 * A branch is one arm of a decision as Verilator instruments it: the then arm and the else arm of every ``if``, an implied else included, every item of a ``case`` including ``default``, and both arms of every ``?:``. Verilator gives a ``case`` without ``default`` no point for the values that no item names, so those values are not counted.
+
+The log-MAP tests add these cover points: each table register used by a job, each index shift, a mode change in both directions between consecutive code blocks at the top level and in the decoder testbench, a killed log-MAP block and an early stop in each mode. Which table entry a correction takes is not covered, because the engines compute the index inside functions and it is never a signal that the cover module can probe. The hard-decision tests add a CRC read while the output holds the other copy of the same RAM, and a CRC read that waits for an output read.
 
 The target is 90 % of the lines and 90 % of the branches of the whole RTL. The run fails when either figure is below its target, when a test fails or writes no data, when a line of the data cannot be parsed, or when a cover point is not hit. A test listed in ``dv/known_failures.txt`` may fail without failing the run, as in ``make test``, and its data is merged only if it wrote some. The report prints both figures, the figures of every RTL file, and the count of every cover point, and lists the unhit points in ``uncovered.txt`` beside the data. Instrumented simulation is slower, so the target gives each test 3,600 s of wall clock.
 
