@@ -156,7 +156,7 @@ Coverage
 * A line is a source line that Verilator attaches to a coverage point. It is covered when every point that lists it was hit at least once.
 * A branch is one arm of a decision as Verilator instruments it: the then arm and the else arm of every ``if``, an implied else included, every item of a ``case`` including ``default``, and both arms of every ``?:``. Verilator gives a ``case`` without ``default`` no point for the values that no item names, so those values are not counted.
 
-The log-MAP tests add these cover points: each table register used by a job, each index shift, a mode change in both directions between consecutive code blocks at the top level and in the decoder testbench, a killed log-MAP block and an early stop in each mode. Which table entry a correction takes is not covered, because the engines compute the index inside functions and it is never a signal that the cover module can probe. The hard-decision tests add a CRC read while the output holds the other copy of the same RAM, and a CRC read that waits for an output read.
+The log-MAP tests add these cover points: each table register used by a job, each index shift, a mode change in both directions between consecutive code blocks at the top level and in the decoder testbench, a killed log-MAP block and an early stop in each mode. Which table entry a correction takes is not covered, because the engines compute the index inside functions and it is never a signal that the cover module can probe.
 
 The target is 90 % of the lines and 90 % of the branches of the whole RTL. The run fails when either figure is below its target, when a test fails or writes no data, when a line of the data cannot be parsed, or when a cover point is not hit. A test listed in ``dv/known_failures.txt`` may fail without failing the run, as in ``make test``, and its data is merged only if it wrote some. The report prints both figures, the figures of every RTL file, and the count of every cover point, and lists the unhit points in ``uncovered.txt`` beside the data. Instrumented simulation is slower, so the target gives each test 3,600 s of wall clock.
 
