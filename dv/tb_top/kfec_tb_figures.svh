@@ -66,14 +66,20 @@ class kfec_tb_figures extends kfec_tb_cover_tests;
 
   // THROUGHPUT
   // Back-to-back K = 6144 blocks at rate 1/3 and eight fixed iterations through one queue,
-  // timed from one completion-entry response to the next once the pipeline is full.
+  // timed from one completion-entry response to the next once the pipeline is full. With
+  // +logmap=1 every block is decoded in log-MAP mode with the reset table of LOGMAP0.
   task automatic test_fig_throughput();
     int unsigned blocks = plusarg_int("blocks", 6);
+    bit logmap = plusarg_int("logmap", 0) != 0;
+    int unsigned mode_flags = logmap ? LOGMAP_FLAG : 0;
+    string figure = logmap ? "throughput_logmap_cycles_per_block" : "throughput_cycles_per_block";
     longint unsigned intervals[$];
     longint unsigned worst = 0;
     longint unsigned sum = 0;
     kfec_tb_job jobs[$];
     if (blocks < 4) blocks = 4;
+    kfec_tb_log::info(
+        $sformatf("throughput of %0d blocks in %s mode", blocks, logmap ? "log-MAP" : "max-log"));
     env.setup(1, 4, 4);
     realistic_memory();
     env.poll_interval = 8;
@@ -92,7 +98,7 @@ class kfec_tb_figures extends kfec_tb_cover_tests;
           ),
           et_flags(
               ET_OFF
-          ),
+          ) | mode_flags,
           8
       );
       jobs.push_back(env.decode_job(d, LLR_CHANNEL, 31, 0.7));
@@ -123,10 +129,9 @@ class kfec_tb_figures extends kfec_tb_cover_tests;
     end
     kfec_tb_log::check(intervals.size() >= 2, "too few steady-state intervals");
     if (intervals.size() == 0) return;
-    $display(
-        "FIGURE throughput_cycles_per_block %0d target %0d budget %0d mean %0d intervals %0d first %0d",
-        worst, THROUGHPUT_TARGET, THROUGHPUT_BUDGET, sum / intervals.size(), intervals.size(),
-        env.axi.cqe_response_cycles[0] - jobs[0].submit_cycle);
+    $display("FIGURE %s %0d target %0d budget %0d mean %0d intervals %0d first %0d", figure, worst,
+             THROUGHPUT_TARGET, THROUGHPUT_BUDGET, sum / intervals.size(), intervals.size(),
+             env.axi.cqe_response_cycles[0] - jobs[0].submit_cycle);
     kfec_tb_log::check(worst <= THROUGHPUT_TARGET, $sformatf(
                        "throughput %0d cycles per block, target %0d", worst, THROUGHPUT_TARGET));
     kfec_tb_log::check(worst <= THROUGHPUT_BUDGET, $sformatf(
