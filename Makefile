@@ -276,7 +276,11 @@ gate-build:
 # cycles of every clock gate in the window. Each gate output is annotated with two
 # toggles per enabled cycle, and power_report.py fails unless OpenSTA carries exactly
 # that on every gated net and its clock pins. The busy run also gives the block
-# interval and the split of busy power by unit.
+# interval and the split of busy power by unit. A second busy run, busy_logmap, decodes
+# the same blocks in log-MAP mode with the reset table over the same window, and gets
+# the same checks, its own block interval and its own split. dv/power counts the busy
+# cycles of each engine by the mode it holds, and power_report.py fails unless each
+# busy run shows its own mode only.
 POWER_WORK ?= $(BUILD_DIR)/power
 POWER_CYCLES ?= 100000
 POWER_BUSY_START ?= 150000
@@ -304,10 +308,13 @@ power:
 	$(POWER_WORK)/sim/sim +test=power_idle +seed=301 +dump=$(POWER_WORK)/idle.saif \
 	  +dump_start=$(POWER_IDLE_START) +dump_cycles=$(POWER_CYCLES) +verilator+rand+reset+2 \
 	  +verilator+seed+301 > $(POWER_WORK)/power_idle_sim.log 2>&1
-	for run in busy idle; do \
+	$(POWER_WORK)/sim/sim +test=fig_throughput +logmap=1 +seed=301 +blocks=$(POWER_BUSY_BLOCKS) \
+	  +dump=$(POWER_WORK)/busy_logmap.saif +dump_start=$(POWER_BUSY_START) +dump_cycles=$(POWER_CYCLES) \
+	  +verilator+rand+reset+2 +verilator+seed+301 > $(POWER_WORK)/power_busy_logmap_sim.log 2>&1
+	for run in busy idle busy_logmap; do \
 	  grep -q '^activity of $(POWER_CYCLES) cycles' $(POWER_WORK)/power_$${run}_sim.log \
 	    || { echo "no $$run activity window, see $(POWER_WORK)/power_$${run}_sim.log"; exit 1; }; \
-	  grep -E '^(window|block interval)' $(POWER_WORK)/power_$${run}_sim.log; \
+	  grep -E '^(window|block interval)' $(POWER_WORK)/power_$${run}_sim.log | sed "s/^/$$run /"; \
 	  python3 dv/power/saif_flatten.py $(POWER_WORK)/$$run.saif tb_top/dut $(GATE_NETLIST) \
 	    $(POWER_WORK)/power_$${run}_sim.log $(POWER_WORK)/$${run}_pins.saif $(POWER_LIBS) || exit 1; \
 	  $(POWER_ENV) KFEC_POWER_LIBS="$(POWER_LIBS)" KFEC_ACTIVITY=$(POWER_WORK)/$${run}_pins.saif \
@@ -318,8 +325,11 @@ power:
 	@echo "make power on RTL commit $$(git rev-parse --short HEAD), netlist $(GATE_NETLIST)"
 	python3 syn/power_units.py $(GATE_NETLIST) $(POWER_WORK)/busy_instances.txt $(POWER_WORK)/power_busy.rpt \
 	  $(POWER_WORK)/power_busy_sim.log $(POWER_LIBS)
+	python3 syn/power_units.py --label=log-MAP $(GATE_NETLIST) $(POWER_WORK)/busy_logmap_instances.txt \
+	  $(POWER_WORK)/power_busy_logmap.rpt $(POWER_WORK)/power_busy_logmap_sim.log $(POWER_LIBS)
 	python3 syn/power_report.py $(POWER_WORK)/power_busy.rpt $(POWER_WORK)/power_idle.rpt \
-	  $(POWER_WORK)/power_busy_sim.log $(POWER_WORK)/power_idle_sim.log
+	  $(POWER_WORK)/power_busy_logmap.rpt $(POWER_WORK)/power_busy_sim.log $(POWER_WORK)/power_idle_sim.log \
+	  $(POWER_WORK)/power_busy_logmap_sim.log
 
 # Line and branch coverage of the RTL over every test, with the test plan's cover points.
 # The data and verdicts of make test COVERAGE=1 are taken when its whole run was made from

@@ -6,6 +6,7 @@ from pathlib import Path
 TARGET_RATIO = 0.05
 GATE_COUNTER = "u_power_gate_count"
 GATE_INSTANCE = "u_cell"  # the library cell inside kfec_clock_gate
+ENGINES = 2
 SCOPE = "tb_top.dut."
 TOLERANCE = 1e-3
 
@@ -100,30 +101,69 @@ def check_gates(name, text, period, cycles, counts):
           f"({enabled} enabled at some time)")
 
 
+# DECODING MODE
+# Busy cycles of each engine in the window by the mode its datapath held. A busy run must
+# show its own mode only, and log-MAP the reset table only.
+def check_mode(name, path, logmap):
+    text = read(path)
+    pattern = (r"^engine busy cycles (\S+) max-log (\d+) log-MAP reset table (\d+) "
+               r"log-MAP other table (\d+)$")
+    engines = re.findall(pattern, text, re.MULTILINE)
+    if len(engines) != ENGINES:
+        fail(f"{path} has busy-cycle counts of {len(engines)} decoder engines, expected {ENGINES}")
+    for engine, maxlog, reset_table, other_table in engines:
+        maxlog, reset_table, other_table = int(maxlog), int(reset_table), int(other_table)
+        if logmap:
+            wanted, unwanted = reset_table, maxlog + other_table
+        else:
+            wanted, unwanted = maxlog, reset_table + other_table
+        if wanted == 0 or unwanted != 0:
+            fail(f"{name}: engine {engine} was busy for {maxlog} cycles in max-log mode, {reset_table} in "
+                 f"log-MAP mode with the reset table and {other_table} with another table")
+    print(f"{name}: both engines busy in {'log-MAP mode with the reset table' if logmap else 'max-log mode'} "
+          f"only")
+
+
+def energy(log, period, power, interval):
+    if power <= 0:
+        fail(f"busy power of {log} is {power} W")
+    if interval is None:
+        fail(f"{log} has no steady-state block interval inside its window")
+    return int(interval.group(1)), float(interval.group(2)), int(interval.group(3))
+
+
 def main():
-    if len(sys.argv) != 5:
-        fail("usage: power_report.py <busy report> <idle report> <busy simulation log> <idle simulation log>")
-    busy_report, idle_report, busy_log, idle_log = (Path(argument) for argument in sys.argv[1:])
+    if len(sys.argv) != 7:
+        fail("usage: power_report.py <busy report> <idle report> <log-MAP busy report> <busy simulation log> "
+             "<idle simulation log> <log-MAP busy simulation log>")
+    busy_report, idle_report, logmap_report, busy_log, idle_log, logmap_log = (
+        Path(argument) for argument in sys.argv[1:])
     runs = {}
-    for run, report, log in (("busy", busy_report, busy_log), ("idle", idle_report, idle_log)):
+    for run, report, log in (("busy", busy_report, busy_log), ("idle", idle_report, idle_log),
+                             ("busy_logmap", logmap_report, logmap_log)):
         text, period, power = total_power(report)
         cycles, counts, interval = simulation(log)
         check_gates(report.name, text, period, cycles, counts)
         runs[run] = (period, power, interval)
+    check_mode(busy_log.name, busy_log, False)
+    check_mode(logmap_log.name, logmap_log, True)
 
     period, busy, interval = runs["busy"]
     idle = runs["idle"][1]
-    if busy <= 0:
-        fail(f"busy power is {busy} W")
-    if interval is None:
-        fail(f"{busy_log} has no steady-state block interval inside its window")
-    blocks, mean, worst = int(interval.group(1)), float(interval.group(2)), int(interval.group(3))
+    blocks, mean, worst = energy(busy_log, period, busy, interval)
+    logmap_period, logmap, logmap_interval = runs["busy_logmap"]
+    logmap_blocks, logmap_mean, logmap_worst = energy(logmap_log, logmap_period, logmap, logmap_interval)
     ratio = idle / busy
     print(f"busy power {busy * 1e3:.3f} mW")
     print(f"idle power {idle * 1e3:.3f} mW")
     print(f"block interval {mean:.1f} cycles, mean of {blocks} in the busy window (worst {worst})")
     print(f"energy per block {busy * mean * period * 1e6:.2f} uJ (busy power x mean block interval x "
           f"{period * 1e9:g} ns)")
+    print(f"log-MAP busy power {logmap * 1e3:.3f} mW")
+    print(f"log-MAP block interval {logmap_mean:.1f} cycles, mean of {logmap_blocks} in the log-MAP busy "
+          f"window (worst {logmap_worst})")
+    print(f"log-MAP energy per block {logmap * logmap_mean * logmap_period * 1e6:.2f} uJ (log-MAP busy power "
+          f"x its mean block interval x {logmap_period * 1e9:g} ns)")
     print(f"idle / busy {ratio * 100:.2f} %, target under {TARGET_RATIO * 100:.0f} %")
     if ratio >= TARGET_RATIO:
         fail("idle power target missed")

@@ -122,9 +122,14 @@ def attribute(names, drives, reads):
 
 
 def main():
-    if len(sys.argv) < 6:
-        fail("usage: power_units.py <netlist> <instance power> <power report> <simulation log> <liberty>...")
-    netlist, instances, report, log = (Path(argument) for argument in sys.argv[1:5])
+    arguments = sys.argv[1:]
+    label = "busy"
+    if arguments and arguments[0].startswith("--label="):
+        label = arguments.pop(0)[len("--label="):]
+    if len(arguments) < 5:
+        fail("usage: power_units.py [--label=<run>] <netlist> <instance power> <power report> <simulation log> "
+             "<liberty>...")
+    netlist, instances, report, log = (Path(argument) for argument in arguments[:4])
     for path in (netlist, instances, report, log):
         if not path.is_file():
             fail(f"{path} is missing")
@@ -143,7 +148,7 @@ def main():
         fail(f"no clock period in {report} or no block interval in {log}")
     block = float(interval.group(1)) * float(period.group(1)) * 1e-9
 
-    drives, reads = connections(netlist, output_pins(sys.argv[5:]))
+    drives, reads = connections(netlist, output_pins(arguments[4:]))
     if set(drives) != set(powers):
         fail(f"{len(set(powers) ^ set(drives))} instances differ between {instances} and {netlist}")
     units, (named, by_fanout, by_fanin) = attribute(powers, drives, reads)
@@ -161,7 +166,7 @@ def main():
     if abs(summed - total) > 1e-3 * total:
         fail(f"instance powers add up to {summed * 1e3:.3f} mW, the report's total is {total * 1e3:.3f} mW")
 
-    print(f"busy power by unit: {named} cells placed by name, {by_fanout} by the cells they feed, "
+    print(f"{label} power by unit: {named} cells placed by name, {by_fanout} by the cells they feed, "
           f"{by_fanin} by the cells that feed them, {len(powers) - len(units)} by neither")
     order = sorted((unit for unit in power if unit != REST), key=lambda unit: -power[unit])
     print(f"{'unit':<26} {'cells':>8} {'mW':>9} {'share':>7} {'uJ/block':>9}")
@@ -169,7 +174,7 @@ def main():
         print(f"{unit:<26} {cells[unit]:>8} {power[unit] * 1e3:>9.3f} {100 * power[unit] / summed:>6.1f}% "
               f"{power[unit] * block * 1e6:>9.3f}")
     print(f"{'total':<26} {len(powers):>8} {summed * 1e3:>9.3f} {'':>7} {summed * block * 1e6:>9.3f}")
-    print(f"busy power of the {MODULES_SHOWN} largest modules, generate copies added together")
+    print(f"{label} power of the {MODULES_SHOWN} largest modules, generate copies added together")
     for module, value in modules.most_common(MODULES_SHOWN):
         print(f"{value * 1e3:>9.3f} mW {100 * value / summed:>5.1f}% {module}")
 
