@@ -174,7 +174,7 @@ module kfec_siso
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .siso_bwd_clear_i     (siso_clear),
-      .siso_bwd_logmap_i    (logmap_q.correction),
+      .siso_bwd_logmap_i    (logmap_q),
       .lifo_bwd_pop_valid_i (lifo_bwd_pop_valid),
       .lifo_bwd_pop_entry_i (lifo_bwd_pop_entry),
       .lifo_bwd_pop_first_i (lifo_bwd_pop_first),

@@ -6,7 +6,7 @@ module kfec_siso_bwd
     input logic clk_i,
     input logic rst_ni,
     input logic siso_bwd_clear_i,
-    input kfec_logmap_table_t siso_bwd_logmap_i,  // all zero in max-log mode, held
+    input kfec_logmap_t siso_bwd_logmap_i,  // table all zero in max-log mode, held
     // popped pair, registered
     input logic lifo_bwd_pop_valid_i,
     input kfec_siso_entry_t lifo_bwd_pop_entry_i,

@@ -51,9 +51,8 @@ module kfec_siso_fwd
   // corrections would differ as well. The first-level compare through s1 is the same for
   // both states that s1 leads to, because the second step's branch metric cancels, so it
   // is made once, on the paths into the state with s2[2] = 0.
-  function automatic kfec_metric_vec_t alpha_pair_step(input kfec_metric_vec_t alpha,
-                                                       input kfec_branch_pair_t sums,
-                                                       input kfec_logmap_table_t logmap);
+  function automatic kfec_metric_vec_t alpha_pair_step(
+      input kfec_metric_vec_t alpha, input kfec_branch_pair_t sums, input kfec_logmap_t logmap);
     kfec_metric_vec_t                                          next;
     logic             [NUM_STATES-1:0][1:0][1:0][METRIC_W-1:0] cand;  // [s2][k2][k1]
     kfec_star_pick_t  [NUM_STATES-1:0]                         first;  // by s1
@@ -142,7 +141,7 @@ module kfec_siso_fwd
   end
 
   // FORWARD RECURSION
-  assign alpha_next = alpha_pair_step(alpha_q, path_sums_s2, siso_fwd_logmap_i.correction);
+  assign alpha_next = alpha_pair_step(alpha_q, path_sums_s2, siso_fwd_logmap_i);
   assign alpha_en   = siso_fwd_start_i || path_valid_s2;
 
   always_ff @(posedge clk_i) begin

@@ -63,7 +63,7 @@ module kfec_siso_llr
   // Alpha one step on. This is the first level of the forward unit's compare tree, formed
   // again here so that the LIFO holds one alpha vector per pair.
   function automatic kfec_metric_vec_t alpha_step(
-      input kfec_metric_vec_t alpha, input kfec_branch_t gamma, input kfec_logmap_table_t logmap);
+      input kfec_metric_vec_t alpha, input kfec_branch_t gamma, input kfec_logmap_t logmap);
     kfec_metric_vec_t next;
     for (int unsigned sn = 0; sn < NUM_STATES; sn++) begin
       logic [1:0][METRIC_W-1:0] cand;
@@ -103,7 +103,7 @@ module kfec_siso_llr
   // RELATIVE METRICS
   // The span bound of 384 makes each METRIC_W difference exact.
   assign alpha_even = {bwd_llr_alpha_i, METRIC_W'(0)};
-  assign alpha_odd  = alpha_step(alpha_even, bwd_llr_gamma_i, siso_llr_logmap_i.correction);
+  assign alpha_odd  = alpha_step(alpha_even, bwd_llr_gamma_i, siso_llr_logmap_i);
 
   always_ff @(posedge clk_i) begin
     if (bwd_llr_valid_i) begin
@@ -146,10 +146,10 @@ module kfec_siso_llr
           kfec_sum_star_t [1:0] level;
           for (int unsigned j = 0; j < 2; j++) begin
             level[j] = sum_star(path_sum_s5[p][u][4*i+2*j], path_sum_s5[p][u][4*i+2*j+1],
-                                siso_llr_logmap_i.correction);
+                                siso_llr_logmap_i);
           end
           tree_next[p][u][i] =
-              sum_star_value(sum_star_folded(level[0], level[1], siso_llr_logmap_i.correction));
+              sum_star_value(sum_star_folded(level[0], level[1], siso_llr_logmap_i));
         end
       end
     end
@@ -167,8 +167,8 @@ module kfec_siso_llr
     if (valid_s6) begin
       for (int unsigned p = 0; p < PAIR; p++) begin
         for (int unsigned u = 0; u < 2; u++) begin
-          q_s7[p][u] <= sum_star_value(
-              sum_star(tree_s6[p][u][0], tree_s6[p][u][1], siso_llr_logmap_i.correction));
+          q_s7[p][u] <=
+              sum_star_value(sum_star(tree_s6[p][u][0], tree_s6[p][u][1], siso_llr_logmap_i));
         end
       end
       lsa_s7 <= lsa_s6;

@@ -178,19 +178,27 @@ package kfec_turbo_pkg;
   // DISTANCE_W bits. The bits of a non-negative d are |d|. Those of a negative d, inverted,
   // are |d| - 1, so its index steps up by one when the S inverted bits below the index are
   // all one. Both lookups run beside the carry chain, and the sign only picks one.
+  // In max-log mode the difference and its sign are masked to zero before the lookup, so
+  // that the index logic holds still while the zeroed table gives a zero correction. The
+  // mask sits on this branch only and leaves the compare and select untouched.
   function automatic kfec_correction_t logmap_correction(
-      input logic negative, input logic [DISTANCE_W-1:0] low, input kfec_logmap_table_t logmap);
+      input logic negative, input logic [DISTANCE_W-1:0] low, input kfec_logmap_t logmap);
     kfec_correction_t                        from_positive;
     kfec_correction_t                        from_negative;
+    logic                                    quiet_negative;
+    logic             [      DISTANCE_W-1:0] quiet_low;
     logic             [      DISTANCE_W-1:0] inverted;
     logic             [LOGMAP_MAX_SHIFT-1:0] below;
     logic                                    carry;
-    inverted = ~low;
-    below = LOGMAP_MAX_SHIFT'((LOGMAP_MAX_SHIFT + 1)'(1) << logmap.shift) - LOGMAP_MAX_SHIFT'(1);
+    quiet_negative = negative && logmap.enable;
+    quiet_low = low & {DISTANCE_W{logmap.enable}};
+    inverted = ~quiet_low;
+    below = LOGMAP_MAX_SHIFT'((LOGMAP_MAX_SHIFT + 1)'(1) << logmap.correction.shift) -
+        LOGMAP_MAX_SHIFT'(1);
     carry = (inverted[LOGMAP_MAX_SHIFT-1:0] & below) == below;
-    from_positive = logmap.entry[logmap_index(low, logmap.shift, 1'b0)];
-    from_negative = logmap.entry[logmap_index(inverted, logmap.shift, carry)];
-    return negative ? from_negative : from_positive;
+    from_positive = logmap.correction.entry[logmap_index(quiet_low, logmap.correction.shift, 1'b0)];
+    from_negative = logmap.correction.entry[logmap_index(inverted, logmap.correction.shift, carry)];
+    return quiet_negative ? from_negative : from_positive;
   endfunction
 
   // Difference of two corrections, sign-extended by the caller
@@ -201,7 +209,7 @@ package kfec_turbo_pkg;
 
   // max* of two modulo metrics, compared by the sign of their difference
   function automatic kfec_star_pick_t metric_compare(
-      input logic [METRIC_W-1:0] a, input logic [METRIC_W-1:0] b, input kfec_logmap_table_t logmap);
+      input logic [METRIC_W-1:0] a, input logic [METRIC_W-1:0] b, input kfec_logmap_t logmap);
     kfec_star_pick_t                result;
     logic            [METRIC_W-1:0] forward;
     forward = a - b;
@@ -220,7 +228,7 @@ package kfec_turbo_pkg;
   endfunction
 
   function automatic kfec_metric_star_t metric_star(
-      input logic [METRIC_W-1:0] a, input logic [METRIC_W-1:0] b, input kfec_logmap_table_t logmap);
+      input logic [METRIC_W-1:0] a, input logic [METRIC_W-1:0] b, input kfec_logmap_t logmap);
     return metric_pick(a, b, metric_compare(a, b, logmap));
   endfunction
 
@@ -232,7 +240,7 @@ package kfec_turbo_pkg;
   // its sum, so the corrected inputs are formed beside it and only the selected one waits
   // for them.
   function automatic kfec_metric_star_t metric_star_folded(
-      input kfec_metric_star_t a, input kfec_metric_star_t b, input kfec_logmap_table_t logmap);
+      input kfec_metric_star_t a, input kfec_metric_star_t b, input kfec_logmap_t logmap);
     kfec_metric_star_t                result;
     logic              [METRIC_W-1:0] forward;
     forward = a.larger - b.larger +
@@ -246,7 +254,7 @@ package kfec_turbo_pkg;
   // max* of two exact output sums. The difference takes one more bit, so it is exact for
   // any two sums.
   function automatic kfec_sum_star_t sum_star(input logic [SUM_W-1:0] a, input logic [SUM_W-1:0] b,
-                                              input kfec_logmap_table_t logmap);
+                                              input kfec_logmap_t logmap);
     kfec_sum_star_t           result;
     logic           [SUM_W:0] forward;
     forward = {a[SUM_W-1], a} - {b[SUM_W-1], b};
@@ -260,7 +268,7 @@ package kfec_turbo_pkg;
   endfunction
 
   function automatic kfec_sum_star_t sum_star_folded(
-      input kfec_sum_star_t a, input kfec_sum_star_t b, input kfec_logmap_table_t logmap);
+      input kfec_sum_star_t a, input kfec_sum_star_t b, input kfec_logmap_t logmap);
     kfec_sum_star_t           result;
     logic           [SUM_W:0] forward;
     forward = {a.larger[SUM_W-1], a.larger} - {b.larger[SUM_W-1], b.larger} +
