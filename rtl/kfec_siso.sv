@@ -79,6 +79,9 @@ module kfec_siso
   logic                                         alpha_end_valid_q;
   kfec_nii_vec_t                                alpha_end_q;
   logic                                         siso_clear;
+  kfec_metric_vec_t                             end_beta_held;
+  kfec_nii_vec_t                                end_beta_nii;
+  kfec_metric_vec_t                             end_alpha_held;
 
   // DECODING MODE
   kfec_logmap_t                                 logmap_q;
@@ -228,16 +231,21 @@ module kfec_siso
     end
   end
 
+  // Beta changes on every pair but is stored once a window, so the compression sees zero
+  // in the other cycles to keep it from toggling.
+  assign end_beta_held = bwd_siso_end_valid ? bwd_siso_end_beta : '0;
+  assign end_beta_nii  = nii_compress(end_beta_held);
+
   always_ff @(posedge clk_i) begin
     if (bwd_siso_end_valid) begin
       nii_wr_addr_q <= {bwd_siso_end_window - NW_W'(1), ctrl_siso_code_i};
-      nii_wr_data_q <= nii_compress(bwd_siso_end_beta);
+      nii_wr_data_q <= end_beta_nii;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (bwd_siso_end_valid && (bwd_siso_end_window == '0)) begin
-      beta_start_q <= nii_compress(bwd_siso_end_beta);
+      beta_start_q <= end_beta_nii;
     end
   end
 
@@ -255,9 +263,12 @@ module kfec_siso
     end
   end
 
+  // Masked like the window-start beta, since alpha changes on every pair
+  assign end_alpha_held = alpha_capture_q ? fwd_siso_alpha : '0;
+
   always_ff @(posedge clk_i) begin
     if (alpha_capture_q) begin
-      alpha_end_q <= nii_compress(fwd_siso_alpha);
+      alpha_end_q <= nii_compress(end_alpha_held);
     end
   end
 
