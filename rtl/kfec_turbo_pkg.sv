@@ -178,28 +178,27 @@ package kfec_turbo_pkg;
   // DISTANCE_W bits. The bits of a non-negative d are |d|. Those of a negative d, inverted,
   // are |d| - 1, so its index steps up by one when the S inverted bits below the index are
   // all one. Both lookups run beside the carry chain, and the sign only picks one.
-  // In max-log mode the bits of the difference under the cap are masked to zero, so that
-  // the shift, carry and increment hold still while the zeroed table gives a zero
-  // correction. The sign and the bits above the cap arrive last and go unmasked, to keep
-  // the mask out of the recursion loop. They only switch between lookups of zero.
+  // In max-log mode the difference and its sign are masked to zero before the lookup, so
+  // that the index logic holds still while the zeroed table gives a zero correction. The
+  // mask sits on this branch only and leaves the compare and select untouched.
   function automatic kfec_correction_t logmap_correction(
       input logic negative, input logic [DISTANCE_W-1:0] low, input kfec_logmap_t logmap);
     kfec_correction_t                        from_positive;
     kfec_correction_t                        from_negative;
+    logic                                    quiet_negative;
     logic             [      DISTANCE_W-1:0] quiet_low;
     logic             [      DISTANCE_W-1:0] inverted;
     logic             [LOGMAP_MAX_SHIFT-1:0] below;
     logic                                    carry;
-    quiet_low = {
-      low[DISTANCE_W-1:LOGMAP_REACH_W], low[LOGMAP_REACH_W-1:0] & {LOGMAP_REACH_W{logmap.enable}}
-    };
+    quiet_negative = negative && logmap.enable;
+    quiet_low = low & {DISTANCE_W{logmap.enable}};
     inverted = ~quiet_low;
     below = LOGMAP_MAX_SHIFT'((LOGMAP_MAX_SHIFT + 1)'(1) << logmap.correction.shift) -
         LOGMAP_MAX_SHIFT'(1);
     carry = (inverted[LOGMAP_MAX_SHIFT-1:0] & below) == below;
     from_positive = logmap.correction.entry[logmap_index(quiet_low, logmap.correction.shift, 1'b0)];
     from_negative = logmap.correction.entry[logmap_index(inverted, logmap.correction.shift, carry)];
-    return negative ? from_negative : from_positive;
+    return quiet_negative ? from_negative : from_positive;
   endfunction
 
   // Difference of two corrections, sign-extended by the caller
