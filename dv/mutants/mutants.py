@@ -158,6 +158,8 @@ def shuffled(items, random_source, count):
 def draw():
     rows = read_table()
     drawn_units = {row["id"].rsplit("-", 1)[0] for row in rows}
+    # A line already in the table is not drawn again.
+    taken = {(row["file"], int(row["line"])) for row in rows}
     seed = SEED.read_text().strip().encode()
     stream = b"".join(hashlib.sha256(seed + index.to_bytes(4, "big")).digest()
                       for index in range(1 << 14))
@@ -175,8 +177,10 @@ def draw():
             control, other = [], []
             for path in unit_files(source):
                 unit_control, unit_other = candidate_lines(path)
-                control += [(path, number, text) for number, text in unit_control]
-                other += [(path, number, text) for number, text in unit_other]
+                control += [(path, number, text) for number, text in unit_control
+                            if (path, number) not in taken]
+                other += [(path, number, text) for number, text in unit_other
+                          if (path, number) not in taken]
             picked = shuffled(control, random_source.name, min(control_share, share))
             picked += shuffled(other, random_source.name, share - len(picked))
             for index, (path, number, text) in enumerate(picked, start=1):
