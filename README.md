@@ -29,11 +29,12 @@ Kupang-FEC is a forward-error-correction subsystem for the baseband of a battery
 - TB CRC with a run-time polynomial of up to 24 bits, code-block segmentation with filler and CRC24B.
 - Rate matching with sub-block interleavers, circular buffer, four redundancy versions and a row-column channel interleaver; the reverse on decode, with saturating HARQ combining and write-back, two values per cycle wherever the banks of the LLR buffer and the staging RAM allow.
 - Two lock-step radix-4 max-log-MAP engines, two trellis steps per cycle each, with windows of 32, next-iteration initialization, 10-bit modulo state metrics and 8-bit extrinsics scaled by 0.75; contention-free QPP banking in four banks; early termination by CRC or by unchanged decisions.
+- Log-MAP decoding per job (descriptor `flags[3]`), with a correction table of eight 3-bit entries and an index shift taken from one of four registers (`LOGMAP0` to `LOGMAP3`, chosen by `flags[5:4]`) and copied when the descriptor is read. The same engines compute both modes, and max-log mode stays bit-exact with release 1.0.
 - A 64-ACS tail-biting Viterbi decoder with three passes and a traceback depth of 42.
 - AXI4 manager with eight bursts in flight each way and byte realignment.
-- AMBA Q-channel with accept and deny, a register port that closes and drains before the decision, and QACTIVE taken from the port with no clock in between. Twelve clock gates (register bank, scheduler, statistics, descriptor fetch, both DMA engines, loader, turbo decoder, Viterbi decoder, decode output, transmit path, LLR buffer), and SRAM macros with their memory enable low in every cycle without an access.
+- AMBA Q-channel with accept and deny, a register port that closes and drains before the decision, and QACTIVE taken from the port with no clock in between. Twelve unit clock gates (register bank, scheduler, statistics, descriptor fetch, both DMA engines, loader, turbo decoder, Viterbi decoder, decode output, transmit path, LLR buffer), a clock gate per word of every flop array, and SRAM macros with their memory enable low in every cycle without an access.
 
-The VERSION register reads 1.0. Release 1.0 contains every feature of the requirements in RTL, with its testbenches, reference model, formal proofs and mutant table, and the scripts that take it through synthesis, unit layout, the gate-level check and the power estimate. Since then the two decoder engines have become radix-4, the decoder memories and the LLR input buffer have four banks, and the loader moves two values per cycle. These are built, tested and synthesized, but the layout of the radix-4 units is not finished, so the release line stays at 1.0 until it is. Several layout targets are missed. Those misses and every weakness we know of are listed in `doc/known_issues.rst`, which holds no data corruption and no hang.
+The VERSION register reads 1.1. Release 1.1 adds to release 1.0 the radix-4 engines with four-way banked decoder memories and a loader that moves two values per cycle, the log-MAP mode, the hard-decision copies in SRAM macros, word-gated flop arrays, and a power estimate whose gated clocks are checked against the simulation. Release 1.0 contained every feature of the requirements in RTL, with its testbenches, reference model, formal proofs and mutant table, and the scripts that take it through synthesis, unit layout, the gate-level check and the power estimate. Several targets are missed, among them the energy per block and part of the layout. Those misses and every weakness we know of are listed in `doc/known_issues.rst`, which holds no data corruption and no hang.
 
 ## Layout
 
@@ -60,7 +61,7 @@ The test command is `make test`. The other targets are:
 | `make synth TOP=<module> LISTS=<list>` | OpenROAD flow synthesis and timing at the slow and fast corners, as synthesized and with every fanout buffered, in `/tmp` |
 | `make pnr` | layout of each unit in `PNR_UNITS` from the same configuration and constraints, then the routed figures. The top is laid out unit by unit because it is far past the 40,000 cells up to which a whole layout is asked for, and most of its logic does not shrink with smaller K or E. The turbo decoder goes as its engine (`kfec_siso`) and its memories (`kfec_turbo_mem`) |
 | `make gate` | the flop, latch and clock-gate models of the netlist build against the library cells in Icarus, the synthesized netlist from unknown state in Icarus, and top-level tests on the netlist in Verilator |
-| `make power` | OpenSTA power at the typical corner with activity from simulation, busy and idle |
+| `make power` | OpenSTA power at the typical corner on the synthesized top, with activity from RTL simulation: busy in max-log and in log-MAP mode, and idle. Every clock-gate output gets two toggles per cycle with its latched enable high, and the run fails if any gated net is used at another rate. It prints busy power split by unit and the energy per K = 6,144 block |
 
 `.ci/run` installs what it needs and runs lint, elab, test, coverage, formal and the mutants, and prints each target's verdict. CI runs the suite once, instrumented, as `make test COVERAGE=1`, and `make coverage` takes that run's data and verdicts when they were made from the same sources and flags (otherwise it runs the suite itself). Tests start as soon as their testbench is built, longest first, and the two 2,000-block channel figures run as shards whose per-block results are merged into one figure by `dv/merge_shards.py`. The plain testbenches of the mutant table are built in the background while lint and elab run, and every mutant copy takes the objects its change leaves alone from ccache, which keeps its cache in the build folder. The tools are Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, eqy, Icarus Verilog 13, and the OpenROAD flow with the IHP SG13G2 kit.
 
