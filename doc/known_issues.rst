@@ -23,7 +23,7 @@ Weaknesses
 * In a combine job the LLR gather and the HARQ gather share the 64-bit read port, 4,611 beats at K = 6,144 and rate 1/3, so the walk starts about 4,650 cycles into the block and the block takes 20,074 cycles to load, against 17,752 for new data (``loader_time``, budget 24,000). The clear takes 1,536 cycles and the write-back 3,084.
 * The window LIFO of each engine (32 entries of 124 bits) sits in flops, under the 4,096 bits from which the RAM wrapper uses a macro, with a clock gate per entry. The hard-decision copies, which sat in 12,789 flops for the same reason, are in two 512 x 16 macros, and ``kfec_turbo_mem`` has 2,816 cells, 496 flops and 18 SRAM macros in 1.68 mm² after ``make synth TOP=kfec_turbo_mem LISTS=kfec_turbo_dec`` (103,134 cells, 12,789 flops and 16 macros in 3.15 mm² before), with setup slack +5.68 ns at the slow corner with every fanout buffered, on the NII output path as before.
 * Every natural-order read of the hard-decision copies reads both macros, and half of each read is dropped. The low bits of the three words of each copy from the split on are kept in 72 flops beside the RAM, and a reader must read its copy in natural order without gaps from where it starts, which ``kfec_turbo_mem_checker`` asserts and both readers do. ``tb_turbo_dec/hd_port_share`` always starts its reads at word 0, so a stream that starts past the split is exercised only at the top level (``dec_k40_1``), and in ``tb_top/dec_hd_port_share`` the CRC check waited only two cycles for output reads.
-* Each radix-4 engine has 76,000 cells and 1.07 mm² after synthesis, against 0.58 mm² and four 256x32 macros for a radix-2 engine.
+* Each radix-4 engine with its log-MAP datapath has 102,357 cells and 1.41 mm² after ``make synth TOP=kfec_siso LISTS=kfec_turbo_dec`` (76,207 cells and 1.07 mm² in max-log form), against 0.58 mm² and four 256x32 macros for a radix-2 engine.
 * The two-bank staging RAM maps to two 2048x64 macros where the single RAM used three 4096x16, about 22 % more macro area by the wrapper's footprint table, for the same number of bits.
 * The largest compare spread that a search in ``tb_siso/largest_spread`` reached is 381 in both modes, and the search is a heuristic, not a proof. A flat four-way compare, applied to a copy of the forward unit as a deliberate test bug, fails ten log-MAP tests of ``tb_siso`` but passes every max-log test and the tables of equal entries, because no test drives a flat compare past 512 there. In max-log mode the grouping therefore still rests on the argument of the architecture notes and on the checker's span assertion (at most 384 at every metric update). The exact bound from the tail vector is proved by ``tb_ref/ref_metric_bound``; the bound from every other start vector is the specification's argument.
 * Which table entry a correction takes is not a cover point, because the engines compute the index inside functions. The tables of the tests (zero, all-seven, random, every shift) make every entry reachable, but that each was taken is not measured.
