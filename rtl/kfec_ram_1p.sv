@@ -177,11 +177,23 @@ module kfec_ram_1p #(
 
       assign word_select = wr_offset == ADDR_W'(word & (GATE_WORDS - 1));
 
+`ifdef FORMAL
+      // The formal tools take no derived clock, so the proofs see each word gate as the
+      // write enable that it stands for.
+      always_ff @(posedge clk_i) begin
+        if (gate_enable[word>>GATE_LOG]) begin
+          for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index++) begin
+            if (word_select && wr_mask_i[bit_index]) word_q[bit_index] <= wr_data_i[bit_index];
+          end
+        end
+      end
+`else
       always_ff @(posedge gate_clk[word>>GATE_LOG]) begin
         for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index++) begin
           if (word_select && wr_mask_i[bit_index]) word_q[bit_index] <= wr_data_i[bit_index];
         end
       end
+`endif
 
       assign memory[word] = word_q;
     end
