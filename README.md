@@ -75,12 +75,16 @@ Each figure below was measured by the make target beside it, on the design as co
 | frame error rate, 2,000 K = 512 blocks, rate 1/3, at 1.25 dB (0.25 dB above the floating-point 1 % point) | 1 % | 0.05 % (1 block; 95 % interval 0.01 to 0.28 %), the same blocks as with the radix-2 engines | `make test TB=top TEST=fig_fer` |
 | mean full iterations with CRC early termination, 2,000 blocks at 2.00 dB | 2.5 | 1.816, no block passing its CRC with wrong data, the same as with the radix-2 engines | `make test TB=top TEST=fig_et` |
 | floating-point max-log-MAP 1 % frame error point, K = 512, R = 1/3, eight iterations | reference | 0.998 dB (95 % interval 0.988 to 1.008 dB) | `python3 dv/perf/float_turbo.py --seed 2024 threshold` |
-| turbo half-iteration at K = 6,144, drain included | 1,620 cycles | 1,567 cycles | `make test TB=turbo_dec TEST=throughput` |
+| floating-point log-MAP 1 % frame error point, K = 512, R = 1/3, eight iterations, exact max*, no extrinsic scaling | reference | 0.918 dB (95 % interval 0.907 to 0.932 dB) | `python3 dv/perf/float_turbo.py --seed 2024 --log-map threshold` |
+| log-MAP mode, frame error rate, the 2,000 blocks of the max-log figure with the reset table, at 1.168 dB (0.25 dB above the floating-point log-MAP 1 % point) | 1 % | 0.35 % (7 blocks) | `make test TB=top TEST=fig_fer_logmap` |
+| log-MAP mode, mean full iterations with CRC early termination, 2,000 blocks at 1.918 dB | 2.5 | 1.831, no block passing its CRC with wrong data | `make test TB=top TEST=fig_et_logmap` |
+| both modes on the same 2,000 blocks at 0.998 dB, the floating-point max-log 1 % point | reported | max-log 2.15 % (43 blocks), log-MAP 0.90 % (18 blocks); 25 blocks wrong in max-log mode only, none in log-MAP mode only | `make test TB=top TEST=fig_gain` |
+| turbo half-iteration at K = 6,144, drain included | 1,620 cycles in either mode | 1,567 cycles in max-log mode. The log-MAP mode does not change the pipeline, and a log-MAP copy of the test gave the same 1,567 cycles (not in `tests.txt`) | `make test TB=turbo_dec TEST=throughput` |
 | loader alone, K = 6,144, rate 1/3, first LLR read to last HARQ write response | 24,000 cycles each | new data 17,752 cycles, combine 20,074 cycles | `make test TB=top TEST=loader_time` |
 | line and branch coverage of the RTL, whole suite | 90 % each, every cover point hit | 99.9 % of lines (4,407 of 4,412), 99.7 % of branches (2,164 of 2,171), every cover point hit | `make coverage` |
 | mutants | 30 rows, each killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent with eqy, 1 waived | `make mutants` |
 | formal | every task proved or bounded at its stated depth | 8 full proofs, 5 bounded tasks (depths 12 to 40), 7 cover tasks reached | `make formal` |
-| units alone after synthesis, 15.6 ns clock, setup at the slow corner with every fanout buffered | no negative slack | `kfec_siso` +5.62 ns, `kfec_turbo_dec` +6.13 ns, `kfec_turbo_mem` +5.68 ns, `kfec_llr_buf` +6.04 ns, `kfec_rate_recovery` +2.51 ns | `make synth TOP=<unit> LISTS=<list>` |
+| units alone after synthesis, 15.6 ns clock, setup at the slow corner with every fanout buffered | no negative slack | `kfec_siso` +5.63 ns with its log-MAP datapath (102,357 cells; the worst path is an input-to-output path, the recursion loops have more), `kfec_turbo_mem` +5.68 ns, `kfec_turbo_dec` +6.13 ns, `kfec_llr_buf` +6.04 ns and `kfec_rate_recovery` +2.51 ns before the latest changes of those three | `make synth TOP=<unit> LISTS=<list>` |
 | whole top after synthesis, 15.6 ns clock | no negative slack at either corner | 485,431 cells with 77 SRAM macros, 13.88 mm². Setup +5.62 ns slow and +6.13 ns fast with every fanout buffered, before placement (-76.1 ns slow unbuffered). Hold -0.71 ns slow and -0.26 ns fast before clock-tree synthesis, on SRAM macro inputs | `make synth TOP=kfec_top LISTS=kfec_top` |
 | gate-level check of the synthesized top | decode and encode end to end, control outputs known after reset from X | on the netlist of the radix-4 design, the flop, latch and clock-gate models match the library cells (`tb_cells`) and every control output is known after reset from X in Icarus. The top-level tests on that netlist in Verilator were not run: their build of the 485,000-cell netlist was stopped to leave memory for other runs. Release 1.0's netlist passed `gate_jobs` (turbo and convolutional encode and decode at K = 40), `smoke`, `turbo_dec` and `cc_dec` | `make gate` |
 | layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | `kfec_irq`, `kfec_desc_fetch`, `kfec_power_ctrl`, `kfec_queue_sched`, `kfec_rx_output`, `kfec_csr`, `kfec_tx_path` and `kfec_dma_rd` pass. `kfec_viterbi` and `kfec_dma_wr` are a miss after two attempts, their routing unfinished. The radix-4 units (`kfec_siso`, `kfec_turbo_mem`, `kfec_llr_buf`, `kfec_rate_recovery`) have not finished a first attempt. Figures in `doc/known_issues.rst` | `make pnr` |
@@ -100,7 +104,8 @@ Unit layouts (`make pnr`), routed figures at the slow and fast corners:
 | `kfec_csr` | 11,580 | 177,238 um² | +2.76 / +4.87 ns | +0.23 / +0.19 ns | closed |
 | `kfec_tx_path` | 21,222 | 357,600 um² and 5 macros | +2.98 / +9.01 ns | +0.058 / +0.026 ns | closed |
 | `kfec_dma_rd` | 25,325 | 409,523 um² and 2 macros | +3.83 / +8.20 ns | +0.37 / +0.19 ns | closed |
-| `kfec_viterbi`, `kfec_dma_wr` | 24,453, 22,090 | | | | miss after two attempts, routing unfinished |
+| `kfec_dma_wr` | 22,103 | 358,402 um² and 2 macros | +2.50 / +4.79 ns | +0.107 / +0.066 ns | closed |
+| `kfec_viterbi` | 23,660 | 327,476 um² and 2 macros | +4.21 / +5.44 ns | -0.190 / -0.047 ns | miss after three attempts: routed with no violation, hold missed on ACS decision flops into the survivor SRAM |
 | `kfec_siso`, `kfec_turbo_mem`, `kfec_llr_buf`, `kfec_rate_recovery` | | | | | first attempt unfinished |
 
 Lint, elab, the six CI targets and the figures above were run on the committed RTL; later commits changed only documents. The layout figures come from commits whose RTL for those units is the same. The layout is not closed, see `doc/known_issues.rst`. The decoding figures are also checked bit for bit against the reference model in every block.
