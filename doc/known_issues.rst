@@ -10,7 +10,8 @@ Targets not met or not measured
 * The layout is not closed. ``make pnr`` lays the block out unit by unit, because the top has 485,000 cells and no size parameter would bring it under 40,000, and the turbo decoder, with 261,000 cells of its own, goes as its engine (``kfec_siso``) and its memories (``kfec_turbo_mem``). Every figure below comes from ``syn/config.mk`` and ``syn/constraint.sdc`` as committed, on RTL that is the same as at the current commit for each unit. KLayout DRC and LVS were not run.
 
   - Routed with no router DRC violation and no negative slack at either corner: ``kfec_irq`` (1,920 nets, setup +8.27 ns slow and +9.90 ns fast, hold +0.44 ns and +0.19 ns), ``kfec_desc_fetch`` (6,132 nets, setup +7.45 and +9.58 ns, hold +0.47 and +0.17 ns), ``kfec_power_ctrl`` (75 nets, setup +5.93 and +6.11 ns, hold +0.49 and +0.20 ns), ``kfec_queue_sched`` (10,745 nets, setup +2.64 and +5.07 ns, hold +0.30 and +0.19 ns), ``kfec_rx_output`` (5,555 nets, 5,359 cells in 74,708 um², setup +2.15 and +5.42 ns, hold +0.46 and +0.16 ns), ``kfec_csr`` (11,580 nets, 11,070 cells in 177,238 um², setup +2.76 and +4.87 ns, hold +0.23 and +0.19 ns), ``kfec_tx_path`` (21,222 nets, 20,910 cells in 357,600 um² and 5 SRAM macros, setup +2.98 and +9.01 ns, hold +0.058 and +0.026 ns) and ``kfec_dma_rd`` (25,325 nets, 25,028 cells in 409,523 um² and 2 SRAM macros, setup +3.83 and +8.20 ns, hold +0.37 and +0.19 ns).
-  - ``kfec_viterbi`` and ``kfec_dma_wr`` are a miss after two attempts. In each, global routing finished with positive slack (setup +4.06 and +2.25 ns, hold +0.20 ns each, at the worst corner). In ``kfec_dma_wr`` detailed routing reached zero violations, but the antenna repair and the reroute after it had not finished when the run was stopped, so no routed timing exists. ``kfec_viterbi`` still had 10,954 violations after its third detailed-routing pass. These runs shared eight cores with up to seven other layouts and the test runs, at two router threads each.
+  - ``kfec_dma_wr`` closed at its third attempt (22,103 nets, 21,604 cells in 358,402 um² and 2 SRAM macros, setup +2.50 ns slow and +4.79 ns fast, hold +0.107 and +0.066 ns), laid out alone beside one other layout at four router threads each.
+  - ``kfec_viterbi`` is a miss after its third attempt, which spread it over a larger core (``CORE_UTILIZATION`` 25 and ``PLACE_DENSITY`` 0.42 for this unit in ``syn/config.mk``) at four router threads. It routed with every net connected and no router DRC violation (23,660 nets, 23,646 cells in 327,476 um² and 2 SRAM macros) and meets setup (+4.21 ns slow, +5.44 ns fast), but misses hold by 0.190 ns at the slow corner and 0.047 ns at the fast corner, from the ACS decision flops straight into the survivor SRAM's data inputs. The flow's hold repair ran after clock-tree synthesis with a margin of 0.2 ns; the routed clock tree adds skew that it did not see. A hold buffer on those 64 data inputs, or a larger hold margin for this unit, is the likely fix, and neither was tried.
   - ``kfec_siso``, ``kfec_turbo_mem``, ``kfec_llr_buf`` and ``kfec_rate_recovery`` are the units of the radix-4 decoder and its loader. Their first layout attempt did not finish. The best figures so far: ``kfec_siso`` (48,989 cells after clock-tree synthesis, setup +3.45 ns and hold +0.20 ns), ``kfec_llr_buf`` (13,834 nets after global routing, setup +1.83 ns, hold +0.20 ns) and ``kfec_rate_recovery`` (29,329 cells after clock-tree synthesis, setup +0.20 ns, hold +0.20 ns), each at the worst corner. ``kfec_turbo_mem`` was stopped during floorplanning to leave the machine to the others, at 103,000 cells, before its hard-decision copies moved into SRAM macros. After synthesis alone, with every fanout buffered, their setup slack at the slow corner is +5.62, +5.68, +6.04 and +2.51 ns. The old ``kfec_turbo_dec`` and ``kfec_llr_buf`` figures of release 1.0 no longer apply.
 * ``make gate`` was run in part on the netlist of the radix-4 design. The cell models match the library (``tb_cells``) and the netlist leaves reset with every control output known from X in Icarus, but the top-level tests on the netlist in Verilator were not run, because their build of the 485,000-cell netlist was stopped to leave memory for other runs.
 * The power figures (``make power``) are taken on the synthesized netlist before layout, so they have no clock tree and no wire load. The activity comes from RTL simulation of the same commit, matched by name to 33,905 of the 486,666 named nets of the netlist, and OpenSTA propagates the activity of the others. The SAIF activity of the turbo decoder's gated clock net reads 3.99e6 toggles per second in the busy window, far below the 1.28e8 of the LLR buffer's clock beside it, so the flops behind that gate are probably counted at too low a rate, and the busy figure is then low. Busy power is 154.9 mW against 52.29 mW in release 1.0 with the same method, and idle power 1.046 mW (0.68 % of busy, target under 5 %).
