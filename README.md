@@ -81,16 +81,36 @@ Each figure below was measured by the make target beside it, on the design as co
 | both modes on the same 2,000 blocks at 0.998 dB, the floating-point max-log 1 % point | reported | max-log 2.15 % (43 blocks), log-MAP 0.90 % (18 blocks); 25 blocks wrong in max-log mode only, none in log-MAP mode only | `make test TB=top TEST=fig_gain` |
 | turbo half-iteration at K = 6,144, drain included | 1,620 cycles in either mode | 1,567 cycles in max-log mode. The log-MAP mode does not change the pipeline, and a log-MAP copy of the test gave the same 1,567 cycles (not in `tests.txt`) | `make test TB=turbo_dec TEST=throughput` |
 | loader alone, K = 6,144, rate 1/3, first LLR read to last HARQ write response | 24,000 cycles each | new data 17,752 cycles, combine 20,074 cycles | `make test TB=top TEST=loader_time` |
-| line and branch coverage of the RTL, whole suite | 90 % each, every cover point hit | 99.9 % of lines (4,407 of 4,412), 99.7 % of branches (2,164 of 2,171), every cover point hit | `make coverage` |
-| mutants | 30 rows, each killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent with eqy, 1 waived | `make mutants` |
+| line and branch coverage of the RTL, whole suite | 90 % each, every cover point hit | 99.9 % of lines (4,433 of 4,438), 99.7 % of branches (2,172 of 2,178), every cover point hit | `make coverage` |
+| mutants | 30 rows, each killed or proved equivalent, at most two waived, and four more rows for the log-MAP mode | 34 rows: 31 killed, 2 proved equivalent with eqy, 1 waived (`tx-03`); the four log-MAP rows are killed | `make mutants` |
 | formal | every task proved or bounded at its stated depth | 8 full proofs, 5 bounded tasks (depths 12 to 40), 7 cover tasks reached | `make formal` |
 | units alone after synthesis, 15.6 ns clock, setup at the slow corner with every fanout buffered | no negative slack | `kfec_siso` +5.63 ns with its log-MAP datapath (102,357 cells; the worst path is an input-to-output path, the recursion loops have more), `kfec_turbo_mem` +5.68 ns, `kfec_turbo_dec` +6.13 ns, `kfec_llr_buf` +6.04 ns and `kfec_rate_recovery` +2.51 ns before the latest changes of those three | `make synth TOP=<unit> LISTS=<list>` |
-| whole top after synthesis, 15.6 ns clock | no negative slack at either corner | 485,431 cells with 77 SRAM macros, 13.88 mm². Setup +5.62 ns slow and +6.13 ns fast with every fanout buffered, before placement (-76.1 ns slow unbuffered). Hold -0.71 ns slow and -0.26 ns fast before clock-tree synthesis, on SRAM macro inputs | `make synth TOP=kfec_top LISTS=kfec_top` |
+| whole top after synthesis, 15.6 ns clock | no negative slack at either corner | 441,046 cells with 79 SRAM macros and 31,917 flops, 13.03 mm². Setup +5.01 ns slow and +6.13 ns fast with every fanout buffered, before placement (-38.6 ns slow unbuffered). Hold -0.71 ns slow and -0.26 ns fast before clock-tree synthesis, on flop-to-SRAM-input paths | `make synth TOP=kfec_top LISTS=kfec_top` |
 | gate-level check of the synthesized top | decode and encode end to end, control outputs known after reset from X | on the netlist of the radix-4 design, the flop, latch and clock-gate models match the library cells (`tb_cells`) and every control output is known after reset from X in Icarus. The top-level tests on that netlist in Verilator were not run: their build of the 485,000-cell netlist was stopped to leave memory for other runs. Release 1.0's netlist passed `gate_jobs` (turbo and convolutional encode and decode at K = 40), `smoke`, `turbo_dec` and `cc_dec` | `make gate` |
 | layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | `kfec_irq`, `kfec_desc_fetch`, `kfec_power_ctrl`, `kfec_queue_sched`, `kfec_rx_output`, `kfec_csr`, `kfec_tx_path` and `kfec_dma_rd` pass. `kfec_viterbi` and `kfec_dma_wr` are a miss after two attempts, their routing unfinished. The radix-4 units (`kfec_siso`, `kfec_turbo_mem`, `kfec_llr_buf`, `kfec_rate_recovery`) have not finished a first attempt. Figures in `doc/known_issues.rst` | `make pnr` |
-| CI, `.ci/run` on a clean clone | 30 minutes on eight cores, under 90 minutes on two | 691 s on eight cores, 2,075 s on two | `.ci/run` |
-| idle power, one queue enabled and empty, typical corner, synthesized netlist | under 5 % of busy | idle 1.046 mW, busy 154.9 mW on back-to-back K = 6,144 decodes: 0.68 %, before layout (no clock tree or wire load) | `make power` |
-| energy of one K = 6,144 block, eight iterations (busy power times the block interval) | none specified | 60.6 uJ, against 40.7 uJ for the radix-2 engines of release 1.0 | `make power`, `fig_throughput` |
+| CI, `.ci/run` on a clean clone | 30 minutes on eight cores, under 90 minutes on two | 1,377 s on eight cores beside two layouts and the power simulations (lint 80 s, elab 21 s, test 637 s, coverage 11 s, formal 139 s, mutants 489 s); the two-core time was not measured again | `.ci/run` |
+| idle power, one queue enabled and empty, typical corner, synthesized netlist | under 5 % of busy | idle 1.037 mW, busy 328.4 mW on back-to-back K = 6,144 decodes in max-log mode: 0.32 %, before layout (no clock tree or wire load) | `make power` |
+| energy of one K = 6,144 block, eight fixed iterations (busy power times the block interval of the same simulation), max-log mode | no higher than release 1.0 by the same method (84.2 uJ) | 128.5 uJ (328.4 mW, 25,072.5 cycles): missed, see the split below and `doc/known_issues.rst` | `make power` |
+| the same in log-MAP mode with the reset table | reported | 221.9 uJ (567.4 mW, 25,072.5 cycles) | `make power` |
+
+Busy power by unit (`make power`), in mW, each design measured from its own commit with the same method: every clock-gate output annotated from the enabled cycles of the simulation, activity of the rest from RTL simulation of back-to-back K = 6,144 decodes at eight iterations and OpenSTA's propagation, typical corner, no clock tree or wire load.
+
+| unit | release 1.0 | radix-4, max-log engines | this release, max-log mode | this release, log-MAP mode |
+|---|---|---|---|---|
+| turbo decoder engines | 62.1 | 165.8 | 268.8 | 507.8 |
+| turbo memories | 13.0 | 63.8 | 17.4 | 17.4 |
+| LLR buffer | 9.8 | 14.6 | 14.6 | 14.6 |
+| loader | 10.9 | 14.5 | 14.7 | 14.7 |
+| unit clock gates | 2.3 | 8.5 | 3.0 | 3.0 |
+| turbo decoder control | 2.2 | 2.8 | 2.9 | 2.9 |
+| DMA read and write | 3.5 | 3.3 | 3.3 | 3.3 |
+| descriptor fetch | 2.3 | 1.6 | 1.6 | 1.6 |
+| rest | 2.2 | 2.0 | 2.0 | 2.0 |
+| busy power | 108.1 | 276.8 | 328.4 | 567.4 |
+| block interval, cycles | 49,922.5 | 25,072.5 | 25,072.5 | 25,072.5 |
+| energy per block | 84.2 uJ | 108.3 uJ | 128.5 uJ | 221.9 uJ |
+
+Release 1.0 is commit 30adf2c, and the radix-4 column is commit 44e95f3, the radix-4 decoder before its energy work and before the log-MAP mode. With the earlier method, which left the activity of the gated clocks to OpenSTA, those two read 52.3 mW and 154.9 mW. Inside this release's engines in max-log mode, the output unit takes 91.5 mW, the backward and forward units 72.2 and 69.8 mW, and the window LIFOs 29.7 mW.
 
 Unit layouts (`make pnr`), routed figures at the slow and fast corners:
 
