@@ -14,8 +14,8 @@ Targets not met or not measured
   - ``kfec_viterbi`` is a miss after its third attempt, which spread it over a larger core (``CORE_UTILIZATION`` 25 and ``PLACE_DENSITY`` 0.42 for this unit in ``syn/config.mk``) at four router threads. It routed with every net connected and no router DRC violation (23,660 nets, 23,646 cells in 327,476 um² and 2 SRAM macros) and meets setup (+4.21 ns slow, +5.44 ns fast), but misses hold by 0.190 ns at the slow corner and 0.047 ns at the fast corner, from the ACS decision flops straight into the survivor SRAM's data inputs. The flow's hold repair ran after clock-tree synthesis with a margin of 0.2 ns; the routed clock tree adds skew that it did not see. A hold buffer on those 64 data inputs, or a larger hold margin for this unit, is the likely fix, and neither was tried.
   - ``kfec_siso``, ``kfec_turbo_mem``, ``kfec_llr_buf`` and ``kfec_rate_recovery`` are the units of the radix-4 decoder and its loader. Their first layout attempt did not finish. The best figures so far: ``kfec_siso`` (48,989 cells after clock-tree synthesis, setup +3.45 ns and hold +0.20 ns), ``kfec_llr_buf`` (13,834 nets after global routing, setup +1.83 ns, hold +0.20 ns) and ``kfec_rate_recovery`` (29,329 cells after clock-tree synthesis, setup +0.20 ns, hold +0.20 ns), each at the worst corner. ``kfec_turbo_mem`` was stopped during floorplanning to leave the machine to the others, at 103,000 cells, before its hard-decision copies moved into SRAM macros. After synthesis alone, with every fanout buffered, their setup slack at the slow corner is +5.62, +5.68, +6.04 and +2.51 ns. The old ``kfec_turbo_dec`` and ``kfec_llr_buf`` figures of release 1.0 no longer apply.
 * ``make gate`` was run in part on the netlist of the radix-4 design. The cell models match the library (``tb_cells``) and the netlist leaves reset with every control output known from X in Icarus, but the top-level tests on the netlist in Verilator were not run, because their build of the 485,000-cell netlist was stopped to leave memory for other runs.
-* The power figures (``make power``) are taken on the synthesized netlist before layout, so they have no clock tree and no wire load. The activity comes from RTL simulation of the same commit, matched by name to 33,905 of the 486,666 named nets of the netlist, and OpenSTA propagates the activity of the others. The SAIF activity of the turbo decoder's gated clock net reads 3.99e6 toggles per second in the busy window, far below the 1.28e8 of the LLR buffer's clock beside it, so the flops behind that gate are probably counted at too low a rate, and the busy figure is then low. Busy power is 154.9 mW against 52.29 mW in release 1.0 with the same method, and idle power 1.046 mW (0.68 % of busy, target under 5 %).
-* The radix-4 decoder takes more energy per block than the radix-2 one. Busy power times the block interval of ``fig_throughput`` gives 60.6 uJ for a K = 6,144 block at eight iterations (154.9 mW, 25,084 cycles of 15.6 ns), against 40.7 uJ in release 1.0 (52.29 mW, 49,941 cycles). The radix-4 aim was to decode faster so that the terminal sleeps sooner, and no energy target is specified, but the figure does not support a lower energy per block. We have not split the busy power by unit.
+* The power figures (``make power``) are taken on the synthesized netlist before layout, so they have no clock tree and no wire load. Registers and named nets get their activity from RTL simulation of the same commit (34,677 nets matched by name), every clock-gate output gets two toggles per enabled cycle counted in that simulation, and OpenSTA propagates the activity of everything else. The combinational logic of the engines is therefore estimated, not simulated, and no gate-level activity was used to check that estimate. OpenSTA passes no activity through the SRAM macros, so their 1,081 read-data pins and the logic behind them count as idle, and every figure is low by an amount we have not measured. The split by unit places the 408,811 unnamed cells by the named cells they feed, which is a heuristic. The earlier method read the turbo decoder's gated clock at 3 % of the clock rate because OpenSTA allows one toggle per slew on the unbuffered gate output (306 ns on 25,695 clock pins), not because of the enable's toggle rate; the gated nets now get the ideal clock's slew, and ``make power`` fails if any of them or any of their clock pins is used at another rate.
+* The energy per block misses its budget after two attempts. A K = 6,144 block at eight fixed iterations takes 128.5 uJ in max-log mode (328.4 mW busy over 25,072.5 cycles), against 84.2 uJ for release 1.0 measured again from its own commit by the same method (108.1 mW over 49,922.5 cycles), and 221.9 uJ in log-MAP mode (``make power``). The first attempt moved the hard-decision copies into SRAM macros (turbo memories from 63.8 to 17.4 mW) and gave every flop array a clock gate per word (window LIFOs from 63.9 to 29.7 mW), but it came with the log-MAP datapath, whose lookup logic toggled in both modes, and measured 226.7 uJ. The second attempt isolates the lookup in max-log mode and keeps the NII compression still outside its store cycles, which took the engines from 520.1 to 268.8 mW. Measured before the log-MAP datapath, with the hard-decision macros only, the design took 88.9 uJ. The engines take 82 % of busy power in max-log mode: the output unit 91.5 mW, the backward and forward units 72.2 and 69.8 mW, against 45.4, 26.1 and 24.8 mW before the log-MAP datapath. The output unit's two eight-way trees per step, which are now ``max*`` trees with three-input sums, and the folded second-level compare are the next places to look; the per-unit split is in the README.
 * CI time is within its aims but was measured on this machine only. A full ``.ci/run`` on a clean clone, with an empty ``HOME``, took 691 s on eight quiet cores (``make lint`` 30 s, ``make elab`` 5 s, ``make test`` 353 s, ``make coverage`` 9 s, ``make formal`` 132 s, ``make mutants`` 156 s, the rest installing ccache), against an aim of 30 minutes. Restricted to two cores with ``taskset``, so that ``nproc`` gives 2, it took 2,075 s (lint 44 s, elab 7 s, test 1,190 s, coverage 9 s, formal 254 s, mutants 570 s), against a limit of 90 minutes. During the two-core run, layout jobs ran on the other six cores, which share memory bandwidth and caches with it. ``make coverage`` takes its data from the instrumented ``make test`` of the same run, so the suite runs once.
 
 Weaknesses
