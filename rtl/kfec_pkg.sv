@@ -214,10 +214,10 @@ package kfec_pkg;
 
   localparam int unsigned LOGMAP_TABLE_W = $bits(kfec_logmap_table_t);
 
-  // Reset value of every table register, for channel LLRs at four times the true LLR
-  localparam kfec_logmap_table_t LOGMAP_TABLE_RESET = '{
-      shift: LOGMAP_SHIFT_W'(1),
-      entry: {3'd0, 3'd0, 3'd0, 3'd0, 3'd1, 3'd1, 3'd2, 3'd3}
+  // Reset value of every table register, for channel LLRs at four times the true LLR. A
+  // concatenation rather than a named pattern, which Icarus does not take in a package.
+  localparam kfec_logmap_table_t LOGMAP_TABLE_RESET = {
+    LOGMAP_SHIFT_W'(1), {3'd0, 3'd0, 3'd0, 3'd0, 3'd1, 3'd1, 3'd2, 3'd3}
   };
 
   // Decoding mode of a turbo block. The table is not used in max-log mode.
