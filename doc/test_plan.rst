@@ -64,6 +64,12 @@ log-MAP early termination       the early-termination figure in log-MAP mode, at
                                 floating-point log-MAP 1 % point + 1 dB (1.918 dB)
 gain of log-MAP mode            the same 2,000 blocks in both modes at the floating-point    ``make test TB=top TEST=fig_gain``
                                 max-log 1 % point (0.998 dB); reported, no target
+busy, idle and energy per       OpenSTA on the synthesized top, typical corner; activity     ``make power``
+block                           from RTL simulation of fig_throughput (max-log, and
+                                log-MAP with +logmap=1) and of an idle queue over 100,000
+                                cycles; each gated clock from its counted enabled cycles,
+                                checked against OpenSTA's use; energy is busy power times
+                                the mean block interval of the same simulation
 loader time at K = 6,144        K = 6,144, E = 18,444, eight fixed iterations, alone in     ``make test TB=top TEST=loader_time``
                                 the block, memory latency 2 cycles without backpressure;
                                 from the first read of the LLR input to the response of
