@@ -128,4 +128,4 @@ Unit layouts (`make pnr`), routed figures at the slow and fast corners:
 | `kfec_viterbi` | 23,660 | 327,476 um² and 2 macros | +4.21 / +5.44 ns | -0.190 / -0.047 ns | miss after three attempts: routed with no violation, hold missed on ACS decision flops into the survivor SRAM |
 | `kfec_siso`, `kfec_turbo_mem`, `kfec_llr_buf`, `kfec_rate_recovery` | | | | | second attempt unfinished |
 
-Lint, elab, the six CI targets and the figures above were run on the committed RTL; later commits changed only documents. The layout figures come from commits whose RTL for those units is the same. The layout is not closed, see `doc/known_issues.rst`. The decoding figures are also checked bit for bit against the reference model in every block.
+The six CI targets ran on a clean clone of commit 728c178. After it the RTL changed only in the VERSION value and in the form of the table registers' reset value, and for those changes we ran lint, elab, `tb_plat` and `tb_top/reg_map` again. The power figures and the gate-level check come from the netlist of commit bd51889, which differs from the current design in the VERSION constant alone. The layout figures come from commits whose RTL for those units is the same as now. The layout is not closed, see `doc/known_issues.rst`. The decoding figures are also checked bit for bit against the reference model in every block.
