@@ -271,7 +271,7 @@ QACCEPTn is never low with a job in flight or an AXI transfer open             `
 the register port stays closed while QACCEPTn is low                           ``kfec_power_ctrl``               abc pdr             full proof                     ``a_port_closed_when_stopped``
 =============================================================================  ================================  ==================  =============================  ========================================
 
-Depths are in clock cycles, except for the queue scheduler. It gates its own clock, so its harness runs with ``multiclock on``, steps the clock as a signal and counts two steps per cycle. In its 20 cycles a job is dispatched, fetched, finished and completed, and a later job is retired behind a failed completion write, as its cover task shows. A tag is not yet reused within that depth. The DMA depth of 15 cycles reaches eight bursts in flight with a cycle to spare for a ninth. The error and client rows run as a separate task at 12 cycles, by which the first error record and the first done have been seen. The QPP and loader proofs carry helper assertions (the closed form of the QPP recursion, the loader's own write-back count) that make the properties inductive, and they are checked like the others.
+Depths are in clock cycles, except for the queue scheduler. It gates its own clock, so its harness runs with ``multiclock on``, steps the clock as a signal and counts two steps per cycle. In its 20 cycles a job is dispatched, fetched, finished and completed, and a later job is retired behind a failed completion write, as its cover task shows. A tag is not yet reused within that depth. In the DMA proofs the flop RAMs of the engines see each word gate as the write enable it stands for, through a branch of the RAM wrappers that only the proofs compile, because the formal tools take no derived clock. The gates themselves are tested in ``tb_wrappers`` and run in every simulation. The DMA depth of 15 cycles reaches eight bursts in flight with a cycle to spare for a ninth. The error and client rows run as a separate task at 12 cycles, by which the first error record and the first done have been seen. The QPP and loader proofs carry helper assertions (the closed form of the QPP recursion, the loader's own write-back count) that make the properties inductive, and they are checked like the others.
 
 The environment of each harness is:
 
