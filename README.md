@@ -67,7 +67,7 @@ The test command is `make test`. The other targets are:
 
 ## Measured results
 
-Each figure below was measured by the make target beside it, on the design as committed.
+Each figure below was measured by the make target beside it. The paragraph after the tables says on which commit.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -95,7 +95,7 @@ Each figure below was measured by the make target beside it, on the design as co
 
 Busy power by unit (`make power`), in mW, each design measured from its own commit with the same method: every clock-gate output annotated from the enabled cycles of the simulation, activity of the rest from RTL simulation of back-to-back K = 6,144 decodes at eight iterations and OpenSTA's propagation, typical corner, no clock tree or wire load.
 
-| unit | release 1.0 | radix-4, max-log engines | this release, max-log mode | this release, log-MAP mode |
+| unit | release 1.0 | radix-4, max-log engines | current design, max-log mode | current design, log-MAP mode |
 |---|---|---|---|---|
 | turbo decoder engines | 62.1 | 165.8 | 268.8 | 507.8 |
 | turbo memories | 13.0 | 63.8 | 17.4 | 17.4 |
@@ -110,7 +110,7 @@ Busy power by unit (`make power`), in mW, each design measured from its own comm
 | block interval, cycles | 49,922.5 | 25,072.5 | 25,072.5 | 25,072.5 |
 | energy per block | 84.2 uJ | 108.3 uJ | 128.5 uJ | 221.9 uJ |
 
-Release 1.0 is commit 30adf2c, and the radix-4 column is commit 44e95f3, the radix-4 decoder before its energy work and before the log-MAP mode. With the earlier method, which left the activity of the gated clocks to OpenSTA, those two read 52.3 mW and 154.9 mW. Inside this release's engines in max-log mode, the output unit takes 91.5 mW, the backward and forward units 72.2 and 69.8 mW, and the window LIFOs 29.7 mW.
+Release 1.0 is commit 30adf2c, and the radix-4 column is commit 44e95f3, the radix-4 decoder before its energy work and before the log-MAP mode. With the earlier method, which left the activity of the gated clocks to OpenSTA, those two read 52.3 mW and 154.9 mW. Inside the current engines in max-log mode, the output unit takes 91.5 mW, the backward and forward units 72.2 and 69.8 mW, and the window LIFOs 29.7 mW.
 
 Unit layouts (`make pnr`), routed figures at the slow and fast corners:
 
