@@ -12,7 +12,7 @@ Targets not met or not measured
   - Routed with no router DRC violation and no negative slack at either corner: ``kfec_irq`` (1,920 nets, setup +8.27 ns slow and +9.90 ns fast, hold +0.44 ns and +0.19 ns), ``kfec_desc_fetch`` (6,132 nets, setup +7.45 and +9.58 ns, hold +0.47 and +0.17 ns), ``kfec_power_ctrl`` (75 nets, setup +5.93 and +6.11 ns, hold +0.49 and +0.20 ns), ``kfec_queue_sched`` (10,745 nets, setup +2.64 and +5.07 ns, hold +0.30 and +0.19 ns), ``kfec_rx_output`` (5,555 nets, 5,359 cells in 74,708 um², setup +2.15 and +5.42 ns, hold +0.46 and +0.16 ns), ``kfec_csr`` (11,580 nets, 11,070 cells in 177,238 um², setup +2.76 and +4.87 ns, hold +0.23 and +0.19 ns), ``kfec_tx_path`` (21,222 nets, 20,910 cells in 357,600 um² and 5 SRAM macros, setup +2.98 and +9.01 ns, hold +0.058 and +0.026 ns) and ``kfec_dma_rd`` (25,325 nets, 25,028 cells in 409,523 um² and 2 SRAM macros, setup +3.83 and +8.20 ns, hold +0.37 and +0.19 ns).
   - ``kfec_dma_wr`` closed at its third attempt (22,103 nets, 21,604 cells in 358,402 um² and 2 SRAM macros, setup +2.50 ns slow and +4.79 ns fast, hold +0.107 and +0.066 ns), laid out alone beside one other layout at four router threads each.
   - ``kfec_viterbi`` is a miss after its third attempt, which spread it over a larger core (``CORE_UTILIZATION`` 25 and ``PLACE_DENSITY`` 0.42 for this unit in ``syn/config.mk``) at four router threads. It routed with every net connected and no router DRC violation (23,660 nets, 23,646 cells in 327,476 um² and 2 SRAM macros) and meets setup (+4.21 ns slow, +5.44 ns fast), but misses hold by 0.190 ns at the slow corner and 0.047 ns at the fast corner, from the ACS decision flops straight into the survivor SRAM's data inputs. The flow's hold repair ran after clock-tree synthesis with a margin of 0.2 ns; the routed clock tree adds skew that it did not see. A hold buffer on those 64 data inputs, or a larger hold margin for this unit, is the likely fix, and neither was tried.
-  - ``kfec_siso``, ``kfec_turbo_mem``, ``kfec_llr_buf`` and ``kfec_rate_recovery`` are the units of the radix-4 decoder and its loader. Their first attempt did not finish (best figures then: ``kfec_siso`` 48,989 cells after clock-tree synthesis with setup +3.45 ns, ``kfec_llr_buf`` 13,834 nets after global routing with setup +1.83 ns, ``kfec_rate_recovery`` 29,329 cells after clock-tree synthesis with setup +0.20 ns, each at the worst corner with hold +0.20 ns). The second attempt started on the final RTL of each unit, at most two layouts at a time with four router threads each. ``kfec_llr_buf`` closed (14,309 nets, 14,082 cells in 159,734 um² and 48 SRAM macros, setup +3.27 ns slow and +5.04 ns fast, hold +0.254 and +0.194 ns). ``kfec_turbo_mem``, now 2,816 cells and 18 SRAM macros, had reached zero violations in detailed routing and was in its antenna repair when these figures were taken. ``kfec_siso`` (102,357 cells with the log-MAP datapath) and ``kfec_rate_recovery`` had not started. After synthesis alone, with every fanout buffered, the slow-corner setup slack is +5.63 ns for ``kfec_siso`` and +5.68 ns for ``kfec_turbo_mem`` on the current RTL, and +2.51 ns for ``kfec_rate_recovery`` before its ports became packed structs.
+  - ``kfec_siso``, ``kfec_turbo_mem``, ``kfec_llr_buf`` and ``kfec_rate_recovery`` are the units of the radix-4 decoder and its loader. Their first attempt did not finish (best figures then: ``kfec_siso`` 48,989 cells after clock-tree synthesis with setup +3.45 ns, ``kfec_llr_buf`` 13,834 nets after global routing with setup +1.83 ns, ``kfec_rate_recovery`` 29,329 cells after clock-tree synthesis with setup +0.20 ns, each at the worst corner with hold +0.20 ns). The second attempt started on the final RTL of each unit, at most two layouts at a time with four router threads each. ``kfec_llr_buf`` closed (14,309 nets, 14,082 cells in 159,734 um² and 48 SRAM macros, setup +3.27 ns slow and +5.04 ns fast, hold +0.254 and +0.194 ns). ``kfec_turbo_mem``, now 2,816 cells and 18 SRAM macros, routed every net with no router DRC violation after its antenna repair, but the flow's final report stopped on a failed connectivity check of ``VSS`` (PSM-0069): fill cells in rows that the power grid does not reach between the macros. No routed timing was reported, so this second attempt is a miss. A floorplan that places the macros in fewer columns, or a core sized to the macros with straps over every row, is the likely fix. ``kfec_siso`` (102,357 cells with the log-MAP datapath) and ``kfec_rate_recovery`` had not started. After synthesis alone, with every fanout buffered, the slow-corner setup slack is +5.63 ns for ``kfec_siso`` and +5.68 ns for ``kfec_turbo_mem`` on the current RTL, and +2.51 ns for ``kfec_rate_recovery`` before its ports became packed structs.
 * ``make gate`` on the netlist of the current design passed ``tb_cells`` and the four top-level tests on the netlist in Verilator, but its ``tb_gate`` check from unknown state failed in that run, because Icarus does not read the named assignment pattern in which ``kfec_pkg`` then gave the table registers' reset value. The value is now a concatenation, and ``tb_gate`` passed when run again by hand with the same commands on the same netlist, not by a second whole ``make gate``. That netlist was synthesized while the VERSION register read 1.1, which was set back to 1.0 afterwards. The RTL has changed since only in that value, in the form of the table reset value and in a branch of the RAM wrappers that only the formal proofs compile, so the netlist differs from the current design in the VERSION constant alone.
 * The power figures (``make power``) are taken on the synthesized netlist before layout, so they have no clock tree and no wire load. Registers and named nets get their activity from RTL simulation of the same commit (34,677 nets matched by name), every clock-gate output gets two toggles per enabled cycle counted in that simulation, and OpenSTA propagates the activity of everything else. The combinational logic of the engines is therefore estimated, not simulated, and no gate-level activity was used to check that estimate. OpenSTA passes no activity through the SRAM macros, so their 1,081 read-data pins and the logic behind them count as idle, and every figure is low by an amount we have not measured. The split by unit places the 408,811 unnamed cells by the named cells they feed, which is a heuristic. The earlier method read the turbo decoder's gated clock at 3 % of the clock rate because OpenSTA allows one toggle per slew on the unbuffered gate output (306 ns on 25,695 clock pins), not because of the enable's toggle rate; the gated nets now get the ideal clock's slew, and ``make power`` fails if any of them or any of their clock pins is used at another rate.
 * The energy per block misses its budget after two attempts. A K = 6,144 block at eight fixed iterations takes 128.5 uJ in max-log mode (328.4 mW busy over 25,072.5 cycles), against 84.2 uJ for release 1.0 measured again from its own commit by the same method (108.1 mW over 49,922.5 cycles), and 221.9 uJ in log-MAP mode (``make power``). The first attempt moved the hard-decision copies into SRAM macros (turbo memories from 63.8 to 17.4 mW) and gave every flop array a clock gate per word (window LIFOs from 63.9 to 29.7 mW), but it came with the log-MAP datapath, whose lookup logic toggled in both modes, and measured 226.7 uJ. The second attempt isolates the lookup in max-log mode and keeps the NII compression still outside its store cycles, which took the engines from 520.1 to 268.8 mW. Measured before the log-MAP datapath, with the hard-decision macros only, the design took 88.9 uJ. The engines take 82 % of busy power in max-log mode: the output unit 91.5 mW, the backward and forward units 72.2 and 69.8 mW, against 45.4, 26.1 and 24.8 mW before the log-MAP datapath. The output unit's two eight-way trees per step, which are now ``max*`` trees with three-input sums, and the folded second-level compare are the next places to look; the per-unit split is in the README.
