@@ -87,7 +87,7 @@ Each figure below was measured by the make target beside it. The paragraph after
 | units alone after synthesis, 15.6 ns clock, setup at the slow corner with every fanout buffered | no negative slack | `kfec_siso` +5.63 ns with its log-MAP datapath (102,357 cells; the worst path is an input-to-output path, the recursion loops have more), `kfec_turbo_mem` +5.68 ns, `kfec_turbo_dec` +6.13 ns, `kfec_llr_buf` +6.04 ns and `kfec_rate_recovery` +2.51 ns before the latest changes of those three | `make synth TOP=<unit> LISTS=<list>` |
 | whole top after synthesis, 15.6 ns clock | no negative slack at either corner | 441,046 cells with 79 SRAM macros and 31,917 flops, 13.03 mm². Setup +5.01 ns slow and +6.13 ns fast with every fanout buffered, before placement (-38.6 ns slow unbuffered). Hold -0.71 ns slow and -0.26 ns fast before clock-tree synthesis, on flop-to-SRAM-input paths | `make synth TOP=kfec_top LISTS=kfec_top` |
 | gate-level check of the synthesized top | decode and encode end to end, control outputs known after reset from X | on the netlist of the current design (441,046 cells): the flop, latch and clock-gate models match the library cells (`tb_cells`), every control output is known after reset from X in Icarus (`tb_gate`), and `gate_jobs`, `smoke`, `turbo_dec` and `cc_dec` of `tb_top` pass on the netlist in Verilator. The Verilator build took 592 s with the layouts paused. `tb_gate` failed in that run on the package's table reset value, written as a named pattern that Icarus does not read, and passed when run again after it was rewritten as a concatenation. The netlist reads VERSION 1.1, the RTL 1.0 | `make gate` |
-| layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | `kfec_irq`, `kfec_desc_fetch`, `kfec_power_ctrl`, `kfec_queue_sched`, `kfec_rx_output`, `kfec_csr`, `kfec_tx_path`, `kfec_dma_rd`, `kfec_dma_wr` and `kfec_llr_buf` pass. `kfec_viterbi` routes clean but misses hold by 0.19 ns, a miss after three attempts. Of the radix-4 units, the second attempt of `kfec_turbo_mem` routed with no violation but failed the final power-grid connectivity check, a miss and those of `kfec_siso` and `kfec_rate_recovery` had not started when these figures were taken. Figures in `doc/known_issues.rst` | `make pnr` |
+| layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | `kfec_irq`, `kfec_desc_fetch`, `kfec_power_ctrl`, `kfec_queue_sched`, `kfec_rx_output`, `kfec_csr`, `kfec_tx_path`, `kfec_dma_rd`, `kfec_dma_wr` and `kfec_llr_buf` pass. `kfec_viterbi` routes clean but misses hold by 0.19 ns, a miss after three attempts. Of the radix-4 units, the second attempt of `kfec_turbo_mem` routed with no violation but failed the final power-grid connectivity check, which makes it a miss. The second attempts of `kfec_siso` and `kfec_rate_recovery` have not started. Figures in `doc/known_issues.rst` | `make pnr` |
 | CI, `.ci/run` on a clean clone | 30 minutes on eight cores, under 90 minutes on two | 1,377 s on eight cores beside two layouts and the power simulations (lint 80 s, elab 21 s, test 637 s, coverage 11 s, formal 139 s, mutants 489 s); the two-core time was not measured again | `.ci/run` |
 | idle power, one queue enabled and empty, typical corner, synthesized netlist | under 5 % of busy | idle 1.037 mW, busy 328.4 mW on back-to-back K = 6,144 decodes in max-log mode: 0.32 %, before layout (no clock tree or wire load) | `make power` |
 | energy of one K = 6,144 block, eight fixed iterations (busy power times the block interval of the same simulation), max-log mode | no higher than release 1.0 by the same method (84.2 uJ) | 128.5 uJ (328.4 mW, 25,072.5 cycles): missed, see the split below and `doc/known_issues.rst` | `make power` |
