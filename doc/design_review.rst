@@ -17,11 +17,11 @@ First review
    * - Descriptor check bounds only the totals: C = 2, K+ = 40, A = 8, L_tb = 0, F = 24 adds up, but block 0 must hold 24 filler and 24 CRC bits in 40, so the payload count underflows and block 1 writes 8 bits before the output buffer
      - high
      - the check also asks A >= 1, C- <= C, C > 1 only when A + L_tb > 6,144, and a first block larger than F + L_cb
-     - ``tb_dma/desc_directed``, ``tb_ref/ref_validation``, ``tb_top/desc_errors``
+     - ``tb_dma/desc_directed``, ``tb_ref/ref_validation``, ``tb_top/desc_errors_1``, ``tb_top/desc_errors_2``
    * - Ring registers rewritable while aborted jobs still owe completions: the CQ moves to a 16-entry ring and three late completions land 3 KB past it
      - high
      - queue states IDLE, ENABLED, DRAINING, ERROR; ring registers change only in IDLE and otherwise answer SLVERR
-     - ``tb_plat/ring_rewrite``, ``tb_top/dr2``
+     - ``tb_plat/ring_rewrite``, ``tb_top/ring_rewrite_draining``
    * - A HARQ read overtakes the previous job's write-back: new data then combine on one HARQ buffer, back to back, and the combine reads stale data
      - high
      - a HARQ gather waits until every earlier HARQ write-back has its write response
@@ -33,7 +33,7 @@ First review
    * - CRC early termination with a zero-length or short CRC passes wrong blocks (1.2 % false passes with an 8-bit CRC)
      - high
      - CRC early termination only with a 24-bit CRC, otherwise DESC_ERROR
-     - ``tb_dma/desc_directed``, ``tb_ref/ref_validation``, ``tb_top/desc_errors``
+     - ``tb_dma/desc_directed``, ``tb_ref/ref_validation``, ``tb_top/desc_errors_1``, ``tb_top/desc_errors_2``
    * - Convolutional K restricted to multiples of 8: a 43-bit block is refused
      - medium
      - any K from 16 to 512; the buffer is banked at ceil(K/2) and the TB gather and CRC take a partial last byte
@@ -73,7 +73,7 @@ Second review
    * - Ring pointers, phase and undispatched descriptors undefined after an abort and a ring change
      - medium
      - undispatched descriptors stay queued through an abort and run after the next enable; a ring write in IDLE clears both rings' indices and sets the phase to 1
-     - ``tb_plat/ring_rewrite``, ``tb_plat/abort``, ``tb_top/dr2``
+     - ``tb_plat/ring_rewrite``, ``tb_plat/abort``, ``tb_top/ring_rewrite_draining``
    * - QACTIVE cannot wake the block once the system has stopped its clock
      - medium
      - ``qactive_o`` takes the register port's valids with no clock in between, and the access completes once the clock runs again and the channel has left STOPPED
@@ -125,7 +125,7 @@ The plan for the energy work on the radix-4 decoder and for the log-MAP correcti
    * - One global table bound at descriptor read cannot be controlled by software: a queued log-MAP job that is not yet dispatched is read after software rewrites the table for another job, and silently decodes with the wrong table
      - medium
      - four table registers ``LOGMAP0`` to ``LOGMAP3`` selected by ``flags[5:4]``; the table is copied in the cycle in which the descriptor's first beat is accepted, and the interface specification states which writes that copy sees
-     - ``tb_top/logmap_dr14`` (a table write swept cycle by cycle over a descriptor read), ``tb_top/logmap_tables``, ``tb_dma`` (tables rewritten at random under traffic), the copy assertion of ``kfec_desc_fetch_checker``
+     - ``tb_top/logmap_table_write_sweep`` (a table write swept cycle by cycle over a descriptor read), ``tb_top/logmap_tables``, ``tb_dma`` (tables rewritten at random under traffic), the copy assertion of ``kfec_desc_fetch_checker``
    * - Gated-clock activity was taken from the enable's toggle rate: the decoder's enable stays high for a whole block while its gate passes every edge, and its clock net read about 3 % of the clock rate
      - medium
      - every clock-gate output is annotated with two toggles per cycle in which its latched enable is high, counted in the same simulation, and given the ideal clock's slew; ``make power`` fails when any gated net or one of its clock pins is used at another rate. The low reading came from OpenSTA's cap of one toggle per slew on the unbuffered gate output (306 ns slew on 25,695 clock pins), which the slew setting removes, not from the enable's rate

@@ -104,7 +104,7 @@ test                                       what it checks
 ``tb_top/logmap_reg_reset``                reset values of the four registers, bits 31:26, partial strobes, reset after writes
 ``tb_top/logmap_tail``                     the widest tail vector with ``Lsa`` at its limit, in both modes
 ``tb_top/logmap_abort``, ``logmap_reset``  an abort or a reset while a log-MAP block iterates, then further jobs
-``tb_top/logmap_dr14``                     a table write swept cycle by cycle over a descriptor read, checked against the copy-cycle rule of the interface specification, then writes during busy descriptor reads
+``tb_top/logmap_table_write_sweep``        a table write swept cycle by cycle over a descriptor read, checked against the copy-cycle rule of the interface specification, then writes during busy descriptor reads
 =========================================  ===============================================================================
 
 Loader and LLR buffer

@@ -573,7 +573,7 @@ class kfec_tb_logmap_tests extends kfec_tb_hd_tests;
 
   // One job alone in the block, its table register written at a swept delay after its
   // doorbell. The copy cycle is exact here, so the rule decides the table.
-  task automatic dr14_quiet_point(int unsigned table_index, int unsigned delay,
+  task automatic table_write_quiet_point(int unsigned table_index, int unsigned delay,
                                   bit [31:0] old_table, bit [31:0] new_table, output bit took_new,
                                   output int copy_to_bvalid);
     kfec_ref_job new_model;
@@ -618,7 +618,7 @@ class kfec_tb_logmap_tests extends kfec_tb_hd_tests;
   // Jobs in one queue behind traffic on the others, each with its own table register written
   // once around its descriptor read. A write seen by the copy-cycle bound must reach the job
   // and one after the job's first LLR read must not. Between the two either table is allowed.
-  task automatic dr14_busy_round(ref int unsigned required_new, ref int unsigned required_old,
+  task automatic table_write_busy_round(ref int unsigned required_new, ref int unsigned required_old,
                                  ref int unsigned either);
     kfec_tb_job jobs[NUM_LOGMAP_TABLES];
     kfec_ref_job new_models[NUM_LOGMAP_TABLES];
@@ -715,7 +715,7 @@ class kfec_tb_logmap_tests extends kfec_tb_hd_tests;
                       ));
   endtask
 
-  task automatic test_logmap_dr14();
+  task automatic test_logmap_table_write_sweep();
     int unsigned table_index = rng.range(0, 3);
     bit [31:0] old_table = 32'(LOGMAP_TABLE_RESET);
     bit [31:0] new_table = table_value(0, '{7, 6, 5, 4, 3, 2, 1, 0});
@@ -743,12 +743,12 @@ class kfec_tb_logmap_tests extends kfec_tb_hd_tests;
     join_none
 
     // The first point finds how far the copy cycle lies from a write issued at once.
-    dr14_quiet_point(table_index, 0, old_table, new_table, taken, copy_to_bvalid);
+    table_write_quiet_point(table_index, 0, old_table, new_table, taken, copy_to_bvalid);
     first_delay = (copy_to_bvalid < 0) ? -copy_to_bvalid : 0;
     for (int offset = -6; offset <= 6; offset++) begin
       int delay = int'(first_delay) + offset;
       if (delay < 0) continue;
-      dr14_quiet_point(table_index, delay, old_table, new_table, taken, copy_to_bvalid);
+      table_write_quiet_point(table_index, delay, old_table, new_table, taken, copy_to_bvalid);
       if (taken) took_new++;
       else took_old++;
       table_text = {
@@ -771,7 +771,7 @@ class kfec_tb_logmap_tests extends kfec_tb_hd_tests;
     // BUSY ROUNDS
     stress(1, 0);
     env.start_service();
-    repeat (long_run ? 8 : 4) dr14_busy_round(required_new, required_old, either);
+    repeat (long_run ? 8 : 4) table_write_busy_round(required_new, required_old, either);
     kfec_tb_log::info($sformatf(
                       "busy rounds: %0d writes before the copy bound, %0d after the first LLR read, %0d between",
                       required_new,
@@ -797,7 +797,7 @@ class kfec_tb_logmap_tests extends kfec_tb_hd_tests;
       "logmap_tail": test_logmap_tail();
       "logmap_abort": test_logmap_abort();
       "logmap_reset": test_logmap_reset();
-      "logmap_dr14": test_logmap_dr14();
+      "logmap_table_write_sweep": test_logmap_table_write_sweep();
       default: super.run(name);
     endcase
   endtask

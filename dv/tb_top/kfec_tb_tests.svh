@@ -999,7 +999,7 @@ class kfec_tb_tests;
   endtask
 
   // Ring registers are refused while aborted jobs still owe completions.
-  task automatic test_dr2();
+  task automatic test_ring_rewrite_draining();
     kfec_tb_queue sq;
     int unsigned state;
     int unsigned in_flight;
@@ -1467,7 +1467,7 @@ class kfec_tb_tests;
       "bus_err_cqe": test_bus_err_cqe();
       "abort": test_abort();
       "tx_abort_cc": test_tx_abort_cc();
-      "dr2": test_dr2();
+      "ring_rewrite_draining": test_ring_rewrite_draining();
       "coalesce": test_coalesce();
       "reset_traffic": test_reset_traffic();
       "random": test_random();

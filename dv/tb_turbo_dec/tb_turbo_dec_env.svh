@@ -921,6 +921,8 @@ class tb_env;
     int unsigned count = (blocks_plusarg > 0) ? blocks_plusarg : 3;
     longint unsigned longest = 0;
     tb_block list[$];
+
+    if ($test$plusargs("logmap")) stimulus.logmap = logmap_table(0);
     for (int n = 0; n < int'(count); n++) begin
       tb_block blk = stimulus.make(6144, 0, CRC_SEL_NONE, ET_OFF, 8, 1'b0, 1.0, "throughput");
       blk.model.keep_trace = 1'b0;
@@ -940,8 +942,9 @@ class tb_env;
       longint unsigned cycles = list[n].out_cycle - list[n].accept_cycle;
       real per_half = real'(cycles) / 16.0;
       kfec_tb_log::info($sformatf(
-                        "block %0d: %0d cycles from record acceptance to output valid, %.1f per half-iteration",
+                        "block %0d (%s): %0d cycles from record acceptance to output valid, %.1f per half-iteration",
                         n,
+                        list[n].logmap.enable ? "log-MAP" : "max-log",
                         cycles,
                         per_half
                         ));
