@@ -273,6 +273,28 @@ module kfec_ram_1p #(
     end
 
     // MACRO TILES
+    // A module name cannot be a parameter, so the instance shared by all shapes is a define.
+    `define KFEC_RAM_1P_MACRO(macro_module) \
+      macro_module u_macro ( \
+          .A_CLK(clk_i), \
+          .A_MEN(macro_enable[INDEX]), \
+          .A_WEN(we_i), \
+          .A_REN(rd_access), \
+          .A_ADDR(row), \
+          .A_DIN(wr_data_padded[LSB+:MACRO_WIDTH]), \
+          .A_DLY(1'b1), \
+          .A_DOUT(tile_rd_data[d][LSB+:MACRO_WIDTH]), \
+          .A_BM(wr_mask_padded[LSB+:MACRO_WIDTH]), \
+          .A_BIST_CLK(1'b0), \
+          .A_BIST_EN(1'b0), \
+          .A_BIST_MEN(1'b0), \
+          .A_BIST_WEN(1'b0), \
+          .A_BIST_REN(1'b0), \
+          .A_BIST_ADDR('0), \
+          .A_BIST_DIN('0), \
+          .A_BIST_BM('0) \
+      );
+
     for (genvar d = 0; d < TILES_DEEP; d++) begin : g_deep
       assign tile_enable[d] = en_i && (tile == TILE_SEL_W'(d));
 
@@ -284,281 +306,49 @@ module kfec_ram_1p #(
 
         case (SHAPE)
           SHAPE_64X64: begin : g_64x64
-            RM_IHPSG13_1P_64x64_c2_bm_bist u_macro (
-                .A_CLK(clk_i),
-                .A_MEN(macro_enable[INDEX]),
-                .A_WEN(we_i),
-                .A_REN(rd_access),
-                .A_ADDR(row),
-                .A_DIN(wr_data_padded[LSB+:MACRO_WIDTH]),
-                .A_DLY(1'b1),
-                .A_DOUT(tile_rd_data[d][LSB+:MACRO_WIDTH]),
-                .A_BM(wr_mask_padded[LSB+:MACRO_WIDTH]),
-                .A_BIST_CLK(1'b0),
-                .A_BIST_EN(1'b0),
-                .A_BIST_MEN(1'b0),
-                .A_BIST_WEN(1'b0),
-                .A_BIST_REN(1'b0),
-                .A_BIST_ADDR('0),
-                .A_BIST_DIN('0),
-                .A_BIST_BM('0)
-            );
+            `KFEC_RAM_1P_MACRO(RM_IHPSG13_1P_64x64_c2_bm_bist)
           end
           SHAPE_256X32: begin : g_256x32
-            RM_IHPSG13_1P_256x32_c2_bm_bist u_macro (
-                .A_CLK(clk_i),
-                .A_MEN(macro_enable[INDEX]),
-                .A_WEN(we_i),
-                .A_REN(rd_access),
-                .A_ADDR(row),
-                .A_DIN(wr_data_padded[LSB+:MACRO_WIDTH]),
-                .A_DLY(1'b1),
-                .A_DOUT(tile_rd_data[d][LSB+:MACRO_WIDTH]),
-                .A_BM(wr_mask_padded[LSB+:MACRO_WIDTH]),
-                .A_BIST_CLK(1'b0),
-                .A_BIST_EN(1'b0),
-                .A_BIST_MEN(1'b0),
-                .A_BIST_WEN(1'b0),
-                .A_BIST_REN(1'b0),
-                .A_BIST_ADDR('0),
-                .A_BIST_DIN('0),
-                .A_BIST_BM('0)
-            );
+            `KFEC_RAM_1P_MACRO(RM_IHPSG13_1P_256x32_c2_bm_bist)
           end
           SHAPE_256X48: begin : g_256x48
-            RM_IHPSG13_1P_256x48_c2_bm_bist u_macro (
-                .A_CLK(clk_i),
-                .A_MEN(macro_enable[INDEX]),
-                .A_WEN(we_i),
-                .A_REN(rd_access),
-                .A_ADDR(row),
-                .A_DIN(wr_data_padded[LSB+:MACRO_WIDTH]),
-                .A_DLY(1'b1),
-                .A_DOUT(tile_rd_data[d][LSB+:MACRO_WIDTH]),
-                .A_BM(wr_mask_padded[LSB+:MACRO_WIDTH]),
-                .A_BIST_CLK(1'b0),
-                .A_BIST_EN(1'b0),
-                .A_BIST_MEN(1'b0),
-                .A_BIST_WEN(1'b0),
-                .A_BIST_REN(1'b0),
-                .A_BIST_ADDR('0),
-                .A_BIST_DIN('0),
-                .A_BIST_BM('0)
-            );
+            `KFEC_RAM_1P_MACRO(RM_IHPSG13_1P_256x48_c2_bm_bist)
           end
           SHAPE_256X64: begin : g_256x64
-            RM_IHPSG13_1P_256x64_c2_bm_bist u_macro (
-                .A_CLK(clk_i),
-                .A_MEN(macro_enable[INDEX]),
-                .A_WEN(we_i),
-                .A_REN(rd_access),
-                .A_ADDR(row),
-                .A_DIN(wr_data_padded[LSB+:MACRO_WIDTH]),
-                .A_DLY(1'b1),
-                .A_DOUT(tile_rd_data[d][LSB+:MACRO_WIDTH]),
-                .A_BM(wr_mask_padded[LSB+:MACRO_WIDTH]),
-                .A_BIST_CLK(1'b0),
-                .A_BIST_EN(1'b0),
-                .A_BIST_MEN(1'b0),
-                .A_BIST_WEN(1'b0),
-                .A_BIST_REN(1'b0),
-                .A_BIST_ADDR('0),
-                .A_BIST_DIN('0),
-                .A_BIST_BM('0)
-            );
+            `KFEC_RAM_1P_MACRO(RM_IHPSG13_1P_256x64_c2_bm_bist)
           end
           SHAPE_512X16: begin : g_512x16
-            RM_IHPSG13_1P_512x16_c2_bm_bist u_macro (
-                .A_CLK(clk_i),
-                .A_MEN(macro_enable[INDEX]),
-                .A_WEN(we_i),
-                .A_REN(rd_access),
-                .A_ADDR(row),
-                .A_DIN(wr_data_padded[LSB+:MACRO_WIDTH]),
-                .A_DLY(1'b1),
-                .A_DOUT(tile_rd_data[d][LSB+:MACRO_WIDTH]),
-                .A_BM(wr_mask_padded[LSB+:MACRO_WIDTH]),
-                .A_BIST_CLK(1'b0),
-                .A_BIST_EN(1'b0),
-                .A_BIST_MEN(1'b0),
-                .A_BIST_WEN(1'b0),
-                .A_BIST_REN(1'b0),
-                .A_BIST_ADDR('0),
-                .A_BIST_DIN('0),
-                .A_BIST_BM('0)
-            );
+            `KFEC_RAM_1P_MACRO(RM_IHPSG13_1P_512x16_c2_bm_bist)
           end
           SHAPE_512X32: begin : g_512x32
-            RM_IHPSG13_1P_512x32_c2_bm_bist u_macro (
-                .A_CLK(clk_i),
-                .A_MEN(macro_enable[INDEX]),
-                .A_WEN(we_i),
-                .A_REN(rd_access),
-                .A_ADDR(row),
-                .A_DIN(wr_data_padded[LSB+:MACRO_WIDTH]),
-                .A_DLY(1'b1),
-                .A_DOUT(tile_rd_data[d][LSB+:MACRO_WIDTH]),
-                .A_BM(wr_mask_padded[LSB+:MACRO_WIDTH]),
-                .A_BIST_CLK(1'b0),
-                .A_BIST_EN(1'b0),
-                .A_BIST_MEN(1'b0),
-                .A_BIST_WEN(1'b0),
-                .A_BIST_REN(1'b0),
-                .A_BIST_ADDR('0),
-                .A_BIST_DIN('0),
-                .A_BIST_BM('0)
-            );
+            `KFEC_RAM_1P_MACRO(RM_IHPSG13_1P_512x32_c2_bm_bist)
           end
           SHAPE_512X64: begin : g_512x64
-            RM_IHPSG13_1P_512x64_c2_bm_bist u_macro (
-                .A_CLK(clk_i),
-                .A_MEN(macro_enable[INDEX]),
-                .A_WEN(we_i),
-                .A_REN(rd_access),
-                .A_ADDR(row),
-                .A_DIN(wr_data_padded[LSB+:MACRO_WIDTH]),
-                .A_DLY(1'b1),
-                .A_DOUT(tile_rd_data[d][LSB+:MACRO_WIDTH]),
-                .A_BM(wr_mask_padded[LSB+:MACRO_WIDTH]),
-                .A_BIST_CLK(1'b0),
-                .A_BIST_EN(1'b0),
-                .A_BIST_MEN(1'b0),
-                .A_BIST_WEN(1'b0),
-                .A_BIST_REN(1'b0),
-                .A_BIST_ADDR('0),
-                .A_BIST_DIN('0),
-                .A_BIST_BM('0)
-            );
+            `KFEC_RAM_1P_MACRO(RM_IHPSG13_1P_512x64_c2_bm_bist)
           end
           SHAPE_1024X16: begin : g_1024x16
-            RM_IHPSG13_1P_1024x16_c2_bm_bist u_macro (
-                .A_CLK(clk_i),
-                .A_MEN(macro_enable[INDEX]),
-                .A_WEN(we_i),
-                .A_REN(rd_access),
-                .A_ADDR(row),
-                .A_DIN(wr_data_padded[LSB+:MACRO_WIDTH]),
-                .A_DLY(1'b1),
-                .A_DOUT(tile_rd_data[d][LSB+:MACRO_WIDTH]),
-                .A_BM(wr_mask_padded[LSB+:MACRO_WIDTH]),
-                .A_BIST_CLK(1'b0),
-                .A_BIST_EN(1'b0),
-                .A_BIST_MEN(1'b0),
-                .A_BIST_WEN(1'b0),
-                .A_BIST_REN(1'b0),
-                .A_BIST_ADDR('0),
-                .A_BIST_DIN('0),
-                .A_BIST_BM('0)
-            );
+            `KFEC_RAM_1P_MACRO(RM_IHPSG13_1P_1024x16_c2_bm_bist)
           end
           SHAPE_1024X32: begin : g_1024x32
-            RM_IHPSG13_1P_1024x32_c2_bm_bist u_macro (
-                .A_CLK(clk_i),
-                .A_MEN(macro_enable[INDEX]),
-                .A_WEN(we_i),
-                .A_REN(rd_access),
-                .A_ADDR(row),
-                .A_DIN(wr_data_padded[LSB+:MACRO_WIDTH]),
-                .A_DLY(1'b1),
-                .A_DOUT(tile_rd_data[d][LSB+:MACRO_WIDTH]),
-                .A_BM(wr_mask_padded[LSB+:MACRO_WIDTH]),
-                .A_BIST_CLK(1'b0),
-                .A_BIST_EN(1'b0),
-                .A_BIST_MEN(1'b0),
-                .A_BIST_WEN(1'b0),
-                .A_BIST_REN(1'b0),
-                .A_BIST_ADDR('0),
-                .A_BIST_DIN('0),
-                .A_BIST_BM('0)
-            );
+            `KFEC_RAM_1P_MACRO(RM_IHPSG13_1P_1024x32_c2_bm_bist)
           end
           SHAPE_1024X64: begin : g_1024x64
-            RM_IHPSG13_1P_1024x64_c2_bm_bist u_macro (
-                .A_CLK(clk_i),
-                .A_MEN(macro_enable[INDEX]),
-                .A_WEN(we_i),
-                .A_REN(rd_access),
-                .A_ADDR(row),
-                .A_DIN(wr_data_padded[LSB+:MACRO_WIDTH]),
-                .A_DLY(1'b1),
-                .A_DOUT(tile_rd_data[d][LSB+:MACRO_WIDTH]),
-                .A_BM(wr_mask_padded[LSB+:MACRO_WIDTH]),
-                .A_BIST_CLK(1'b0),
-                .A_BIST_EN(1'b0),
-                .A_BIST_MEN(1'b0),
-                .A_BIST_WEN(1'b0),
-                .A_BIST_REN(1'b0),
-                .A_BIST_ADDR('0),
-                .A_BIST_DIN('0),
-                .A_BIST_BM('0)
-            );
+            `KFEC_RAM_1P_MACRO(RM_IHPSG13_1P_1024x64_c2_bm_bist)
           end
           SHAPE_2048X64: begin : g_2048x64
-            RM_IHPSG13_1P_2048x64_c2_bm_bist u_macro (
-                .A_CLK(clk_i),
-                .A_MEN(macro_enable[INDEX]),
-                .A_WEN(we_i),
-                .A_REN(rd_access),
-                .A_ADDR(row),
-                .A_DIN(wr_data_padded[LSB+:MACRO_WIDTH]),
-                .A_DLY(1'b1),
-                .A_DOUT(tile_rd_data[d][LSB+:MACRO_WIDTH]),
-                .A_BM(wr_mask_padded[LSB+:MACRO_WIDTH]),
-                .A_BIST_CLK(1'b0),
-                .A_BIST_EN(1'b0),
-                .A_BIST_MEN(1'b0),
-                .A_BIST_WEN(1'b0),
-                .A_BIST_REN(1'b0),
-                .A_BIST_ADDR('0),
-                .A_BIST_DIN('0),
-                .A_BIST_BM('0)
-            );
+            `KFEC_RAM_1P_MACRO(RM_IHPSG13_1P_2048x64_c2_bm_bist)
           end
           SHAPE_4096X8: begin : g_4096x8
-            RM_IHPSG13_1P_4096x8_c3_bm_bist u_macro (
-                .A_CLK(clk_i),
-                .A_MEN(macro_enable[INDEX]),
-                .A_WEN(we_i),
-                .A_REN(rd_access),
-                .A_ADDR(row),
-                .A_DIN(wr_data_padded[LSB+:MACRO_WIDTH]),
-                .A_DLY(1'b1),
-                .A_DOUT(tile_rd_data[d][LSB+:MACRO_WIDTH]),
-                .A_BM(wr_mask_padded[LSB+:MACRO_WIDTH]),
-                .A_BIST_CLK(1'b0),
-                .A_BIST_EN(1'b0),
-                .A_BIST_MEN(1'b0),
-                .A_BIST_WEN(1'b0),
-                .A_BIST_REN(1'b0),
-                .A_BIST_ADDR('0),
-                .A_BIST_DIN('0),
-                .A_BIST_BM('0)
-            );
+            `KFEC_RAM_1P_MACRO(RM_IHPSG13_1P_4096x8_c3_bm_bist)
           end
           SHAPE_4096X16: begin : g_4096x16
-            RM_IHPSG13_1P_4096x16_c3_bm_bist u_macro (
-                .A_CLK(clk_i),
-                .A_MEN(macro_enable[INDEX]),
-                .A_WEN(we_i),
-                .A_REN(rd_access),
-                .A_ADDR(row),
-                .A_DIN(wr_data_padded[LSB+:MACRO_WIDTH]),
-                .A_DLY(1'b1),
-                .A_DOUT(tile_rd_data[d][LSB+:MACRO_WIDTH]),
-                .A_BM(wr_mask_padded[LSB+:MACRO_WIDTH]),
-                .A_BIST_CLK(1'b0),
-                .A_BIST_EN(1'b0),
-                .A_BIST_MEN(1'b0),
-                .A_BIST_WEN(1'b0),
-                .A_BIST_REN(1'b0),
-                .A_BIST_ADDR('0),
-                .A_BIST_DIN('0),
-                .A_BIST_BM('0)
-            );
+            `KFEC_RAM_1P_MACRO(RM_IHPSG13_1P_4096x16_c3_bm_bist)
           end
         endcase
       end
     end
+
+    `undef KFEC_RAM_1P_MACRO
 
   end
 

@@ -215,6 +215,45 @@ module kfec_ram_2p #(
     assign rd_data_o = rd_data;
 
     // MACRO TILES
+    // A module name cannot be a parameter, so the instance shared by all shapes is a define.
+    `define KFEC_RAM_2P_MACRO(macro_module) \
+      macro_module u_macro ( \
+          .A_CLK(clk_i), \
+          .A_MEN(macro_wr_enable[INDEX]), \
+          .A_WEN(1'b1), \
+          .A_REN(1'b0), \
+          .A_ADDR(wr_row), \
+          .A_DIN(wr_data_padded[LSB+:MACRO_WIDTH]), \
+          .A_DLY(1'b1), \
+          .A_DOUT(), \
+          .A_BM(wr_mask_padded[LSB+:MACRO_WIDTH]), \
+          .A_BIST_CLK(1'b0), \
+          .A_BIST_EN(1'b0), \
+          .A_BIST_MEN(1'b0), \
+          .A_BIST_WEN(1'b0), \
+          .A_BIST_REN(1'b0), \
+          .A_BIST_ADDR('0), \
+          .A_BIST_DIN('0), \
+          .A_BIST_BM('0), \
+          .B_CLK(clk_i), \
+          .B_MEN(macro_rd_enable[INDEX]), \
+          .B_WEN(1'b0), \
+          .B_REN(1'b1), \
+          .B_ADDR(rd_row), \
+          .B_DIN('0), \
+          .B_DLY(1'b1), \
+          .B_DOUT(tile_rd_data[d][LSB+:MACRO_WIDTH]), \
+          .B_BM('0), \
+          .B_BIST_CLK(1'b0), \
+          .B_BIST_EN(1'b0), \
+          .B_BIST_MEN(1'b0), \
+          .B_BIST_WEN(1'b0), \
+          .B_BIST_REN(1'b0), \
+          .B_BIST_ADDR('0), \
+          .B_BIST_DIN('0), \
+          .B_BIST_BM('0) \
+      );
+
     for (genvar d = 0; d < TILES_DEEP; d++) begin : g_deep
       assign tile_rd_enable[d] = rd_en_i && (rd_tile == TILE_SEL_W'(d));
       assign tile_wr_enable[d] = wr_en_i && (wr_tile == TILE_SEL_W'(d));
@@ -228,274 +267,31 @@ module kfec_ram_2p #(
 
         case (SHAPE)
           SHAPE_256X16: begin : g_256x16
-            RM_IHPSG13_2P_256x16_c2_bm_bist u_macro (
-                .A_CLK(clk_i),
-                .A_MEN(macro_wr_enable[INDEX]),
-                .A_WEN(1'b1),
-                .A_REN(1'b0),
-                .A_ADDR(wr_row),
-                .A_DIN(wr_data_padded[LSB+:MACRO_WIDTH]),
-                .A_DLY(1'b1),
-                .A_DOUT(),
-                .A_BM(wr_mask_padded[LSB+:MACRO_WIDTH]),
-                .A_BIST_CLK(1'b0),
-                .A_BIST_EN(1'b0),
-                .A_BIST_MEN(1'b0),
-                .A_BIST_WEN(1'b0),
-                .A_BIST_REN(1'b0),
-                .A_BIST_ADDR('0),
-                .A_BIST_DIN('0),
-                .A_BIST_BM('0),
-                .B_CLK(clk_i),
-                .B_MEN(macro_rd_enable[INDEX]),
-                .B_WEN(1'b0),
-                .B_REN(1'b1),
-                .B_ADDR(rd_row),
-                .B_DIN('0),
-                .B_DLY(1'b1),
-                .B_DOUT(tile_rd_data[d][LSB+:MACRO_WIDTH]),
-                .B_BM('0),
-                .B_BIST_CLK(1'b0),
-                .B_BIST_EN(1'b0),
-                .B_BIST_MEN(1'b0),
-                .B_BIST_WEN(1'b0),
-                .B_BIST_REN(1'b0),
-                .B_BIST_ADDR('0),
-                .B_BIST_DIN('0),
-                .B_BIST_BM('0)
-            );
+            `KFEC_RAM_2P_MACRO(RM_IHPSG13_2P_256x16_c2_bm_bist)
           end
           SHAPE_256X32: begin : g_256x32
-            RM_IHPSG13_2P_256x32_c2_bm_bist u_macro (
-                .A_CLK(clk_i),
-                .A_MEN(macro_wr_enable[INDEX]),
-                .A_WEN(1'b1),
-                .A_REN(1'b0),
-                .A_ADDR(wr_row),
-                .A_DIN(wr_data_padded[LSB+:MACRO_WIDTH]),
-                .A_DLY(1'b1),
-                .A_DOUT(),
-                .A_BM(wr_mask_padded[LSB+:MACRO_WIDTH]),
-                .A_BIST_CLK(1'b0),
-                .A_BIST_EN(1'b0),
-                .A_BIST_MEN(1'b0),
-                .A_BIST_WEN(1'b0),
-                .A_BIST_REN(1'b0),
-                .A_BIST_ADDR('0),
-                .A_BIST_DIN('0),
-                .A_BIST_BM('0),
-                .B_CLK(clk_i),
-                .B_MEN(macro_rd_enable[INDEX]),
-                .B_WEN(1'b0),
-                .B_REN(1'b1),
-                .B_ADDR(rd_row),
-                .B_DIN('0),
-                .B_DLY(1'b1),
-                .B_DOUT(tile_rd_data[d][LSB+:MACRO_WIDTH]),
-                .B_BM('0),
-                .B_BIST_CLK(1'b0),
-                .B_BIST_EN(1'b0),
-                .B_BIST_MEN(1'b0),
-                .B_BIST_WEN(1'b0),
-                .B_BIST_REN(1'b0),
-                .B_BIST_ADDR('0),
-                .B_BIST_DIN('0),
-                .B_BIST_BM('0)
-            );
+            `KFEC_RAM_2P_MACRO(RM_IHPSG13_2P_256x32_c2_bm_bist)
           end
           SHAPE_512X8: begin : g_512x8
-            RM_IHPSG13_2P_512x8_c2_bm_bist u_macro (
-                .A_CLK(clk_i),
-                .A_MEN(macro_wr_enable[INDEX]),
-                .A_WEN(1'b1),
-                .A_REN(1'b0),
-                .A_ADDR(wr_row),
-                .A_DIN(wr_data_padded[LSB+:MACRO_WIDTH]),
-                .A_DLY(1'b1),
-                .A_DOUT(),
-                .A_BM(wr_mask_padded[LSB+:MACRO_WIDTH]),
-                .A_BIST_CLK(1'b0),
-                .A_BIST_EN(1'b0),
-                .A_BIST_MEN(1'b0),
-                .A_BIST_WEN(1'b0),
-                .A_BIST_REN(1'b0),
-                .A_BIST_ADDR('0),
-                .A_BIST_DIN('0),
-                .A_BIST_BM('0),
-                .B_CLK(clk_i),
-                .B_MEN(macro_rd_enable[INDEX]),
-                .B_WEN(1'b0),
-                .B_REN(1'b1),
-                .B_ADDR(rd_row),
-                .B_DIN('0),
-                .B_DLY(1'b1),
-                .B_DOUT(tile_rd_data[d][LSB+:MACRO_WIDTH]),
-                .B_BM('0),
-                .B_BIST_CLK(1'b0),
-                .B_BIST_EN(1'b0),
-                .B_BIST_MEN(1'b0),
-                .B_BIST_WEN(1'b0),
-                .B_BIST_REN(1'b0),
-                .B_BIST_ADDR('0),
-                .B_BIST_DIN('0),
-                .B_BIST_BM('0)
-            );
+            `KFEC_RAM_2P_MACRO(RM_IHPSG13_2P_512x8_c2_bm_bist)
           end
           SHAPE_512X16: begin : g_512x16
-            RM_IHPSG13_2P_512x16_c2_bm_bist u_macro (
-                .A_CLK(clk_i),
-                .A_MEN(macro_wr_enable[INDEX]),
-                .A_WEN(1'b1),
-                .A_REN(1'b0),
-                .A_ADDR(wr_row),
-                .A_DIN(wr_data_padded[LSB+:MACRO_WIDTH]),
-                .A_DLY(1'b1),
-                .A_DOUT(),
-                .A_BM(wr_mask_padded[LSB+:MACRO_WIDTH]),
-                .A_BIST_CLK(1'b0),
-                .A_BIST_EN(1'b0),
-                .A_BIST_MEN(1'b0),
-                .A_BIST_WEN(1'b0),
-                .A_BIST_REN(1'b0),
-                .A_BIST_ADDR('0),
-                .A_BIST_DIN('0),
-                .A_BIST_BM('0),
-                .B_CLK(clk_i),
-                .B_MEN(macro_rd_enable[INDEX]),
-                .B_WEN(1'b0),
-                .B_REN(1'b1),
-                .B_ADDR(rd_row),
-                .B_DIN('0),
-                .B_DLY(1'b1),
-                .B_DOUT(tile_rd_data[d][LSB+:MACRO_WIDTH]),
-                .B_BM('0),
-                .B_BIST_CLK(1'b0),
-                .B_BIST_EN(1'b0),
-                .B_BIST_MEN(1'b0),
-                .B_BIST_WEN(1'b0),
-                .B_BIST_REN(1'b0),
-                .B_BIST_ADDR('0),
-                .B_BIST_DIN('0),
-                .B_BIST_BM('0)
-            );
+            `KFEC_RAM_2P_MACRO(RM_IHPSG13_2P_512x16_c2_bm_bist)
           end
           SHAPE_512X32: begin : g_512x32
-            RM_IHPSG13_2P_512x32_c2_bm_bist u_macro (
-                .A_CLK(clk_i),
-                .A_MEN(macro_wr_enable[INDEX]),
-                .A_WEN(1'b1),
-                .A_REN(1'b0),
-                .A_ADDR(wr_row),
-                .A_DIN(wr_data_padded[LSB+:MACRO_WIDTH]),
-                .A_DLY(1'b1),
-                .A_DOUT(),
-                .A_BM(wr_mask_padded[LSB+:MACRO_WIDTH]),
-                .A_BIST_CLK(1'b0),
-                .A_BIST_EN(1'b0),
-                .A_BIST_MEN(1'b0),
-                .A_BIST_WEN(1'b0),
-                .A_BIST_REN(1'b0),
-                .A_BIST_ADDR('0),
-                .A_BIST_DIN('0),
-                .A_BIST_BM('0),
-                .B_CLK(clk_i),
-                .B_MEN(macro_rd_enable[INDEX]),
-                .B_WEN(1'b0),
-                .B_REN(1'b1),
-                .B_ADDR(rd_row),
-                .B_DIN('0),
-                .B_DLY(1'b1),
-                .B_DOUT(tile_rd_data[d][LSB+:MACRO_WIDTH]),
-                .B_BM('0),
-                .B_BIST_CLK(1'b0),
-                .B_BIST_EN(1'b0),
-                .B_BIST_MEN(1'b0),
-                .B_BIST_WEN(1'b0),
-                .B_BIST_REN(1'b0),
-                .B_BIST_ADDR('0),
-                .B_BIST_DIN('0),
-                .B_BIST_BM('0)
-            );
+            `KFEC_RAM_2P_MACRO(RM_IHPSG13_2P_512x32_c2_bm_bist)
           end
           SHAPE_1024X16: begin : g_1024x16
-            RM_IHPSG13_2P_1024x16_c2_bm_bist u_macro (
-                .A_CLK(clk_i),
-                .A_MEN(macro_wr_enable[INDEX]),
-                .A_WEN(1'b1),
-                .A_REN(1'b0),
-                .A_ADDR(wr_row),
-                .A_DIN(wr_data_padded[LSB+:MACRO_WIDTH]),
-                .A_DLY(1'b1),
-                .A_DOUT(),
-                .A_BM(wr_mask_padded[LSB+:MACRO_WIDTH]),
-                .A_BIST_CLK(1'b0),
-                .A_BIST_EN(1'b0),
-                .A_BIST_MEN(1'b0),
-                .A_BIST_WEN(1'b0),
-                .A_BIST_REN(1'b0),
-                .A_BIST_ADDR('0),
-                .A_BIST_DIN('0),
-                .A_BIST_BM('0),
-                .B_CLK(clk_i),
-                .B_MEN(macro_rd_enable[INDEX]),
-                .B_WEN(1'b0),
-                .B_REN(1'b1),
-                .B_ADDR(rd_row),
-                .B_DIN('0),
-                .B_DLY(1'b1),
-                .B_DOUT(tile_rd_data[d][LSB+:MACRO_WIDTH]),
-                .B_BM('0),
-                .B_BIST_CLK(1'b0),
-                .B_BIST_EN(1'b0),
-                .B_BIST_MEN(1'b0),
-                .B_BIST_WEN(1'b0),
-                .B_BIST_REN(1'b0),
-                .B_BIST_ADDR('0),
-                .B_BIST_DIN('0),
-                .B_BIST_BM('0)
-            );
+            `KFEC_RAM_2P_MACRO(RM_IHPSG13_2P_1024x16_c2_bm_bist)
           end
           SHAPE_1024X32: begin : g_1024x32
-            RM_IHPSG13_2P_1024x32_c2_bm_bist u_macro (
-                .A_CLK(clk_i),
-                .A_MEN(macro_wr_enable[INDEX]),
-                .A_WEN(1'b1),
-                .A_REN(1'b0),
-                .A_ADDR(wr_row),
-                .A_DIN(wr_data_padded[LSB+:MACRO_WIDTH]),
-                .A_DLY(1'b1),
-                .A_DOUT(),
-                .A_BM(wr_mask_padded[LSB+:MACRO_WIDTH]),
-                .A_BIST_CLK(1'b0),
-                .A_BIST_EN(1'b0),
-                .A_BIST_MEN(1'b0),
-                .A_BIST_WEN(1'b0),
-                .A_BIST_REN(1'b0),
-                .A_BIST_ADDR('0),
-                .A_BIST_DIN('0),
-                .A_BIST_BM('0),
-                .B_CLK(clk_i),
-                .B_MEN(macro_rd_enable[INDEX]),
-                .B_WEN(1'b0),
-                .B_REN(1'b1),
-                .B_ADDR(rd_row),
-                .B_DIN('0),
-                .B_DLY(1'b1),
-                .B_DOUT(tile_rd_data[d][LSB+:MACRO_WIDTH]),
-                .B_BM('0),
-                .B_BIST_CLK(1'b0),
-                .B_BIST_EN(1'b0),
-                .B_BIST_MEN(1'b0),
-                .B_BIST_WEN(1'b0),
-                .B_BIST_REN(1'b0),
-                .B_BIST_ADDR('0),
-                .B_BIST_DIN('0),
-                .B_BIST_BM('0)
-            );
+            `KFEC_RAM_2P_MACRO(RM_IHPSG13_2P_1024x32_c2_bm_bist)
           end
         endcase
       end
     end
+
+    `undef KFEC_RAM_2P_MACRO
 
   end
 
