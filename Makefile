@@ -59,7 +59,7 @@ FLOW_ENV = KFEC_ROOT=$(CURDIR) KFEC_TOP=$(TOP) KFEC_TOP_PARAMS="$(subst =, ,$(su
 	KFEC_INCLUDE_DIRS="$$(sed -n 's/^+incdir+//p' $(SYNTH_WORK)/elab/files.f | tr '\n' ' ')" \
 	KFEC_MACROS="$$(tr '\n' ' ' < $(SYNTH_WORK)/elab/macros.txt)"
 
-.PHONY: all lint test elab formal synth sta-report pnr layout gate gate-build power coverage mutants mutants-equivalence clean
+.PHONY: all lint test elab formal synth sta-report pnr layout gate gate-build power coverage mutants mutants-equivalence float clean
 
 all: lint test elab
 
@@ -356,6 +356,12 @@ mutants-equivalence:
 	  dv/mutants/eqy/prove.sh $$id || failed=1; \
 	done; \
 	exit $$failed
+
+# The floating-point 1 % frame error points that the channel figures are placed against,
+# max-log and log-MAP, from the NumPy decoder of dv/perf
+float:
+	python3 dv/perf/float_turbo.py --seed 2024 threshold
+	python3 dv/perf/float_turbo.py --seed 2024 --log-map threshold
 
 clean:
 	rm -rf build/lint build/test build/elab build/mutants

@@ -1,7 +1,7 @@
 Kupang-FEC interface specification
 ==================================
 
-Kupang-FEC is one synchronous block with one clock and one active-low asynchronous reset. Software programs it through an AXI4-Lite register port and builds descriptors and rings in system memory, which the block reads and writes through its AXI4 manager. This document gives everything that is visible at the ports: the port list, the register map, the memory layouts and the rules for requests that meet on one register or resource. The bit-level rules of coding and decoding are in the specification.
+Kupang-FEC is one synchronous block with one clock and one active-low asynchronous reset. Software programs it through an AXI4-Lite register port and builds descriptors and rings in system memory, which the block reads and writes through its AXI4 manager. Everything visible at the ports is specified here, including the outcome wherever two requests meet on one register or resource. The bit-level rules of coding and decoding are in the specification.
 
 Ports
 -----
@@ -66,10 +66,10 @@ offset   name            access  fields
 0x004    ``VERSION``     RO      ``0x00010000``
 0x010    ``IRQ_STATUS``  W1C     [3:0] ``CQ_DONE`` per queue, [7:4] ``Q_ERROR`` per queue
 0x014    ``IRQ_ENABLE``  RW      [7:0], same layout
-0x020    ``LOGMAP0``     RW      [23:0] ``T[0]`` to ``T[7]``, 3 bits each, [25:24] ``S``
-0x024    ``LOGMAP1``     RW      same layout
-0x028    ``LOGMAP2``     RW      same layout
-0x02C    ``LOGMAP3``     RW      same layout
+0x020    ``LOGMAP0``     RW      log-MAP correction table 0, fields below
+0x024    ``LOGMAP1``     RW      log-MAP correction table 1
+0x028    ``LOGMAP2``     RW      log-MAP correction table 2
+0x02C    ``LOGMAP3``     RW      log-MAP correction table 3
 =======  ==============  ======  ==========================================================
 
 ``irq_o`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. A hardware set and a software clear of the same bit in one cycle leave the bit set.
@@ -257,7 +257,7 @@ In STOPPED every unit clock is gated and the register port accepts nothing. When
 
 ``qacceptn_o`` leaves reset high and ``qdeny_o`` low, so ``qreqn_i`` must be high when ``rst_ni`` is released (the Q-channel's RUN reset state).
 
-Each unit (register bank, descriptor fetch, DMA read and write engines, loader, turbo decoder, Viterbi decoder, decode output, transmit path, completion writer) runs on its own gated clock, enabled by a request from upstream or by its own busy flag, and every SRAM macro has its memory enable low in every cycle without an access. None of this changes what is seen at the ports.
+Each unit (register bank, scheduler, statistics, descriptor fetch, DMA read engine, DMA write engine, loader, turbo decoder, Viterbi decoder, decode output, transmit path, LLR buffer) runs on its own gated clock, enabled by a request from upstream or by its own busy flag, and every SRAM macro has its memory enable low in every cycle without an access. None of this changes what is seen at the ports.
 
 Interrupts
 ----------

@@ -6,22 +6,20 @@ Each line is a target not met or not measured, or a weakness we found. Every fea
 Targets not met or not measured
 -------------------------------
 
-* The whole top has not been placed, so its timing after layout is not known. After synthesis (``make synth TOP=kfec_top LISTS=kfec_top``) it has 485,431 cells, 43,944 flops and 77 SRAM macros in 13.88 mm². With every fanout buffered and no wires, setup slack is +5.62 ns at the slow corner and +6.13 ns at the fast one. Unbuffered, as synthesis leaves it, the slow corner shows -76.1 ns, all of it on nets with thousands of loads that the flow buffers in placement. Hold slack is -0.71 ns slow and -0.26 ns fast before clock-tree synthesis, on flop-to-SRAM-input paths, which the flow's hold repair closes in the unit layouts.
-* The layout is not closed. ``make pnr`` lays the block out unit by unit, because the top has 485,000 cells and no size parameter would bring it under 40,000, and the turbo decoder, with 261,000 cells of its own, goes as its engine (``kfec_siso``) and its memories (``kfec_turbo_mem``). Every figure below comes from ``syn/config.mk`` and ``syn/constraint.sdc`` as committed, on RTL that is the same as at the current commit for each unit. KLayout DRC and LVS were not run.
+* The whole top has not been placed, so its timing after layout is not known. After synthesis (``make synth TOP=kfec_top LISTS=kfec_top``, netlist of commit bd51889) it has 441,046 cells, 31,917 flops and 79 SRAM macros in 13.03 mm². With every fanout buffered and no wires, setup slack is +5.01 ns at the slow corner and +6.13 ns at the fast one. Unbuffered, as synthesis leaves it, the slow corner shows -38.6 ns, all of it on nets with thousands of loads that the flow buffers in placement. Hold slack is -0.71 ns slow and -0.26 ns fast before clock-tree synthesis, on flop-to-SRAM-input paths. The flow's hold repair closed such paths in every routed unit except ``kfec_viterbi``.
+* The layout is not closed. ``make pnr`` lays the block out unit by unit, because the top has 441,000 cells and no size parameter would bring it under 40,000, and the turbo decoder, with two engines of 102,357 cells each, goes as its engine (``kfec_siso``) and its memories (``kfec_turbo_mem``). Every figure comes from ``syn/config.mk`` and ``syn/constraint.sdc`` as committed, on RTL that elaborates to the same design as the current commit for each unit. The units that closed are in the README's layout table. KLayout DRC and LVS were not run.
 
-  - Routed with no router DRC violation and no negative slack at either corner: ``kfec_irq`` (1,920 nets, setup +8.27 ns slow and +9.90 ns fast, hold +0.44 ns and +0.19 ns), ``kfec_desc_fetch`` (6,132 nets, setup +7.45 and +9.58 ns, hold +0.47 and +0.17 ns), ``kfec_power_ctrl`` (75 nets, setup +5.93 and +6.11 ns, hold +0.49 and +0.20 ns), ``kfec_queue_sched`` (10,745 nets, setup +2.64 and +5.07 ns, hold +0.30 and +0.19 ns), ``kfec_rx_output`` (5,555 nets, 5,359 cells in 74,708 um², setup +2.15 and +5.42 ns, hold +0.46 and +0.16 ns), ``kfec_csr`` (11,580 nets, 11,070 cells in 177,238 um², setup +2.76 and +4.87 ns, hold +0.23 and +0.19 ns), ``kfec_tx_path`` (21,222 nets, 20,910 cells in 357,600 um² and 5 SRAM macros, setup +2.98 and +9.01 ns, hold +0.058 and +0.026 ns) and ``kfec_dma_rd`` (25,325 nets, 25,028 cells in 409,523 um² and 2 SRAM macros, setup +3.83 and +8.20 ns, hold +0.37 and +0.19 ns).
-  - ``kfec_dma_wr`` closed at its third attempt (22,103 nets, 21,604 cells in 358,402 um² and 2 SRAM macros, setup +2.50 ns slow and +4.79 ns fast, hold +0.107 and +0.066 ns), laid out alone beside one other layout at four router threads each.
   - ``kfec_viterbi`` is a miss after its third attempt, which spread it over a larger core (``CORE_UTILIZATION`` 25 and ``PLACE_DENSITY`` 0.42 for this unit in ``syn/config.mk``) at four router threads. It routed with every net connected and no router DRC violation (23,660 nets, 23,646 cells in 327,476 um² and 2 SRAM macros) and meets setup (+4.21 ns slow, +5.44 ns fast), but misses hold by 0.190 ns at the slow corner and 0.047 ns at the fast corner, from the ACS decision flops straight into the survivor SRAM's data inputs. The flow's hold repair ran after clock-tree synthesis with a margin of 0.2 ns; the routed clock tree adds skew that it did not see. A hold buffer on those 64 data inputs, or a larger hold margin for this unit, is the likely fix, and neither was tried.
   - ``kfec_siso``, ``kfec_turbo_mem``, ``kfec_llr_buf`` and ``kfec_rate_recovery`` are the units of the radix-4 decoder and its loader. Their first attempt did not finish (best figures then: ``kfec_siso`` 48,989 cells after clock-tree synthesis with setup +3.45 ns, ``kfec_llr_buf`` 13,834 nets after global routing with setup +1.83 ns, ``kfec_rate_recovery`` 29,329 cells after clock-tree synthesis with setup +0.20 ns, each at the worst corner with hold +0.20 ns). The second attempt started on the final RTL of each unit, at most two layouts at a time with four router threads each. ``kfec_llr_buf`` closed (14,309 nets, 14,082 cells in 159,734 um² and 48 SRAM macros, setup +3.27 ns slow and +5.04 ns fast, hold +0.254 and +0.194 ns). ``kfec_turbo_mem``, now 2,816 cells and 18 SRAM macros, routed every net with no router DRC violation after its antenna repair, but the flow's final report stopped on a failed connectivity check of ``VSS`` (PSM-0069): fill cells in rows that the power grid does not reach between the macros. No routed timing was reported, so this second attempt is a miss. A floorplan that places the macros in fewer columns, or a core sized to the macros with straps over every row, is the likely fix. ``kfec_siso`` (102,357 cells with the log-MAP datapath) and ``kfec_rate_recovery`` had not started. After synthesis alone, with every fanout buffered, the slow-corner setup slack is +5.63 ns for ``kfec_siso`` and +5.68 ns for ``kfec_turbo_mem`` on the current RTL, and +2.51 ns for ``kfec_rate_recovery`` before its ports became packed structs.
-* ``make gate`` on the netlist of the current design passed ``tb_cells`` and the four top-level tests on the netlist in Verilator, but its ``tb_gate`` check from unknown state failed in that run, because Icarus does not read the named assignment pattern in which ``kfec_pkg`` then gave the table registers' reset value. The value is now a concatenation, and ``tb_gate`` passed when run again by hand with the same commands on the same netlist, not by a second whole ``make gate``. That netlist was synthesized while the VERSION register read 1.1, which was set back to 1.0 afterwards. The RTL has changed since only in that value, in the form of the table reset value and in a branch of the RAM wrappers that only the formal proofs compile, so the netlist differs from the current design in the VERSION constant alone.
-* The power figures (``make power``) are taken on the synthesized netlist before layout, so they have no clock tree and no wire load. Registers and named nets get their activity from RTL simulation of the same commit (34,677 nets matched by name), every clock-gate output gets two toggles per enabled cycle counted in that simulation, and OpenSTA propagates the activity of everything else. The combinational logic of the engines is therefore estimated, not simulated, and no gate-level activity was used to check that estimate. OpenSTA passes no activity through the SRAM macros, so their 1,081 read-data pins and the logic behind them count as idle, and every figure is low by an amount we have not measured. The split by unit places the 408,811 unnamed cells by the named cells they feed, which is a heuristic. The earlier method read the turbo decoder's gated clock at 3 % of the clock rate because OpenSTA allows one toggle per slew on the unbuffered gate output (306 ns on 25,695 clock pins), not because of the enable's toggle rate; the gated nets now get the ideal clock's slew, and ``make power`` fails if any of them or any of their clock pins is used at another rate.
-* The energy per block misses its budget after two attempts. A K = 6,144 block at eight fixed iterations takes 128.5 uJ in max-log mode (328.4 mW busy over 25,072.5 cycles), against 84.2 uJ for release 1.0 measured again from its own commit by the same method (108.1 mW over 49,922.5 cycles), and 221.9 uJ in log-MAP mode (``make power``). The first attempt moved the hard-decision copies into SRAM macros (turbo memories from 63.8 to 17.4 mW) and gave every flop array a clock gate per word (window LIFOs from 63.9 to 29.7 mW), but it came with the log-MAP datapath, whose lookup logic toggled in both modes, and measured 226.7 uJ. The second attempt isolates the lookup in max-log mode and keeps the NII compression still outside its store cycles, which took the engines from 520.1 to 268.8 mW. Measured before the log-MAP datapath, with the hard-decision macros only, the design took 88.9 uJ. The engines take 82 % of busy power in max-log mode: the output unit 91.5 mW, the backward and forward units 72.2 and 69.8 mW, against 45.4, 26.1 and 24.8 mW before the log-MAP datapath. The output unit's two eight-way trees per step, which are now ``max*`` trees with three-input sums, and the folded second-level compare are the next places to look; the per-unit split is in the README.
+* ``make gate`` on the netlist of the current design passed ``tb_cells`` and the four top-level tests on the netlist in Verilator, but its ``tb_gate`` check from unknown state failed in that run, because Icarus does not read the named assignment pattern in which ``kfec_pkg`` then gave the table registers' reset value. The value is now a concatenation, and ``tb_gate`` passed when run again alone with the same commands on the same netlist, not by a second whole ``make gate``. The RTL has changed since only in the form of the table reset value, in a branch of the RAM wrappers that only the formal proofs compile, and in the way the wrappers write their macro instances, which Yosys elaborates to the same design.
+* The power figures (``make power``) are taken on the synthesized netlist before layout, so they have no clock tree and no wire load. Registers and named nets get their activity from RTL simulation of the same commit (34,677 nets matched by name), every clock-gate output gets two toggles per enabled cycle counted in that simulation, and OpenSTA propagates the activity of everything else. The combinational logic of the engines is therefore estimated, not simulated, and no gate-level activity was used to check that estimate. OpenSTA passes no activity through the SRAM macros, so their 1,081 read-data pins and the logic behind them count as idle, and every figure is low by an amount we have not measured. The split by unit places the 408,811 unnamed cells by the named cells they feed, which is a heuristic.
+* The energy per block misses its budget after two attempts. A K = 6,144 block at eight fixed iterations takes 128.5 uJ in max-log mode (328.4 mW busy over 25,072.5 cycles), against 84.2 uJ for release 1.0 measured again from its own commit by the same method (108.1 mW over 49,922.5 cycles), and 221.9 uJ in log-MAP mode (``make power``). The first attempt moved the hard-decision copies into SRAM macros (turbo memories from 63.8 to 17.4 mW) and gave every flop array a clock gate per word (window LIFOs from 63.9 to 29.7 mW), but it came with the log-MAP datapath, whose lookup logic toggled in both modes, and measured 226.7 uJ (commit e0b0a05). The second attempt isolates the lookup in max-log mode and keeps the NII compression still outside its store cycles, which took the engines from 520.1 to 268.8 mW. With the hard-decision macros but neither the word gates nor the engines' log-MAP datapath (commit b9aca9c), the design took 88.9 uJ. The engines take 82 % of busy power in max-log mode: the output unit 91.5 mW, the backward and forward units 72.2 and 69.8 mW, against 45.4, 26.1 and 24.8 mW before the log-MAP datapath. The output unit's two eight-way trees per step, which are now ``max*`` trees with three-input sums, and the folded second-level compare are the next places to look; the per-unit split is in the README.
 * CI time was measured on this machine only, and not on two cores for the current design. A full ``.ci/run`` on a clean clone, with an empty ``HOME``, took 1,377 s on eight cores while two layouts and the power simulations ran beside it (``make lint`` 80 s, ``make elab`` 21 s, ``make test`` 637 s, ``make coverage`` 11 s, ``make formal`` 139 s, ``make mutants`` 489 s), against an aim of 30 minutes. The log-MAP figures add 28 simulation shards of the same length as those of the two max-log figures, which took most of the 1,190 s of ``make test`` in the last two-core measurement (2,075 s in all), so we expect the two-core run to stay under its 90-minute limit, but we have not run it.
 
 Weaknesses
 ----------
 
-* In a combine job the LLR gather and the HARQ gather share the 64-bit read port, 4,611 beats at K = 6,144 and rate 1/3, so the walk starts about 4,650 cycles into the block and the block takes 20,074 cycles to load, against 17,752 for new data (``loader_time``, budget 24,000). The clear takes 1,536 cycles and the write-back 3,084.
+* In a combine job the LLR gather and the HARQ gather share the 64-bit read port, 4,611 beats at K = 6,144 and rate 1/3, so the walk starts about 4,650 cycles into the block and the block takes 20,074 cycles to load, against 17,752 for new data (``make test TB=top TEST=loader_time``, budget 24,000).
 * The window LIFO of each engine (32 entries of 124 bits) sits in flops, under the 4,096 bits from which the RAM wrapper uses a macro, with a clock gate per entry. The hard-decision copies, which sat in 12,789 flops for the same reason, are in two 512 x 16 macros, and ``kfec_turbo_mem`` has 2,816 cells, 496 flops and 18 SRAM macros in 1.68 mm² after ``make synth TOP=kfec_turbo_mem LISTS=kfec_turbo_dec`` (103,134 cells, 12,789 flops and 16 macros in 3.15 mm² before), with setup slack +5.68 ns at the slow corner with every fanout buffered, on the NII output path as before.
 * Every natural-order read of the hard-decision copies reads both macros, and half of each read is dropped. The low bits of the three words of each copy from the split on are kept in 72 flops beside the RAM, and a reader must read its copy in natural order without gaps from where it starts, which ``kfec_turbo_mem_checker`` asserts and both readers do. ``tb_turbo_dec/hd_port_share`` always starts its reads at word 0, so a stream that starts past the split is exercised only at the top level (``dec_k40_1``), and in ``tb_top/dec_hd_port_share`` the CRC check waited only two cycles for output reads.
 * Each radix-4 engine with its log-MAP datapath has 102,357 cells and 1.41 mm² after ``make synth TOP=kfec_siso LISTS=kfec_turbo_dec`` (76,207 cells and 1.07 mm² in max-log form), against 0.58 mm² and four 256x32 macros for a radix-2 engine.
@@ -32,7 +30,7 @@ Weaknesses
 * The initial value of the four table registers is checked by ``tb_top/reg_map`` and ``tb_top/logmap_reg_reset``, not by the shared register check of the mid-traffic reset tests. The descriptor fetch checker takes the descriptor's flags from inside the design, so its copy assertion is not independent of the fetch's own decode.
 * ``kfec_ram_checker`` asserts that each word gate's enable matches the word written. That the gate passes exactly the next edge is checked only in ``tb_wrappers``, where each planted fault in a copy of the wrapper was caught.
 * With the radix-4 engine a pair that does not permute never makes an extrinsic read and write meet in one cycle at the top level, because the engine's read-to-write latency keeps one parity. ``tb_top/audit_bad_qpp`` therefore passes without exercising the RAM checker's exemption for such pairs, which only ``tb_turbo_dec/bad_qpp`` exercises, by moving extrinsic writes onto same-cycle reads from the testbench.
-* A combine job at E = E_MAX makes the loader, not the decoder, set the pace of back-to-back blocks (the plan estimated 27,700 cycles per block). No target covers that case, and we have not measured it.
+* A combine job at E = E_MAX makes the loader, not the decoder, set the pace of back-to-back blocks. No target covers that case, and we have not measured it.
 * The turbo decoder and the Viterbi decoder take turns on the LLR buffer, so a turbo block and a convolutional block never decode at the same time.
 * The transmit path takes one job at a time, and the encoding of block r + 1 waits for the rate matching of block r. No transmit throughput is specified.
 * Every gated unit that takes the kill vector wakes on any kill bit, not only on a kill of a tag it holds, and the scheduler's clock runs whenever any DMA tag is busy. Both cost power while an aborted job drains, never correctness.

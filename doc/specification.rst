@@ -1,7 +1,7 @@
 Kupang-FEC specification
 ========================
 
-Kupang-FEC decodes and encodes whole transport blocks (TB) taken from descriptor rings in system memory. This document fixes every bit-level rule of the block: bit order, CRC, segmentation, the encoders, rate matching, rate recovery and HARQ combining, the fixed-point turbo decoder, the Viterbi decoder, the output, and descriptor validation. What software sees at the ports and registers is in the interface specification. A reference model written from these two documents must match the design bit for bit.
+Kupang-FEC decodes and encodes whole transport blocks (TB) taken from descriptor rings in system memory. Every bit-level rule of the block is fixed here. What software sees at the ports and registers is in the interface specification. A reference model written from these two documents must match the design bit for bit.
 
 Where this document and the 3GPP turbo-coding conventions differ, this document wins. Two differences are deliberate. Every CRC register starts at all ones, so that an all-zero block never passes its check. The circular-buffer start of redundancy version 0 is the first systematic column, so that a block sent at rate close to one can be decoded.
 
@@ -223,7 +223,7 @@ The worst compare of max-log mode is at the third step, with the tail pairs of t
 Correction table
 ~~~~~~~~~~~~~~~~
 
-The four table registers reset to ``S = 1`` and ``corr = {3, 2, 1, 1, 0, 0, 0, 0}`` (register value ``0x0100_0253``), the table for the LLR scale of the fixed-point figures. Their demodulator writes ``round(4 * 2y / sigma^2)``, four times the true LLR, so a metric difference ``d`` calls for the correction ``4 ln(1 + exp(-d/4))``. Entry ``i`` covers the differences ``2^S i`` to ``2^S (i + 1) - 1`` and holds the correction at their centre, rounded to the nearest integer::
+The four table registers reset to ``S = 1`` and ``corr = {3, 2, 1, 1, 0, 0, 0, 0}`` (register value ``0x0100_0253``), the table for the LLR scale of the fixed-point figures. The channel model of those figures writes ``round(4 * 2y / sigma^2)``, four times the true LLR, so a metric difference ``d`` calls for the correction ``4 ln(1 + exp(-d/4))``. Entry ``i`` covers the differences ``2^S i`` to ``2^S (i + 1) - 1`` and holds the correction at their centre, rounded to the nearest integer::
 
     corr[i] = round(4 ln(1 + exp(-(2^S i + (2^S - 1)/2) / 4)))
 

@@ -27,8 +27,10 @@ Kupang-FEC is a forward-error-correction subsystem for the baseband of a battery
 - Descriptor validation of every segmentation and rate-matching field before any data moves.
 - Turbo encoding for K from 40 to 6,144 with the QPP interleaver and twelve tail bits, and tail-biting convolutional encoding (constraint length 7, rate 1/3) for K from 16 to 512.
 - TB CRC with a run-time polynomial of up to 24 bits, code-block segmentation with filler and CRC24B.
-- Rate matching with sub-block interleavers, circular buffer, four redundancy versions and a row-column channel interleaver; the reverse on decode, with saturating HARQ combining and write-back, two values per cycle wherever the banks of the LLR buffer and the staging RAM allow.
-- Two lock-step radix-4 max-log-MAP engines, two trellis steps per cycle each, with windows of 32, next-iteration initialization, 10-bit modulo state metrics and 8-bit extrinsics scaled by 0.75; contention-free QPP banking in four banks; early termination by CRC or by unchanged decisions.
+- Rate matching with sub-block interleavers, circular buffer, four redundancy versions and a row-column channel interleaver.
+- Rate recovery with saturating HARQ combining and write-back, two values per cycle wherever the banks of the LLR buffer and the staging RAM allow.
+- Two lock-step radix-4 max-log-MAP engines, two trellis steps per cycle each, with windows of 32, next-iteration initialization, 10-bit modulo state metrics and 8-bit extrinsics scaled by 0.75.
+- Contention-free QPP banking of the decoder memories in four banks, and early termination by CRC or by unchanged decisions.
 - Log-MAP decoding per job (descriptor `flags[3]`), with a correction table of eight 3-bit entries and an index shift taken from one of four registers (`LOGMAP0` to `LOGMAP3`, chosen by `flags[5:4]`) and copied when the descriptor is read. The same engines compute both modes, and max-log mode stays bit-exact with release 1.0.
 - A 64-ACS tail-biting Viterbi decoder with three passes and a traceback depth of 42.
 - AXI4 manager with eight bursts in flight each way and byte realignment.
@@ -36,7 +38,7 @@ Kupang-FEC is a forward-error-correction subsystem for the baseband of a battery
 
 The VERSION register reads 1.0. Release 1.0 contains every feature of the requirements in RTL, with its testbenches, reference model, formal proofs and mutant table, and the scripts that take it through synthesis, unit layout, the gate-level check and the power estimate. Since then the two decoder engines have become radix-4 with four-way banked decoder memories, the loader moves two values per cycle, the decoder has a log-MAP mode, the hard-decision copies sit in SRAM macros, every flop array has a clock gate per word, and the power estimate checks its gated clocks against the simulation. These are built, tested, synthesized and run as a netlist, but the layout of the radix-4 units is not finished, so the release line stays at 1.0 until it is. Several targets are missed, among them the energy per block and part of the layout. Those misses and every weakness we know of are listed in `doc/known_issues.rst`, which holds no data corruption and no hang.
 
-## Layout
+## Repository
 
 | folder | contents |
 |---|---|
@@ -58,12 +60,14 @@ The test command is `make test`. The other targets are:
 | `make coverage` | the whole suite with Verilator line coverage and the cover points, merged, against 90 % of lines and branches |
 | `make formal` | the SymbiYosys proofs of `dv/formal`, one verdict per task |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the tree and runs its tests |
+| `make mutants-equivalence` | the eqy proofs of the mutants listed as equivalent, outside CI |
+| `make float` | the floating-point 1 % frame error points of the NumPy decoder in both modes, outside CI |
 | `make synth TOP=<module> LISTS=<list>` | OpenROAD flow synthesis and timing at the slow and fast corners, as synthesized and with every fanout buffered, in `/tmp` |
 | `make pnr` | layout of each unit in `PNR_UNITS` from the same configuration and constraints, then the routed figures. The top is laid out unit by unit because it is far past the 40,000 cells up to which a whole layout is asked for, and most of its logic does not shrink with smaller K or E. The turbo decoder goes as its engine (`kfec_siso`) and its memories (`kfec_turbo_mem`) |
 | `make gate` | the flop, latch and clock-gate models of the netlist build against the library cells in Icarus, the synthesized netlist from unknown state in Icarus, and top-level tests on the netlist in Verilator |
 | `make power` | OpenSTA power at the typical corner on the synthesized top, with activity from RTL simulation: busy in max-log and in log-MAP mode, and idle. Every clock-gate output gets two toggles per cycle with its latched enable high, and the run fails if any gated net is used at another rate. It prints busy power split by unit and the energy per K = 6,144 block |
 
-`.ci/run` installs what it needs and runs lint, elab, test, coverage, formal and the mutants, and prints each target's verdict. CI runs the suite once, instrumented, as `make test COVERAGE=1`, and `make coverage` takes that run's data and verdicts when they were made from the same sources and flags (otherwise it runs the suite itself). Tests start as soon as their testbench is built, longest first, and the two 2,000-block channel figures run as shards whose per-block results are merged into one figure by `dv/merge_shards.py`. The plain testbenches of the mutant table are built in the background while lint and elab run, and every mutant copy takes the objects its change leaves alone from ccache, which keeps its cache in the build folder. The tools are Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, eqy, Icarus Verilog 13, and the OpenROAD flow with the IHP SG13G2 kit.
+`.ci/run` installs what it needs and runs lint, elab, test, coverage, formal and the mutants, and prints each target's verdict. CI runs the suite once, instrumented, as `make test COVERAGE=1`, and `make coverage` takes that run's data and verdicts when they were made from the same sources and flags (otherwise it runs the suite itself). Tests start as soon as their testbench is built, longest first, and the five channel figures of 2,000 blocks run as shards whose per-block results are merged into one figure by `dv/merge_shards.py`. The plain testbenches of the mutant table are built in the background while lint and elab run, and every mutant copy takes the objects its change leaves alone from ccache, which keeps its cache in the build folder. The tools are Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, eqy, Icarus Verilog 13, Python 3 with NumPy, and the OpenROAD flow with the IHP SG13G2 kit.
 
 ## Measured results
 
@@ -72,17 +76,17 @@ Each figure below was measured by the make target beside it. The paragraph after
 | figure | target | measured | make target |
 |---|---|---|---|
 | K = 6,144, rate 1/3, eight fixed iterations, back to back, DMA included | 52,000 cycles per block (radix-4 budget 28,000) | 25,084 cycles (15.7 Mbit/s at 64 MHz) | `make test TB=top TEST=fig_throughput` |
-| frame error rate, 2,000 K = 512 blocks, rate 1/3, at 1.25 dB (0.25 dB above the floating-point 1 % point) | 1 % | 0.05 % (1 block; 95 % interval 0.01 to 0.28 %), the same blocks as with the radix-2 engines | `make test TB=top TEST=fig_fer` |
-| mean full iterations with CRC early termination, 2,000 blocks at 2.00 dB | 2.5 | 1.816, no block passing its CRC with wrong data, the same as with the radix-2 engines | `make test TB=top TEST=fig_et` |
-| floating-point max-log-MAP 1 % frame error point, K = 512, R = 1/3, eight iterations | reference | 0.998 dB (95 % interval 0.988 to 1.008 dB) | `python3 dv/perf/float_turbo.py --seed 2024 threshold` |
-| floating-point log-MAP 1 % frame error point, K = 512, R = 1/3, eight iterations, exact max*, no extrinsic scaling | reference | 0.918 dB (95 % interval 0.907 to 0.932 dB) | `python3 dv/perf/float_turbo.py --seed 2024 --log-map threshold` |
-| log-MAP mode, frame error rate, the 2,000 blocks of the max-log figure with the reset table, at 1.168 dB (0.25 dB above the floating-point log-MAP 1 % point) | 1 % | 0.35 % (7 blocks) | `make test TB=top TEST=fig_fer_logmap` |
+| frame error rate, 2,000 K = 512 blocks, rate 1/3, at 1.25 dB (0.25 dB above the floating-point 1 % point, taken as 1.0 dB) | 1 % | 0.05 % (1 block; 95 % interval 0.01 to 0.28 %), the same blocks as with the radix-2 engines | `make test TB=top TEST=fig_fer` |
+| mean full iterations with CRC early termination, 2,000 blocks at 2.00 dB (1 dB above the same point) | 2.5 | 1.816, no block passing its CRC with wrong data, the same as with the radix-2 engines | `make test TB=top TEST=fig_et` |
+| floating-point max-log-MAP 1 % frame error point, K = 512, R = 1/3, eight iterations | reference | 0.998 dB (95 % interval 0.988 to 1.008 dB) | `make float` |
+| floating-point log-MAP 1 % frame error point, K = 512, R = 1/3, eight iterations, exact max*, no extrinsic scaling | reference | 0.918 dB (95 % interval 0.907 to 0.932 dB) | `make float` |
+| log-MAP mode, frame error rate, 2,000 blocks with the payload and noise seeds of the max-log figure and the reset table, at 1.168 dB (0.25 dB above the floating-point log-MAP 1 % point) | 1 % | 0.35 % (7 blocks) | `make test TB=top TEST=fig_fer_logmap` |
 | log-MAP mode, mean full iterations with CRC early termination, 2,000 blocks at 1.918 dB | 2.5 | 1.831, no block passing its CRC with wrong data | `make test TB=top TEST=fig_et_logmap` |
 | both modes on the same 2,000 blocks at 0.998 dB, the floating-point max-log 1 % point | reported | max-log 2.15 % (43 blocks), log-MAP 0.90 % (18 blocks); 25 blocks wrong in max-log mode only, none in log-MAP mode only | `make test TB=top TEST=fig_gain` |
-| turbo half-iteration at K = 6,144, drain included | 1,620 cycles in either mode | 1,567 cycles in max-log mode. The log-MAP mode does not change the pipeline, and a log-MAP copy of the test gave the same 1,567 cycles (not in `tests.txt`) | `make test TB=turbo_dec TEST=throughput` |
+| turbo half-iteration at K = 6,144, drain included | 1,620 cycles in either mode | 1,567 cycles in both modes | `make test TB=turbo_dec TEST=throughput`, `make test TB=turbo_dec TEST=throughput_logmap` |
 | loader alone, K = 6,144, rate 1/3, first LLR read to last HARQ write response | 24,000 cycles each | new data 17,752 cycles, combine 20,074 cycles | `make test TB=top TEST=loader_time` |
 | line and branch coverage of the RTL, whole suite | 90 % each, every cover point hit | 99.9 % of lines (4,433 of 4,438), 99.7 % of branches (2,172 of 2,178), every cover point hit | `make coverage` |
-| mutants | 30 rows, each killed or proved equivalent, at most two waived, and four more rows for the log-MAP mode | 34 rows: 31 killed, 2 proved equivalent with eqy, 1 waived (`tx-03`); the four log-MAP rows are killed | `make mutants` |
+| mutants | 30 rows, each killed or proved equivalent, at most two waived, and four more rows for the log-MAP mode | 34 rows: 31 killed, 2 proved equivalent with eqy, 1 waived (`tx-03`). The four log-MAP rows are killed | `make mutants`, `make mutants-equivalence` |
 | formal | every task proved or bounded at its stated depth | 8 full proofs, 5 bounded tasks (depths 12 to 40), 7 cover tasks reached | `make formal` |
 | units alone after synthesis, 15.6 ns clock, setup at the slow corner with every fanout buffered | no negative slack | `kfec_siso` +5.63 ns with its log-MAP datapath (102,357 cells; the worst path is an input-to-output path, the recursion loops have more), `kfec_turbo_mem` +5.68 ns, `kfec_turbo_dec` +6.13 ns, `kfec_llr_buf` +6.04 ns and `kfec_rate_recovery` +2.51 ns before the latest changes of those three | `make synth TOP=<unit> LISTS=<list>` |
 | whole top after synthesis, 15.6 ns clock | no negative slack at either corner | 441,046 cells with 79 SRAM macros and 31,917 flops, 13.03 mm². Setup +5.01 ns slow and +6.13 ns fast with every fanout buffered, before placement (-38.6 ns slow unbuffered). Hold -0.71 ns slow and -0.26 ns fast before clock-tree synthesis, on flop-to-SRAM-input paths | `make synth TOP=kfec_top LISTS=kfec_top` |
