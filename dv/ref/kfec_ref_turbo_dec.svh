@@ -73,18 +73,27 @@ class kfec_ref_turbo_dec;
   protected int half_iteration;
   protected int engine;
 
-  function new();
-    int count[STATES];
-    foreach (count[s]) count[s] = 0;
+  // Next state and parity of every transition, by state and input
+  static function void trellis(output int next_of[STATES][2], output int parity_of[STATES][2]);
     for (int s = 0; s < STATES; s++) begin
       for (int u = 0; u < 2; u++) begin
         int s1 = (s >> 2) & 1;
         int s2 = (s >> 1) & 1;
         int s3 = s & 1;
         int a = u ^ s2 ^ s3;
-        int n = 4 * a + 2 * s1 + s2;
-        next_state[s][u] = n;
-        parity[s][u] = a ^ s1 ^ s3;
+        next_of[s][u]   = 4 * a + 2 * s1 + s2;
+        parity_of[s][u] = a ^ s1 ^ s3;
+      end
+    end
+  endfunction
+
+  function new();
+    int count[STATES];
+    trellis(next_state, parity);
+    foreach (count[s]) count[s] = 0;
+    for (int s = 0; s < STATES; s++) begin
+      for (int u = 0; u < 2; u++) begin
+        int n = next_state[s][u];
         pred_state[n][count[n]] = s;
         pred_input[n][count[n]] = u;
         count[n]++;
