@@ -100,6 +100,8 @@ module tb_siso;
   int unsigned mode_count = 0;
   kfec_ref_logmap_t segment_mode;
   int longest_drain = 0;  // cycles from the last pair to an idle engine
+  int trellis_next[STATES][2];
+  int trellis_parity[STATES][2];
 
   bit run_active = 1'b0;  // outputs belong to the model's segment
   bit run_aborted = 1'b0;  // cleared, so no output may follow
@@ -322,12 +324,8 @@ module tb_siso;
     int scale = 4 + $urandom_range(24);
     for (int t = 0; t < model.m; t++) begin
       int u = $urandom_range(1);
-      int s1 = (state >> 2) & 1;
-      int s2 = (state >> 1) & 1;
-      int s3 = state & 1;
-      int a = u ^ s2 ^ s3;
-      int parity_bit = a ^ s1 ^ s3;
-      state = 4 * a + 2 * s1 + s2;
+      int parity_bit = trellis_parity[state][u];
+      state = trellis_next[state][u];
       model.ls[t] = random_llr(mode, u, scale, 32);
       model.la[t] = first_half ? 0 : random_llr(mode, u, 4 * scale, 128);
       model.lp[t] = random_llr(mode, parity_bit, scale, 32);
@@ -645,6 +643,7 @@ module tb_siso;
 
     model   = new();
     ref_dec = new();
+    kfec_ref_turbo_dec::trellis(trellis_next, trellis_parity);
     foreach (nii_memory[address]) nii_memory[address] = '0;
     start      = 1'b0;
     clear      = 1'b0;

@@ -11,22 +11,6 @@ package tb_siso_pkg;
   localparam int NII_ADDRESSES = 256;
 
   typedef int vector_t[STATES];
-  typedef int trellis_table_t[STATES][2];
-
-  // Next state and parity of every transition, by state and input
-  function automatic void trellis_tables(output trellis_table_t next_state,
-                                         output trellis_table_t parity);
-    for (int s = 0; s < STATES; s++) begin
-      for (int u = 0; u < 2; u++) begin
-        int s1 = (s >> 2) & 1;
-        int s2 = (s >> 1) & 1;
-        int s3 = s & 1;
-        int a = u ^ s2 ^ s3;
-        next_state[s][u] = 4 * a + 2 * s1 + s2;
-        parity[s][u] = a ^ s1 ^ s3;
-      end
-    end
-  endfunction
 
   class tb_siso_model;
 
@@ -59,7 +43,7 @@ package tb_siso_pkg;
     protected int parity[STATES][2];
 
     function new();
-      trellis_tables(next_state, parity);
+      kfec_ref_turbo_dec::trellis(next_state, parity);
       foreach (nii_ram[address]) foreach (nii_ram[address][s]) nii_ram[address][s] = 0;
     endfunction
 
@@ -308,7 +292,7 @@ package tb_siso_pkg;
     protected int parity[STATES][2];
 
     function new();
-      trellis_tables(next_state, parity);
+      kfec_ref_turbo_dec::trellis(next_state, parity);
     endfunction
 
     protected function int span_of(vector_t x);
