@@ -8,6 +8,21 @@ module tb_siso;
   localparam realtime CLOCK_PERIOD = 10ns;
   localparam int DRAIN_LIMIT = 200;  // cycles from the last pair to an idle engine
   localparam int EXTREME_LLRS[6] = '{-32, 31, -128, 127, -31, 0};
+  localparam string PLACE_NAMES[STAR_PLACES] = '{
+      "forward",
+      "backward",
+      "output pairs",
+      "output halves",
+      "output root"
+  };
+
+  // Tables of eight different entries, so that a wrong index always changes a correction
+  localparam int DISTINCT_TABLES[4][8] = '{
+      '{7, 6, 5, 4, 3, 2, 1, 0},
+      '{0, 1, 2, 3, 4, 5, 6, 7},
+      '{3, 6, 1, 4, 7, 2, 5, 0},
+      '{5, 2, 7, 4, 1, 6, 3, 0}
+  };
 
   typedef enum int {
     INPUT_UNIFORM,
@@ -18,11 +33,12 @@ module tb_siso;
   } input_mode_e;
 
   typedef enum int {
-    TABLE_MAXLOG,  // max-log mode, with a table that must be ignored
+    TABLE_MAXLOG,    // max-log mode, with a table that must be ignored
     TABLE_RESET,
     TABLE_ZERO,
     TABLE_SEVEN,
     TABLE_RANDOM,
+    TABLE_DISTINCT,
     TABLE_MIXED
   } table_kind_e;
 
@@ -102,6 +118,14 @@ module tb_siso;
   int longest_drain = 0;  // cycles from the last pair to an idle engine
   int trellis_next[STATES][2];
   int trellis_parity[STATES][2];
+
+  // INDEX COVERAGE
+  // The step model counts one max* per radix-2 compare and per node of the output tree, and
+  // the engine's grouped two-step compare sees the same differences. Only finished log-MAP
+  // segments count, and a table of equal entries is left out, because there the index
+  // cannot change an output.
+  index_count_t index_taken;
+  int unsigned index_segments = 0;
 
   bit run_active = 1'b0;  // outputs belong to the model's segment
   bit run_aborted = 1'b0;  // cleared, so no output may follow
@@ -245,11 +269,12 @@ module tb_siso;
     segment_mode.shift  = mode_count % 4;
     for (int i = 0; i < 8; i++) begin
       case (kind)
-        TABLE_MAXLOG: segment_mode.entry[i] = (5 * mode_count + 3 * i + 1) % 8;
-        TABLE_ZERO:   segment_mode.entry[i] = 0;
-        TABLE_SEVEN:  segment_mode.entry[i] = 7;
-        TABLE_RANDOM: segment_mode.entry[i] = $urandom_range(7);
-        default:      segment_mode.entry[i] = 0;
+        TABLE_MAXLOG:   segment_mode.entry[i] = (5 * mode_count + 3 * i + 1) % 8;
+        TABLE_ZERO:     segment_mode.entry[i] = 0;
+        TABLE_SEVEN:    segment_mode.entry[i] = 7;
+        TABLE_RANDOM:   segment_mode.entry[i] = $urandom_range(7);
+        TABLE_DISTINCT: segment_mode.entry[i] = DISTINCT_TABLES[(mode_count/4)%4][i];
+        default:        segment_mode.entry[i] = 0;
       endcase
     end
     if (kind == TABLE_RESET) begin
@@ -272,6 +297,44 @@ module tb_siso;
     text = $sformatf("log-MAP S %0d T", mode.shift);
     foreach (mode.entry[i]) text = {text, $sformatf(" %0d", mode.entry[i])};
     return text;
+  endfunction
+
+  function automatic bit unequal_entries(kfec_ref_logmap_t mode);
+    foreach (mode.entry[i]) if (mode.entry[i] != mode.entry[0]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void count_indices();
+    if (!model.mode.enable || !unequal_entries(model.mode)) return;
+    foreach (index_taken[place, index]) begin
+      index_taken[place][index] += model.index_count[place][index];
+    end
+    index_segments++;
+  endfunction
+
+  // Every index in every place, wherever a table of unequal entries ran. The reset, random,
+  // distinct and mixed kinds must run one.
+  function automatic void report_indices();
+    if (index_segments == 0) begin
+      if (table_kind inside {TABLE_RESET, TABLE_RANDOM, TABLE_DISTINCT, TABLE_MIXED}) begin
+        error("no log-MAP segment with unequal table entries finished");
+      end else begin
+        $display("table index: no finished log-MAP segment with unequal table entries");
+      end
+      return;
+    end
+    $display("table index 0..7 of log-MAP max*, %0d segments with unequal table entries:",
+             index_segments);
+    for (int place = 0; place < STAR_PLACES; place++) begin
+      string text = $sformatf("  %-14s", PLACE_NAMES[place]);
+      for (int index = 0; index < TABLE_ENTRIES; index++) begin
+        text = {text, $sformatf(" %9d", index_taken[place][index])};
+        if (index_taken[place][index] == 0) begin
+          error($sformatf("table index %0d never taken in the %s", index, PLACE_NAMES[place]));
+        end
+      end
+      $display("%s", text);
+    end
   endfunction
 
   // INPUT VECTORS
@@ -481,6 +544,7 @@ module tb_siso;
     repeat ($urandom_range(3)) @(posedge clk);
     run_active = 1'b0;
     segments_done++;
+    count_indices();
   endtask
 
   // A segment with every output of each window checked, then one reading its NII back.
@@ -636,6 +700,7 @@ module tb_siso;
         "zero": table_kind = TABLE_ZERO;
         "seven": table_kind = TABLE_SEVEN;
         "random": table_kind = TABLE_RANDOM;
+        "distinct": table_kind = TABLE_DISTINCT;
         "mixed": table_kind = TABLE_MIXED;
         default: error($sformatf("unknown table kind %s", table_name));
       endcase
@@ -727,6 +792,7 @@ module tb_siso;
       error("compared candidates 512 or more apart");
     end
     if (table_kind != TABLE_MAXLOG && segments_by_mode[1] == 0) error("no log-MAP segment ran");
+    report_indices();
     $display("longest drain from the last pair to an idle engine: %0d cycles", longest_drain);
     if (segments_done == 0 || steps_checked == 0) error("nothing was checked");
     if (errors == 0) $display("TEST PASSED");

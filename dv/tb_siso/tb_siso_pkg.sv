@@ -9,8 +9,28 @@ package tb_siso_pkg;
   localparam int LSA_MAX_LOGMAP = 88;
   localparam int NII_CLAMP = 64;
   localparam int NII_ADDRESSES = 256;
+  localparam int TABLE_ENTRIES = 8;
 
   typedef int vector_t[STATES];
+
+  // Where a max* is taken, the output tree by level
+  typedef enum int {
+    STAR_FORWARD,
+    STAR_BACKWARD,
+    STAR_OUTPUT_PAIR,
+    STAR_OUTPUT_HALF,
+    STAR_OUTPUT_ROOT
+  } star_place_e;
+  localparam int STAR_PLACES = STAR_OUTPUT_ROOT + 1;
+
+  typedef int unsigned index_count_t[STAR_PLACES][TABLE_ENTRIES];
+
+  // Table index min(|x - y| >> S, 7) of a log-MAP max*
+  function automatic int table_index(int x, int y, kfec_ref_logmap_t mode);
+    int distance = (x > y) ? x - y : y - x;
+    int index = distance >> mode.shift;
+    return (index < TABLE_ENTRIES) ? index : TABLE_ENTRIES - 1;
+  endfunction
 
   class tb_siso_model;
 
@@ -38,6 +58,7 @@ package tb_siso_pkg;
     int max_span;
     int max_pair;  // largest distance of two compared recursion candidates
     int max_flat;  // largest distance of two alpha candidates through different middle states
+    index_count_t index_count;  // log-MAP max* evaluations by place and table index
 
     protected int next_state[STATES][2];
     protected int parity[STATES][2];
@@ -64,10 +85,15 @@ package tb_siso_pkg;
       return mode.enable ? LSA_MAX_LOGMAP : LSA_MAX;
     endfunction
 
-    protected function int star(int x, int y);
+    protected function int counted_star(star_place_e place, int x, int y);
+      if (mode.enable) index_count[place][table_index(x, y, mode)]++;
+      return kfec_ref_turbo_dec::max_star(x, y, mode);
+    endfunction
+
+    protected function int star(star_place_e place, int x, int y);
       int distance = (x > y) ? x - y : y - x;
       if (distance > max_pair) max_pair = distance;
-      return kfec_ref_turbo_dec::max_star(x, y, mode);
+      return counted_star(place, x, y);
     endfunction
 
     protected function void track_span(const ref vector_t x);
@@ -125,11 +151,11 @@ package tb_siso_pkg;
     protected function int output_tree(const ref int value[STATES]);
       int half[2];
       for (int i = 0; i < 2; i++) begin
-        int a = kfec_ref_turbo_dec::max_star(value[4*i], value[4*i+1], mode);
-        int b = kfec_ref_turbo_dec::max_star(value[4*i+2], value[4*i+3], mode);
-        half[i] = kfec_ref_turbo_dec::max_star(a, b, mode);
+        int a = counted_star(STAR_OUTPUT_PAIR, value[4*i], value[4*i+1]);
+        int b = counted_star(STAR_OUTPUT_PAIR, value[4*i+2], value[4*i+3]);
+        half[i] = counted_star(STAR_OUTPUT_HALF, a, b);
       end
-      return kfec_ref_turbo_dec::max_star(half[0], half[1], mode);
+      return counted_star(STAR_OUTPUT_ROOT, half[0], half[1]);
     endfunction
 
     // Distance of the two-step alpha candidates of one state that pass through different
@@ -178,6 +204,7 @@ package tb_siso_pkg;
       max_span = 0;
       max_pair = 0;
       max_flat = 0;
+      foreach (index_count[place, index]) index_count[place][index] = 0;
 
       for (int t = 0; t < m; t++) begin
         lsa[t] = kfec_ref_util::sat(ls[t] + la[t], -lsa_limit(), lsa_limit());
@@ -199,7 +226,7 @@ package tb_siso_pkg;
             count[n]++;
           end
         end
-        for (int n = 0; n < STATES; n++) alpha[t+1][n] = star(c[n][0], c[n][1]);
+        for (int n = 0; n < STATES; n++) alpha[t+1][n] = star(STAR_FORWARD, c[n][0], c[n][1]);
         track_span(alpha[t+1]);
         if (t % 2 == 1) track_flat(alpha[t-1], lsa[t-1], lp[t-1], lsa[t], lp[t]);
       end
@@ -240,7 +267,7 @@ package tb_siso_pkg;
               c[u] = beta[next_state[s][u]] +
                   kfec_ref_turbo_dec::gamma(u, parity[s][u], lsa[t], lp[t]);
             end
-            next_beta[s] = star(c[0], c[1]);
+            next_beta[s] = star(STAR_BACKWARD, c[0], c[1]);
           end
           beta = next_beta;
           track_span(beta);
