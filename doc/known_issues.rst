@@ -25,7 +25,7 @@ Weaknesses
 * Each radix-4 engine with its log-MAP datapath has 102,357 cells and 1.41 mm² after ``make synth TOP=kfec_siso LISTS=kfec_turbo_dec`` (76,207 cells and 1.07 mm² in max-log form), against 0.58 mm² and four 256x32 macros for a radix-2 engine.
 * The two-bank staging RAM maps to two 2048x64 macros where the single RAM used three 4096x16, about 22 % more macro area by the wrapper's footprint table, for the same number of bits.
 * The largest compare spread that a search in ``tb_siso/largest_spread`` reached is 381 in both modes, and the search is a heuristic, not a proof. A flat four-way compare, applied to a copy of the forward unit as a deliberate test bug, fails ten log-MAP tests of ``tb_siso`` but passes every max-log test and the tables of equal entries, because no test drives a flat compare past 512 there. In max-log mode the grouping therefore still rests on the argument of the architecture notes and on the checker's span assertion (at most 384 at every metric update). The exact bound from the tail vector is proved by ``tb_ref/ref_metric_bound``; the bound from every other start vector is the specification's argument.
-* Which table entry a correction takes is not a cover point, because the engines compute the index inside functions. The tables of the tests (zero, all-seven, random, every shift) make every entry reachable, but that each was taken is not measured.
+* Which table index a correction takes is counted by the step model of ``tb_siso`` on the engine's inputs, not by the engine, whose index logic sits inside functions. A log-MAP test there fails if an index was never taken in the forward or backward recursion or in a level of the output tree, but these counts are not cover points of ``make coverage``, and neither ``tb_turbo_dec`` nor the top level counts them. ``tb_siso/logmap_distinct`` runs tables of eight different entries at every shift, and three deliberate test bugs in a copy of the index logic (a shift one bit short, an index capped at 6, no carry for a negative difference) each fail it and at least nine other log-MAP tests of ``tb_siso``.
 * Noiseless blocks decode to the same bits in both modes, so ``tb_turbo_dec/logmap_all_k`` does not tell the modes apart by itself, and neither do the log-MAP busy blocks of ``make power`` at their Eb/N0. The other log-MAP tests do, and ``make power`` counts each engine's busy cycles by the mode it holds.
 * The initial value of the four table registers is checked by ``tb_top/reg_map`` and ``tb_top/logmap_reg_reset``, not by the shared register check of the mid-traffic reset tests. The descriptor fetch checker takes the descriptor's flags from inside the design, so its copy assertion is not independent of the fetch's own decode.
 * ``kfec_ram_checker`` asserts that each word gate's enable matches the word written. That the gate passes exactly the next edge is checked only in ``tb_wrappers``, where each planted fault in a copy of the wrapper was caught.

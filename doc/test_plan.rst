@@ -88,7 +88,7 @@ The engine testbench compares both modes with its step model, whose ``max*`` com
 =========================================  ===============================================================================
 test                                       what it checks
 =========================================  ===============================================================================
-``tb_siso/logmap_*``                       reset, zero, all-seven and random tables, every shift, mixed modes per segment, gaps, extreme LLRs, clears and resets
+``tb_siso/logmap_*``                       reset, zero, all-seven, random and eight-distinct-entry tables, every shift, mixed modes per segment, gaps, extreme LLRs, clears and resets
 ``tb_siso/largest_spread``                 the largest compare spread a search finds in each mode (381 in max-log mode, 381 in log-MAP mode with a table whose last entry is 7 and ``S = 3``, 357 with the reset table)
 ``tb_turbo_dec/logmap_all_k``              every K of the QPP table noiseless, with the reset, zero, all-seven and random tables and every shift
 ``tb_turbo_dec/logmap_noisy``              noisy blocks in log-MAP mode, decision by decision
@@ -162,7 +162,7 @@ Coverage
 * A line is a source line that Verilator attaches to a coverage point. It is covered when every point that lists it was hit at least once.
 * A branch is one arm of a decision as Verilator instruments it: the then arm and the else arm of every ``if``, an implied else included, every item of a ``case`` including ``default``, and both arms of every ``?:``. Verilator gives a ``case`` without ``default`` no point for the values that no item names, so those values are not counted.
 
-The log-MAP tests add these cover points: each table register used by a job, each index shift, a mode change in both directions between consecutive code blocks at the top level and in the decoder testbench, a killed log-MAP block and an early stop in each mode. Which table entry a correction takes is not covered, because the engines compute the index inside functions and it is never a signal that the cover module can probe.
+The log-MAP tests add these cover points: each table register used by a job, each index shift, a mode change in both directions between consecutive code blocks at the top level and in the decoder testbench, a killed log-MAP block and an early stop in each mode. In ``tb_siso`` the step model also counts every table index in the forward and backward recursions and in each level of the output tree, over the segments whose table has unequal entries, and each log-MAP test fails if one was never taken.
 
 The target is 90 % of the lines and 90 % of the branches of the whole RTL. The run fails when either figure is below its target, when a test fails or writes no data, when a line of the data cannot be parsed, or when a cover point is not hit. A test listed in ``dv/known_failures.txt`` may fail without failing the run, as in ``make test``, and its data is merged only if it wrote some. The report prints both figures, the figures of every RTL file, and the count of every cover point, and lists the unhit points in ``uncovered.txt`` beside the data. Instrumented simulation is slower, so the target gives each test 3,600 s of wall clock.
 
