@@ -69,4 +69,5 @@ package kfec_tb_pkg;
   `include "kfec_tb_loader_tests.svh"
   `include "kfec_tb_hd_tests.svh"
   `include "kfec_tb_logmap_tests.svh"
+  `include "kfec_tb_audit_logmap_tests.svh"
 endpackage
