@@ -57,15 +57,15 @@ The loader works one code block at a time. It waits for the next half of the LLR
 
 The LLR buffer has two halves, so the next block loads while the current one decodes. Each half holds a systematic memory and a parity memory (``{Lp2, Lp1}`` per position), each in four banks, and twelve tail values in flops. Position ``k`` lies in segment half ``h = [k >= M]``, with ``M = K/2`` for turbo and ``ceil(K/2)`` for convolutional blocks, at index ``i = k - hM``, which is bank ``2h + (i mod 2)`` at offset ``i >> 1``. Every bank has one read and one write port, used by whichever of the loader and the decoder owns the half. Read data for both is registered inside the buffer after the half select, two cycles after the read. A bank holds a quarter of the larger of the turbo and the convolutional maximum K, so a build with a reduced turbo K still takes every convolutional block.
 
-A clear writes all eight banks of the half at once, ``ceil(M/2)`` offsets in all (``K/4`` cycles for turbo), and the tail flops two per cycle alongside. The last offset of an odd convolutional ``M`` is included, because the walk need not touch every position and a parity LLR of an earlier job would otherwise stay. The HARQ gather and the write-back move two positions per cycle, ``k`` and ``k + 1`` in banks ``2h`` and ``2h + 1`` at one offset (``M`` is even for turbo), that is six bytes of the HARQ region, and then the tail two values per cycle. Each takes about ``(K + 12)/2`` cycles.
+A clear writes all eight banks of the half at once, ``ceil(M/2)`` offsets in all (``K/4`` cycles for turbo), and the tail flops two per cycle alongside. The last offset of an odd convolutional ``M`` is included, because the walk need not touch every position and a parity LLR of an earlier job would otherwise stay. The HARQ gather and the write-back move two positions per cycle, ``k`` and ``k + 1`` in banks ``2h`` and ``2h + 1`` at one offset (``M`` is even for turbo). That is six bytes of the HARQ region per cycle, and the tail follows at two values per cycle. Each takes about ``(K + 12)/2`` cycles.
 
-The walk takes two selected positions ``e`` and ``e + 1`` per cycle when they fall in different banks of both the staging RAM and the LLR buffer, and one otherwise. In the interleaved parity part of the circular buffer two consecutive positions are ``Lp1`` and ``Lp2`` of one row (d indices ``i`` and ``i + 1``), or ``Lp2`` of one row and ``Lp1`` of the next (``i + 1`` and ``i + 32``), so they never share a bank. The systematic part and the convolutional streams go one position per cycle, because consecutive positions of a column are 32 apart in one bank. A parity column whose first row has ``Lp1`` NULL starts on ``Lp2``, which then pairs with the row below. We measured 12,324 to 12,348 walk cycles for K = 6,144 at rate 1/3 (E = 18,444, 32 columns) over the four redundancy versions, from the start pulse to done, the division included.
+The walk takes two selected positions ``e`` and ``e + 1`` per cycle when they fall in different banks of both the staging RAM and the LLR buffer, and one otherwise. In the interleaved parity part of the circular buffer two consecutive positions are ``Lp1`` and ``Lp2`` of one row (d indices ``i`` and ``i + 1``), or ``Lp2`` of one row and ``Lp1`` of the next (``i + 1`` and ``i + 32``). They therefore never share a bank. The systematic part and the convolutional streams go one position per cycle, because consecutive positions of a column are 32 apart in one bank. A parity column whose first row has ``Lp1`` NULL starts on ``Lp2``, which then pairs with the row below. We measured 12,324 to 12,348 walk cycles for K = 6,144 at rate 1/3 (E = 18,444, 32 columns) over the four redundancy versions, from the start pulse to done, the division included. No make target reports the walk alone. The figure was recorded at commit e294fae, and ``make test TB=top TEST=loader_time`` includes the walk in the loader time.
 
 The staging RAM holds one block in two banks, chosen by ``(r + c) mod 2`` of the row ``r`` and column ``c`` of each LLR in the channel-interleaver matrix. Positions ``e`` and ``e + 1`` of one row are then always in different banks, and across a row end they are when ``cols`` is odd. With an even ``cols`` the walk splits a pair that straddles a row end. Each bank stores its LLRs densely in channel order, eight to a word, so LLR ``(r, c)`` sits at index ``B_b(c) + floor(r/2)`` of its bank ``b``, where ``B_b(c)`` counts the bank's LLRs in the columns left of ``c``. The walk keeps ``B_0`` and ``B_1`` as it steps along a row. The two banks together hold ``E_MAX`` LLRs, as the single RAM did, because the counts of the banks differ by at most one.
 
-The gather finds the bank of each byte without tracking rows and columns. The bank of channel position ``n`` is ``n mod 2``, flipped once after every column of even length, and the even columns all have the same length (the first ``Rm`` columns of ``R0 + 1`` when ``R0`` is odd, the others of ``R0`` when it is even). After its own division of ``E`` by ``cols`` and one product ``Rm (R0 + 1)``, both sequential and run while the read request goes out, the gather keeps the next flip and the flip step. A beat of eight bytes meets at most four flips and holds at most five LLRs of one bank, so each bank's packing register of twelve LLRs never overflows. It writes a word whenever eight are ready, and the last partial words after the last beat.
+The gather finds the bank of each byte without tracking rows and columns. The bank of channel position ``n`` is ``n mod 2``, flipped once after every column of even length. The even columns all have the same length (the first ``Rm`` columns of ``R0 + 1`` when ``R0`` is odd, the others of ``R0`` when it is even). After its own division of ``E`` by ``cols`` and one product ``Rm (R0 + 1)``, both sequential and run while the read request goes out, the gather keeps the next flip and the flip step. A beat of eight bytes meets at most four flips and holds at most five LLRs of one bank, so each bank's packing register of twelve LLRs never overflows. It writes a word whenever eight are ready, and the last partial words after the last beat.
 
-A read-modify-write reads both memories in one cycle and writes the sum two cycles later. A position comes back to the walk no sooner than 24 cycles later and a parity word no sooner than 8, so nothing needs forwarding. An interlock still holds a pick whose buffer word has a write pending, and the walk's checker asserts that no read meets a pending write, that the two picks of a cycle use different banks of both memories, and that no pair is taken across a staging-bank collision. Parity words are written with a mask, so a write of ``Lp1`` leaves ``Lp2`` of the same word alone.
+A read-modify-write reads both memories in one cycle and writes the sum two cycles later. A position comes back to the walk no sooner than 24 cycles later and a parity word no sooner than 8, so nothing needs forwarding. An interlock still holds a pick whose buffer word has a write pending. The walk's checker asserts that no read meets a pending write, that the two picks of a cycle use different banks of both memories, and that no pair is taken across a staging-bank collision. Parity words are written with a mask, so a write of ``Lp1`` leaves ``Lp2`` of the same word alone.
 
 Turbo decoder
 ~~~~~~~~~~~~~
@@ -74,9 +74,9 @@ Two engines split the block into two segments of ``M = K/2`` steps and run in lo
 
 One address generator serves both engines. It runs two recursions, for ``pi(2k)`` and ``pi(2k + 1)``, each stepping by two positions, with increments reduced once per block in four setup cycles, and it is started with every natural half-iteration so that it is ready for the interleaved one. One swap bit per parity steers the crossbar. The encoder uses the same module at one address per cycle. The extrinsic memory (extrinsic and the last decision of each code) uses the four banks.
 
-Each engine runs a forward unit over window ``w`` while its backward unit works on window ``w - 1`` from a window LIFO. A window of 32 steps is 16 pairs. The LIFO carries one entry per pair: the branch inputs of both steps, the forward metrics of the even step relative to state 0, and both write positions, so the backward unit has the address of every extrinsic it writes. The forward unit computes alpha two steps on and the backward unit beta two steps back, each with a four-way add-compare-select per state. The four candidates of a state are grouped by the state between the two steps: the first level compares the two paths through one intermediate state, the second compares the two winners. Each comparison is then one that a radix-2 step makes, so the spread bound of the specification keeps the 10-bit modulo compare exact. A flat four-way compare is not exact in 10 bits, because candidates through different intermediate states can lie 635 apart. The two-step branch sums are registered ahead of each loop, so a loop is one add, two levels of compare and select, and the metric register. The metrics of the odd step are formed off the loops by one radix-2 step each, beta in the backward unit and alpha in the output unit from the LIFO entry, which keeps the entry at 124 bits. The output unit forms the outputs of both steps per cycle. Everything outside the loops (input saturation, branch metrics, the eight-state maximum trees and the 0.75 scaling) is pipelined. The half-iteration drains before the next one reads, so every extrinsic is read once and written once per half-iteration, and no bank sees two reads or two writes in one cycle.
+Each engine runs a forward unit over window ``w`` while its backward unit works on window ``w - 1`` from a window LIFO. A window of 32 steps is 16 pairs. The LIFO carries one entry per pair: the branch inputs of both steps, the forward metrics of the even step relative to state 0, and both write positions, so the backward unit has the address of every extrinsic it writes. The forward unit computes alpha two steps on and the backward unit beta two steps back, each with a four-way add-compare-select per state. The four candidates of a state are grouped by the state between the two steps. The first level compares the two paths through one intermediate state, and the second compares the two winners. Each comparison is then one that a radix-2 step makes, so the spread bound of the specification keeps the 10-bit modulo compare exact. A flat four-way compare is not exact in 10 bits, because candidates through different intermediate states can lie 5G = 635 apart (with the branch-metric spread ``G = 127`` of max-log mode in the specification). The two-step branch sums are registered ahead of each loop, so a loop is one add, two levels of compare and select, and the metric register. The metrics of the odd step are formed off the loops by one radix-2 step each, beta in the backward unit and alpha in the output unit from the LIFO entry, which keeps the entry at 124 bits. The output unit forms the outputs of both steps per cycle. Everything outside the loops (input saturation, branch metrics, the eight-state maximum trees and the 0.75 scaling) is pipelined. The half-iteration drains before the next one reads, so every extrinsic is read once and written once per half-iteration, and no bank sees two reads or two writes in one cycle.
 
-Log-MAP mode uses the same engines. Each maximum of the recursions, of the odd-step metrics and of the output trees is a ``max*``: the compare and select as in max-log mode, and beside it the magnitude of the compare's own difference, shifted and clamped, selects one of the table's eight entries, which is added to the winner. The table reaches the engines as a per-block constant from the code-block record, through the iteration controller, and each engine copies it at the start of a half-iteration. In max-log mode the table is zero, so one datapath serves both modes. The second level of the radix-4 tree compares the two first-level winners with their corrections folded into one three-input sum, so that the corrected first-level metrics, which the odd-step outputs, the NII store and the LIFO need, are formed beside the loop rather than in it. The grouping stays exact under ``max*``, because a branch metric added to both arguments passes through it, so the engine still equals two radix-2 steps bit for bit. The output trees pair the states by index, as the specification fixes, because ``max*`` with a quantized table is not associative.
+Log-MAP mode uses the same engines. Each maximum of the recursions, of the odd-step metrics and of the output trees is a ``max*``. It compares and selects as in max-log mode, and beside that the magnitude of the difference, shifted and clamped, selects one of the eight table entries, which is added to the winner. The table reaches the engines as a per-block constant from the code-block record, through the iteration controller, and each engine copies it at the start of a half-iteration. In max-log mode the table is zero, so one datapath serves both modes. The second level of the radix-4 tree compares the two first-level winners with their corrections folded into one three-input sum. The corrected first-level metrics, which the odd-step outputs, the NII store and the LIFO need, are then formed beside the loop rather than in it. The grouping stays exact under ``max*``, because a branch metric added to both arguments passes through it, so the engine still equals two radix-2 steps bit for bit. The output trees pair the states by index, as the specification fixes, because ``max*`` with a quantized table is not associative.
 
 The iteration controller runs up to ``2 max_iter`` half-iterations and checks each finished hard-decision copy with the CRC unit, eight bits per cycle, while the next half-iteration runs. Two copies alternate. A copy handed to the output is not overwritten until the output releases it.
 
@@ -87,7 +87,7 @@ The CRC check and the decode output share the read port of the two RAMs. The out
 Transmit path
 -------------
 
-The transmit path gathers the TB, attaches the TB CRC, inserts filler at the start of block 0, attaches CRC24B per block when there are several, encodes one bit per cycle per stream, and rate matches each block into an output bit buffer in channel-interleaved order. It packs the coded bits of all blocks into one byte stream.
+The transmit path gathers the TB, attaches the TB CRC, inserts filler at the start of block 0, and attaches CRC24B per block when there are several. It encodes one bit per cycle per stream and rate matches each block into an output bit buffer in channel-interleaved order. It packs the coded bits of all blocks into one byte stream.
 
 The path decides a job's start in its launch cycle, where the kill of the job's tag is taken live, and the stages see the start a cycle later from a register. A job killed by then never loads the stages and gives its result at once. A later kill is dropped by each stage at its next step.
 
@@ -99,20 +99,20 @@ The power controller (``kfec_power_ctrl``) runs on the free clock with the AXI4-
 ============  =====================================================================================
 state         what happens
 ============  =====================================================================================
-RUN           register port open; a low synchronized request moves to REQUEST
-REQUEST       register port closed (``csr_port_close_i``), accepted transfers finish; one cycle after the port holds nothing, the controller goes to STOPPED or DENIED
-STOPPED       ``qacceptn_o`` low, port closed, every unit clock off; a high synchronized request moves to RUN
-DENIED        ``qdeny_o`` high, port open; a high synchronized request moves to RUN
+RUN           register port open, and a low synchronized request moves to REQUEST
+REQUEST       register port closed (``csr_port_close_i``) while accepted transfers finish, and one cycle after the port holds nothing the controller goes to STOPPED or DENIED
+STOPPED       ``qacceptn_o`` low, port closed and every unit clock off, and a high synchronized request moves to RUN
+DENIED        ``qdeny_o`` high and port open, and a high synchronized request moves to RUN
 ============  =====================================================================================
 
 The decision ORs the queues' in-flight and pending flags, the coalescing timers, both DMA engines' busy flags and the busy flags of the descriptor fetch and both paths, in the decision cycle and in the cycle before. ``qacceptn_o`` and ``qdeny_o`` come straight from flops. ``qactive_o`` is the port's ``awvalid``, ``wvalid`` and ``arvalid`` ORed with the registered work flag, so a waiting access raises it with the clock stopped.
 
-We reach the answer at the seventh clock edge after the first edge that samples ``qreqn_i`` low, for a doorbell taken at the last open edge: two synchronizer edges, the edge into REQUEST, the write taking effect, its response, the edge that sees the port empty and the decision. The scheduler shows the doorbell's descriptor in the cycle of the write response, two cycles before the decision. With an empty port the answer comes at the fifth edge. A write whose data follows its address by a cycle adds one edge, which is the eighth and still inside the specified bound.
+For a doorbell taken at the last open edge, the answer comes at the seventh clock edge after the first edge that samples ``qreqn_i`` low. The seven edges are two synchronizer edges, the edge into REQUEST, the write taking effect, its response, the edge that sees the port empty, and the decision. The scheduler shows the doorbell's descriptor in the cycle of the write response, two cycles before the decision. With an empty port the answer comes at the fifth edge. ``make test TB=top TEST=q_doorbell_sweep`` prints the edges of every answer and measures both figures. A write whose data follows its address by a cycle adds one edge, which is the eighth and still inside the specified bound.
 
 Unit clocks
 ~~~~~~~~~~~
 
-Each unit sits behind ``kfec_unit_clock``, which holds a ``kfec_clock_gate`` and a hangover of ``HOLD`` cycles, two by default. The hangover covers flags that fall a cycle after busy, such as the write engine's done pulses and the fetch result. Its reset value runs the unit clock for the first two cycles after reset, when the units' reset-release flops rise (the DMA engines' two-stage ``live_q``). The register bank, the scheduler and the statistics use ``HOLD = 0``: their enables already cover every cycle in which they work, and their clocks run in reset and for exactly one edge after it. The scan-test enable is tied low, because the block has no scan port yet.
+Each unit sits behind ``kfec_unit_clock``, which holds a ``kfec_clock_gate`` and a hangover of ``HOLD`` cycles, two by default. The hangover covers flags that fall a cycle after busy, such as the write engine's done pulses and the fetch result. Its reset value runs the unit clock for the first two cycles after reset, when the units' reset-release flops rise (the DMA engines' two-stage ``live_q``). The register bank, the scheduler and the statistics use ``HOLD = 0``, because their enables already cover every cycle in which they work. Their clocks run in reset and for exactly one edge after it. The scan-test enable is tied low, because the block has no scan port yet.
 
 ===================  ============================================================================
 unit clock           wakes on
@@ -142,7 +142,7 @@ Budgets
 ========================================  ===========================================================================
 target                                    how it is met
 ========================================  ===========================================================================
-64 MHz at the slow corner                 RAM outputs registered (the LLR buffer's inside the buffer, after its half select); ACS loops of one add and two compare-select levels; pipelined LLR trees; CRC 8 bits per cycle
+64 MHz at the slow corner                 RAM outputs registered (the LLR buffer's inside the buffer, after its half select), ACS loops of one add and two compare-select levels, pipelined LLR trees, and CRC 8 bits per cycle
 K = 6,144, 8 iterations, 52,000 cycles    16 half-iterations of 1,536 step pairs plus window latency and drain, each within 1,620 cycles
 the same, 28,000 cycles (radix-4 budget)  as above, with the loader and the DMA hidden behind decoding
 loader, K = 6,144, 24,000 cycles          clear in ``K/4`` cycles, HARQ gather and write-back two positions per cycle, walk two positions per cycle where the banks allow

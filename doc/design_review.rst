@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed twice before design work, by reviewers who had no part in it and had only the requirements and the plan. They worked concrete cases through it and reported faults they could show. Each row gives the failing case, its severity, what changed, and the test or run that covers it. A test is named ``testbench/test`` as in the ``tests.txt`` files, and a test counts here only where it has been run and passes, or where the known-issues list says otherwise.
+The plan was reviewed twice before design work, by reviewers who had no part in it and had only the requirements and the plan. They worked concrete cases through it and reported faults they could show. Each row gives the failing case, its severity, what changed, and the test or run that covers it. A test is named ``testbench/test`` as in the ``tests.txt`` files, and ``tb_<name>/<test>`` is run by ``make test TB=<name> TEST=<test>``. A test counts here only where it has been run and passes, or where the known-issues list says otherwise.
 
 First review
 ------------
@@ -14,41 +14,41 @@ First review
      - severity
      - fix
      - covered by
-   * - Descriptor check bounds only the totals: C = 2, K+ = 40, A = 8, L_tb = 0, F = 24 adds up, but block 0 must hold 24 filler and 24 CRC bits in 40, so the payload count underflows and block 1 writes 8 bits before the output buffer
+   * - The descriptor check bounds only the totals. C = 2, K+ = 40, A = 8, L_tb = 0 and F = 24 add up, but block 0 must hold 24 filler and 24 CRC bits in 40. The payload count then underflows, and block 1 writes 8 bits before the output buffer.
      - high
-     - the check also asks A >= 1, C- <= C, C > 1 only when A + L_tb > 6,144, and a first block larger than F + L_cb
+     - The check also requires A >= 1, C- <= C, C > 1 only when A + L_tb > 6,144, and a first block larger than F + L_cb.
      - ``tb_dma/desc_directed``, ``tb_ref/ref_validation``, ``tb_top/desc_errors_1``, ``tb_top/desc_errors_2``
-   * - Ring registers rewritable while aborted jobs still owe completions: the CQ moves to a 16-entry ring and three late completions land 3 KB past it
+   * - The ring registers can be rewritten while aborted jobs still owe completions. When the CQ moves to a 16-entry ring, three late completions land 3 KB past it.
      - high
-     - queue states IDLE, ENABLED, DRAINING, ERROR; ring registers change only in IDLE and otherwise answer SLVERR
+     - Each queue has the states IDLE, ENABLED, DRAINING and ERROR. The ring registers change only in IDLE and otherwise answer SLVERR.
      - ``tb_plat/ring_rewrite``, ``tb_top/ring_rewrite_draining``
-   * - A HARQ read overtakes the previous job's write-back: new data then combine on one HARQ buffer, back to back, and the combine reads stale data
+   * - A HARQ read overtakes the write-back of the job before it. When a new-data job and a combine on one HARQ buffer run back to back, the combine reads stale data.
      - high
-     - a HARQ gather waits until every earlier HARQ write-back has its write response
+     - A HARQ gather waits until every earlier HARQ write-back has its write response.
      - ``tb_top/harq_chain``, ``tb_top/harq_triple``, assertion in ``kfec_rate_recovery_checker``
-   * - The Q-channel accept races a register write: a doorbell in the cycle the request is seen makes work pending after the accept
+   * - The Q-channel accept races a register write. A doorbell in the cycle in which the request is seen leaves work pending after the accept.
      - medium
-     - the register port closes first and accepted transfers finish before the decision, and work seen in either of the two cycles before the decision denies the request
+     - The register port closes first, and the transfers it has accepted finish before the decision. Work seen in either of the two cycles before the answer denies the request.
      - ``tb_top/q_doorbell_sweep`` (the doorbell swept over the cycles around the one in which the request is seen), ``tb_top/q_answer_bound``, ``tb_power/*``, the ``power_ctrl`` proof of ``make formal``
-   * - CRC early termination with a zero-length or short CRC passes wrong blocks (1.2 % false passes with an 8-bit CRC)
+   * - CRC early termination with a zero-length or short CRC passes wrong blocks. With an 8-bit CRC checked about three times per block, about 1.2 % of blocks (3 x 2^-8) would pass falsely.
      - high
-     - CRC early termination only with a 24-bit CRC, otherwise DESC_ERROR
+     - CRC early termination is accepted only with a 24-bit CRC, and any other CRC ends the job with DESC_ERROR.
      - ``tb_dma/desc_directed``, ``tb_ref/ref_validation``, ``tb_top/desc_errors_1``, ``tb_top/desc_errors_2``
-   * - Convolutional K restricted to multiples of 8: a 43-bit block is refused
+   * - Convolutional K is restricted to multiples of 8, so a 43-bit block is refused.
      - medium
-     - any K from 16 to 512; the buffer is banked at ceil(K/2) and the TB gather and CRC take a partial last byte
+     - Any K from 16 to 512 is accepted. The buffer is banked at ceil(K/2), and the TB gather and CRC take a partial last byte.
      - ``tb_ref/ref_validation``, ``tb_dma/desc_directed``, ``tb_viterbi/noiseless_all_k``, ``tb_top/cc_sweep``
-   * - No write address for the interleaved half-iteration: in window 5 the forward unit reads pi(163) while the backward unit writes j = 156
+   * - The interleaved half-iteration has no write address. In window 5 the forward unit reads pi(163) while the backward unit writes j = 156.
      - low
-     - pi(j) and the bank-swap bit travel through the window LIFO
+     - The address pi(j) and the bank-swap bit travel through the window LIFO.
      - ``tb_turbo_dec/window5``
-   * - Early termination by unchanged decisions could never stop before iteration 3
+   * - Early termination by unchanged decisions could never stop before iteration 3.
      - medium
-     - stop at the end of any iteration i >= 2 whose second-half decisions equal those of i - 1; the 2.5-iteration target is measured with CRC termination
+     - The decoder stops at the end of any iteration i >= 2 whose second-half decisions equal those of iteration i - 1. The 2.5-iteration target is measured with CRC termination.
      - ``tb_turbo_dec/et_modes``
-   * - Loader and AXI budgets left out the clear, the HARQ gather and the combine case
+   * - The loader and AXI budgets left out the clear, the HARQ gather and the combine case.
      - low
-     - budget corrected; the loader of release 1.0 took 43,100 cycles per K = 6,144 block because the input buffer had one loader write port, inside its 49,890-cycle decode; the loader now moves two values per cycle
+     - The budget was corrected. In release 1.0 (commit 30adf2c) the input buffer had one loader write port, and the loader took about 43,100 cycles per K = 6,144 block. No test of that release timed the loader, so no make target gives this figure. It fitted inside the decode of 49,890 cycles per block, measured at that commit by ``make test TB=turbo_dec TEST=throughput``. The loader now moves two values per cycle.
      - ``tb_turbo_dec/throughput``, ``tb_top/fig_throughput`` (25,084 cycles per block with DMA), ``tb_top/loader_time`` (17,752 cycles for new data and 20,074 for a combine with the loader of the radix-4 decoder)
 
 Second review
@@ -62,27 +62,27 @@ Second review
      - severity
      - fix
      - covered by
-   * - K = 512, rv 3, E = 300 collects only parity, every L_app is 0, the decisions are all zero, and the CRC of an all-zero block with a zero start is zero, so the job completes OK with a zero payload
+   * - K = 512, rv 3 and E = 300 collect only parity, so every L_app is 0 and the decisions are all zero. The CRC of an all-zero block with a zero start is zero, so the job completes OK with a zero payload.
      - high
-     - every CRC register starts at all ones, in the encoder and the decoder, and filler never enters a CRC; an all-zero block then always fails
+     - Every CRC register starts at all ones, in the encoder and the decoder, and filler never enters a CRC. An all-zero block then always fails.
      - ``tb_ref/ref_known_answers`` (all-zero blocks fail), ``tb_top/dec_zero_llr`` (all-zero LLRs complete CRC_FAIL, turbo and convolutional)
-   * - rv 0 starts the walk at 2R and leaves out 2R systematic bits, so noiseless decoding at E = K + 4 fails
+   * - With rv 0 the walk starts at 2R and leaves out 2R systematic bits, so noiseless decoding at E = K + 4 fails.
      - high
-     - k0 = 24 R rv, so rv 0 sends the whole systematic stream first
+     - The walk starts at k0 = 24 R rv, so rv 0 sends the whole systematic stream first.
      - ``tb_ref/ref_rate_match`` (rv 0 with E = K + 4 selects exactly d0), ``tb_top/dec_k_sweep_even`` and ``tb_top/dec_k_sweep_odd`` (every K decodes noiselessly at rv 0 with E from K + 4)
-   * - Ring pointers, phase and undispatched descriptors undefined after an abort and a ring change
+   * - The ring pointers, the phase and the undispatched descriptors are undefined after an abort and a ring change.
      - medium
-     - undispatched descriptors stay queued through an abort and run after the next enable; a ring write in IDLE clears both rings' indices and sets the phase to 1
+     - Undispatched descriptors stay queued through an abort and run after the next enable. A ring write in IDLE clears the indices of both rings and sets the phase to 1.
      - ``tb_plat/ring_rewrite``, ``tb_plat/abort``, ``tb_top/ring_rewrite_draining``
-   * - QACTIVE cannot wake the block once the system has stopped its clock
+   * - QACTIVE cannot wake the block once the system has stopped its clock.
      - medium
-     - ``qactive_o`` takes the register port's valids with no clock in between, and the access completes once the clock runs again and the channel has left STOPPED
+     - ``qactive_o`` takes the register port's valids with no clock in between, and the access completes once the clock runs again and the channel has left STOPPED.
      - ``tb_top/q_wakeup`` stops ``clk_i`` after an accept, presents a write, a read and a doorbell, and checks ``qactive_o`` and the completed accesses after the restart
 
 Radix-4 decoder
 ---------------
 
-The plan for the radix-4 engines, the four-way banks and the faster loader was reviewed before design work by one reviewer who had no part in it, working through ordinary operation, limits and mode changes, and the budgets. The bank claims were checked over every entry of the QPP table, the grouped four-way compare against unbounded radix-2 arithmetic on random runs, the staging banks for every column count, and the walk at K = 6,144 for every redundancy version. No high-severity fault was found.
+The plan for the radix-4 engines, the four-way banks and the faster loader was reviewed before design work by one reviewer who had no part in it. The review worked through ordinary operation, limits and mode changes, and the budgets. The bank claims were checked over every entry of the QPP table, and the grouped four-way compare against unbounded radix-2 arithmetic on random runs. The staging banks were checked for every column count, and the walk at K = 6,144 for every redundancy version. No high-severity fault was found.
 
 .. list-table::
    :header-rows: 1
@@ -92,23 +92,29 @@ The plan for the radix-4 engines, the four-way banks and the faster loader was r
      - severity
      - fix
      - covered by
-   * - Clearing a half in K/4 cycles misses the last offset of a convolutional K that is not a multiple of 4: K = 18, M = 9 uses offsets 0 to 4 of each bank, four cycles clear 0 to 3, and with E = 18 over 32 columns the walk touches only d0, so the decoder reads Lp1 and Lp2 at k = 8 and 17 from an earlier job
+   * - Clearing a half in K/4 cycles misses the last offset of a convolutional K that is not a multiple of 4. K = 18 (M = 9) uses offsets 0 to 4 of each bank, but four cycles clear only 0 to 3. With E = 18 over 32 columns the walk touches only d0, so the decoder reads Lp1 and Lp2 at k = 8 and 17 from an earlier job.
      - medium
-     - the clear writes ``ceil(M/2)`` offsets of every bank, and the banks hold a quarter of the larger of the turbo and the convolutional maximum K
+     - The clear writes ``ceil(M/2)`` offsets of every bank, and the banks hold a quarter of the larger of the turbo and the convolutional maximum K.
      - ``tb_top/loader_stale_parity`` (K = 18, E = 18 behind jobs that leave strong wrong-sign parity, with inputs chosen so that a stale value at step 8 or 17 changes the decoded bits), ``tb_top/loader_reset``, the clear check of ``kfec_rr_harq_checker``
-   * - The read-modify-write distance was overstated: at two positions per cycle a position comes back after 48 positions (convolutional K = 16, 24 cycles) and a parity word after 8 cycles, where the plan claimed 132 positions
+   * - The plan overstated the read-modify-write distance as 132 positions. At two positions per cycle a position comes back after 48 positions (convolutional K = 16, 24 cycles), and a parity word after 8 cycles.
      - low
-     - the read-modify-write takes two cycles from read to write, parity words are written with lane masks, and ``kfec_rr_walk_checker`` asserts that no read meets a word with a write pending
+     - The read-modify-write takes two cycles from read to write, and parity words are written with lane masks. ``kfec_rr_walk_checker`` asserts that no read meets a word with a write pending.
      - ``tb_top/loader_cc_repeat`` (K = 16 with E 3 to 10 times the 48 positions, inputs chosen so that one lost addition changes the decode), ``tb_top/loader_cc_sizes``, ``tb_top/cover_walk_pairs``
-   * - The loader figure of the plan contradicted its budget table (43,100 against 30,100 cycles)
+   * - The loader figure of the plan, the 43,100 cycles of release 1.0, contradicted its budget table of 30,100 cycles.
      - low
-     - both are stated, as built and as planned, and the new loader is measured against its own budget of 24,000 cycles
+     - Both are stated, as built and as planned, and the new loader is measured against its own budget of 24,000 cycles.
      - ``tb_top/loader_time``
 
 Energy per block and log-MAP mode
 ---------------------------------
 
-The plan for the energy work on the radix-4 decoder and for the log-MAP correction table was reviewed before design work by one reviewer who had no part in it. It worked both through ordinary operation, limits and mode changes, and the budgets, and checked the log-MAP width bound by exact arithmetic and by a search over LLRs and tables, the radix-4 grouping under max* at both levels, mixed-mode jobs with the loader one block ahead, per-word clock gating with write masks and the LIFO's read and write of one word in a cycle, and the energy arithmetic.
+The plan for the energy work on the radix-4 decoder and for the log-MAP correction table was reviewed before design work by one reviewer who had no part in it. The review worked both plans through ordinary operation, limits and mode changes, and the budgets. It also checked:
+
+- the log-MAP width bound, by exact arithmetic and by a search over LLRs and tables
+- the radix-4 grouping under ``max*`` at both levels
+- mixed-mode jobs with the loader one block ahead
+- per-word clock gating with write masks, and the LIFO's read and write of one word in a cycle
+- the energy arithmetic
 
 .. list-table::
    :header-rows: 1
@@ -118,19 +124,19 @@ The plan for the energy work on the radix-4 decoder and for the log-MAP correcti
      - severity
      - fix
      - covered by
-   * - With the hard-decision copies in one RAM per parity, the CRC check and the decode output share one read port: job 1 (K = 6,144, early termination off, one iteration) is still being read out under write back-pressure while job 2 (K = 40, CRC early termination) finishes half-iteration 1 and its CRC check reads the other copy of the same RAM
+   * - With the hard-decision copies in one RAM per parity, the CRC check and the decode output share one read port. Job 1 (K = 6,144, early termination off, one iteration) is still being read out under write back-pressure when job 2 (K = 40, CRC early termination) finishes half-iteration 1. The CRC check of job 2 then reads the other copy of the same RAM.
      - high
-     - the output reads first and the CRC check waits, as before; the copies sit in separate address ranges; ``kfec_turbo_mem_checker`` asserts one reader per cycle, in-order streams, and no read of the copy being written
+     - The output reads first and the CRC check waits, as before. The copies sit in separate address ranges. ``kfec_turbo_mem_checker`` asserts one reader per cycle, in-order streams, and no read of the copy being written.
      - ``tb_turbo_dec/hd_port_share``, ``tb_top/dec_hd_port_share`` (both jobs checked bit for bit against the reference model)
-   * - One global table bound at descriptor read cannot be controlled by software: a queued log-MAP job that is not yet dispatched is read after software rewrites the table for another job, and silently decodes with the wrong table
+   * - Software cannot control one global table bound at descriptor read. A queued log-MAP job that is not yet dispatched is read after software rewrites the table for another job, and it silently decodes with the wrong table.
      - medium
-     - four table registers ``LOGMAP0`` to ``LOGMAP3`` selected by ``flags[5:4]``; the table is copied in the cycle in which the descriptor's first beat is accepted, and the interface specification states which writes that copy sees
+     - Four table registers, ``LOGMAP0`` to ``LOGMAP3``, are selected by ``flags[5:4]``. The table is copied in the cycle in which the descriptor's first beat is accepted, and the interface specification states which writes that copy sees.
      - ``tb_top/logmap_table_write_sweep`` (a table write swept cycle by cycle over a descriptor read), ``tb_top/logmap_tables``, ``tb_dma`` (tables rewritten at random under traffic), the copy assertion of ``kfec_desc_fetch_checker``
-   * - Gated-clock activity was taken from the enable's toggle rate: the decoder's enable stays high for a whole block while its gate passes every edge, and its clock net read about 3 % of the clock rate
+   * - Gated-clock activity was taken from the toggle rate of the enable. The decoder's enable stays high for a whole block while its gate passes every edge, yet its clock net read about 3 % of the clock rate with the earlier method of ``make power`` (last at commit 5ef5242).
      - medium
-     - every clock-gate output is annotated with two toggles per cycle in which its latched enable is high, counted in the same simulation, and given the ideal clock's slew; ``make power`` fails when any gated net or one of its clock pins is used at another rate. The low reading came from OpenSTA's cap of one toggle per slew on the unbuffered gate output (306 ns slew on 25,695 clock pins), which the slew setting removes, not from the enable's rate
-     - ``make power`` (gated-net check passes on every gate in the busy and idle runs; a halved count, a missing gate and the old slew, each applied to a copy as a deliberate test bug, make it fail)
-   * - The metric-width bound leaves out the tail vector as a start vector, in both modes: code 1 tail pairs (-32, -32), (31, -32), (-32, -32) give beta[K] a spread of 160, and the argument then allows 160 + 3G above 512
+     - Every clock-gate output is annotated with two toggles per cycle in which its latched enable is high, counted in the same simulation, and is given the ideal clock's slew. ``make power`` fails when any gated net or one of its clock pins is used at another rate. The low reading came not from the enable's rate but from OpenSTA's cap of one toggle per slew on the unbuffered gate output (306 ns slew on 25,695 clock pins), which the slew setting removes.
+     - ``make power`` (the gated-net check passes on every gate in the busy and idle runs, and a halved count, a missing gate and the old slew, each applied to a copy as a deliberate test bug, make it fail)
+   * - The metric-width bound leaves out the tail vector as a start vector, in both modes. The code 1 tail pairs (-32, -32), (31, -32) and (-32, -32) give beta[K] a spread of 160, and the argument then allows 160 + 3G, which is above 512.
      - low
-     - the exact largest compared distance in the first three steps from the tail vector is computed by branch and bound over every tail LLR and branch input, in both modes: 318 in max-log mode and at most 318 in log-MAP mode with any table, so the tail vector needs no saturation and max-log mode is unchanged
-     - ``tb_ref/ref_metric_bound`` (runs ``dv/perf/metric_bound.py``, which fails at 512), ``tb_turbo_dec/logmap_tail_case``, ``tb_top/logmap_tail`` (the review's tail LLRs with Lsa at its limit, both modes)
+     - The exact largest compared distance in the first three steps from the tail vector is computed in both modes by branch and bound over every tail LLR and branch input. It is 318 in max-log mode and at most 318 in log-MAP mode with any table, so the tail vector needs no saturation and max-log mode is unchanged.
+     - ``tb_ref/ref_metric_bound`` (runs ``dv/perf/metric_bound.py``, which fails at 512), ``tb_turbo_dec/logmap_tail_case``, ``tb_top/logmap_tail`` (these tail LLRs with Lsa at its limit, both modes)

@@ -8,7 +8,17 @@ Every testbench is class-based SystemVerilog run in Verilator with assertions on
 Reference model
 ---------------
 
-The package ``kfec_ref_pkg`` (``dv/ref``) holds bit-true classes for the CRC, segmentation, the turbo and convolutional encoders, rate matching and rate recovery with HARQ combining, the windowed turbo decoder with its fixed point and NII, the Viterbi decoder, descriptor validation, whole jobs, and a seeded BPSK/AWGN channel with the test demodulator. It uses exact integers and asserts the specification's metric bounds, so a breach of a bound fails the test that caused it. ``dv/tb_ref`` checks the model against known answers and against NumPy implementations (``dv/ref/check_model.py``, ``dv/tb_ref/check_viterbi.py``).
+The package ``kfec_ref_pkg`` (``dv/ref``) holds bit-true classes for:
+
+- the CRC and segmentation
+- the turbo and convolutional encoders
+- rate matching, and rate recovery with HARQ combining
+- the windowed turbo decoder with its fixed point and NII
+- the Viterbi decoder
+- descriptor validation and whole jobs
+- a seeded BPSK/AWGN channel with the test demodulator
+
+The model uses exact integers and asserts the specification's metric bounds, so a breach of a bound fails the test that caused it. ``dv/tb_ref`` checks the model against known answers and against NumPy implementations (``dv/ref/check_model.py``, ``dv/tb_ref/check_viterbi.py``).
 
 Testbenches
 -----------
@@ -16,17 +26,28 @@ Testbenches
 ==================  ===================================================================================
 testbench           what it checks
 ==================  ===================================================================================
-``tb_top``          the whole block at its ports: AXI4 memory model with random latency, backpressure, reordering between IDs and error injection; register driver; software ring manager; scoreboard of completion entries, output bytes and untouched guard bytes; per-queue statistics predicted from the model's completion entries; protocol checkers on both ports and on the Q-channel; a hook that stops the clock
-``tb_turbo_dec``    the turbo decoder core against the model, decision by decision and half-iteration count, fed by a model of the LLR buffer's decoder side; the QPP generators at one and two addresses per cycle; interleaver pairs outside the table, with and without a permutation
-``tb_siso``         one radix-4 engine over whole segments against a step-by-step model of the specification's recursions built from the reference model's branch and tail functions, every extrinsic and decision, with and without NII read back, both codes, input gaps, full-scale inputs, and clears and resets in flight
+``tb_top``          the whole block at its ports, in the environment listed below
+``tb_turbo_dec``    the turbo decoder core against the model, decision by decision and half-iteration count, fed by a model of the decoder side of the LLR buffer. It also checks the QPP generators at one and two addresses per cycle, and interleaver pairs outside the table with and without a permutation.
+``tb_siso``         one radix-4 engine over whole segments against a step-by-step model of the specification's recursions, built from the branch and tail functions of the reference model. Every extrinsic and decision is compared, with and without NII read back, over both codes, input gaps, full-scale inputs, and clears and resets in flight.
 ``tb_viterbi``      the Viterbi decoder against the model, bit by bit
 ``tb_dma``          gather and scatter at any byte address and length, bus errors, kill, descriptor fetch and validation
 ``tb_plat``         registers, queue states, dispatch, completion order, interrupts
+``tb_power``        the power controller alone: accept and exit, deny on each work flag, the drain of the register port, a doorbell at the last open edge, ``qactive_o``, and random work, port traffic and request timing
 ``tb_wrappers``     the RAM wrappers in flop and macro-tiled forms, the clock gate and the synchronizers
 ``tb_ref``          the reference model itself
+``tb_gate``         the whole block from reset, with every control output known and idle in reset and known after it, on the RTL in ``make test`` and on the synthesized netlist in Icarus in ``make gate``
 ==================  ===================================================================================
 
-Only the hardest units have a testbench of their own: the decoder engine and core, the Viterbi decoder, the DMA and the queues. The transmit and receive paths are tested at the top level.
+The top-level testbench contains:
+
+- an AXI4 memory model with random latency, backpressure, reordering between IDs and error injection
+- a register driver and a software ring manager
+- a scoreboard of completion entries, output bytes and untouched guard bytes
+- per-queue statistics predicted from the completion entries of the model
+- protocol checkers on both ports and on the Q-channel
+- a hook that stops the clock
+
+Only the hardest units have a testbench of their own: the decoder engine and core, the Viterbi decoder, the DMA, the queues and the power controller. The transmit and receive paths are tested at the top level.
 
 Test demodulator
 ----------------
@@ -37,53 +58,59 @@ The decoding figures use BPSK over AWGN with noise deviation ``sigma = sqrt(1/(2
 
     LLR = sat(floor(4 * 2y / sigma^2 + 0.5), -32, 31)
 
-The scale 4 was chosen with a quantised NumPy decoder at the floating-point threshold: scales 4 to 6 give the same frame error rate within the statistics, 3 and below lose resolution and 8 clips, and the smallest equal scale keeps the most headroom below the decoder's own saturation points. ``python3 dv/perf/float_turbo.py --seed 2024 sweep-scale --ebn0 1.0 --blocks 20000`` repeats the sweep.
+The scale 4 was chosen with a quantized NumPy decoder at the floating-point threshold. Scales 4 to 6 give the same frame error rate within the statistics, 3 and below lose resolution, and 8 clips. The smallest of the equal scales keeps the most headroom below the saturation points of the decoder. No make target runs this sweep, and ``python3 dv/perf/float_turbo.py --seed 2024 sweep-scale --ebn0 1.0 --blocks 20000`` repeats it.
 
 Figures
 -------
 
-==============================  ==========================================================  =====================================================
-figure                          how it is measured                                          command
-==============================  ==========================================================  =====================================================
-floating-point 1 % point        NumPy max-log-MAP, exact recursions, extrinsic scaled by     ``python3 dv/perf/float_turbo.py --seed 2024 threshold``
-                                0.75, K = 512, R = 1/3, eight iterations
-half-iteration at K = 6,144     decoder core, eight fixed iterations, back-to-back blocks    ``make test TB=turbo_dec TEST=throughput``
-throughput with DMA             whole block, K = 6,144, E = 18,444, rv 0, eight fixed        ``make test TB=top TEST=fig_throughput``
-                                iterations, six blocks in one queue, memory latency 50 to
-                                100 cycles; worst steady interval between completions
-fixed-point loss                2,000 K = 512 blocks, A = 488 with a 24-bit TB CRC,          ``make test TB=top TEST=fig_fer``
-                                E = 1,548, rv 0, eight fixed iterations, at 1.25 dB
-early termination               2,000 blocks at 2.00 dB, CRC early termination, at most      ``make test TB=top TEST=fig_et``
-                                eight iterations; mean of half-iterations / 2
-floating-point log-MAP 1 %      NumPy log-MAP, exact max* in floating point, no extrinsic    ``python3 dv/perf/float_turbo.py --seed 2024 --log-map threshold``
-point                           scaling, K = 512, R = 1/3, eight iterations
-log-MAP fixed-point loss        the blocks of the fixed-point loss figure in log-MAP mode    ``make test TB=top TEST=fig_fer_logmap``
-                                with the reset table, at the floating-point log-MAP
-                                1 % point + 0.25 dB (1.168 dB)
-log-MAP early termination       the early-termination figure in log-MAP mode, at the        ``make test TB=top TEST=fig_et_logmap``
-                                floating-point log-MAP 1 % point + 1 dB (1.918 dB)
-gain of log-MAP mode            the same 2,000 blocks in both modes at the floating-point    ``make test TB=top TEST=fig_gain``
-                                max-log 1 % point (0.998 dB); reported, no target
-busy, idle and energy per       OpenSTA on the synthesized top, typical corner; activity     ``make power``
-block                           from RTL simulation of fig_throughput (max-log, and
-                                log-MAP with +logmap=1) and of an idle queue over 100,000
-                                cycles; each gated clock from its counted enabled cycles,
-                                checked against OpenSTA's use; energy is busy power times
-                                the mean block interval of the same simulation
-loader time at K = 6,144        K = 6,144, E = 18,444, eight fixed iterations, alone in     ``make test TB=top TEST=loader_time``
-                                the block, memory latency 2 cycles without backpressure;
-                                from the first read of the LLR input to the response of
-                                the last HARQ write-back burst, taken at the AXI port,
-                                for new data at rv 0 and then a combine at rv 2 on its
-                                buffer; target 24,000 cycles each
-==============================  ==========================================================  =====================================================
+================================  ==========================================================  =====================================================
+figure                            how it is measured                                          command
+================================  ==========================================================  =====================================================
+floating-point 1 % point          NumPy max-log-MAP, exact recursions, extrinsic scaled by    ``make float``, which runs ``python3 dv/perf/float_turbo.py --seed 2024 threshold``
+                                  0.75, K = 512, R = 1/3, eight iterations
+half-iteration at K = 6,144       decoder core, eight fixed iterations, back-to-back blocks,  ``make test TB=turbo_dec TEST=throughput``, ``make test TB=turbo_dec TEST=throughput_logmap``
+                                  in max-log mode and in log-MAP mode with the reset table
+throughput with DMA               whole block, K = 6,144, E = 18,444, rv 0, eight fixed       ``make test TB=top TEST=fig_throughput``
+                                  iterations, six blocks in one queue, memory latency 50 to
+                                  100 cycles. The figure is the worst steady interval
+                                  between completions.
+fixed-point loss                  2,000 K = 512 blocks, A = 488 with a 24-bit TB CRC,         ``make test TB=top TEST=fig_fer``
+                                  E = 1,548, rv 0, eight fixed iterations, at 1.25 dB (the
+                                  floating-point 1 % point, taken as 1.0 dB, + 0.25 dB)
+early termination                 2,000 blocks at 2.00 dB (the same point + 1 dB), CRC early  ``make test TB=top TEST=fig_et``
+                                  termination, at most eight iterations. The figure is the
+                                  mean of half-iterations / 2.
+floating-point log-MAP 1 % point  NumPy log-MAP, exact max* in floating point, no extrinsic   ``make float``, which runs ``python3 dv/perf/float_turbo.py --seed 2024 --log-map threshold``
+                                  scaling, K = 512, R = 1/3, eight iterations
+log-MAP fixed-point loss          the blocks of the fixed-point loss figure in log-MAP mode   ``make test TB=top TEST=fig_fer_logmap``
+                                  with the reset table, at the floating-point log-MAP 1 %
+                                  point + 0.25 dB (1.168 dB)
+log-MAP early termination         the early-termination figure in log-MAP mode, at the        ``make test TB=top TEST=fig_et_logmap``
+                                  floating-point log-MAP 1 % point + 1 dB (1.918 dB)
+gain of log-MAP mode              the same 2,000 blocks in both modes at the floating-point   ``make test TB=top TEST=fig_gain``
+                                  max-log 1 % point (0.998 dB). The gain is reported and has
+                                  no target.
+busy, idle and energy per block   OpenSTA on the synthesized top, typical corner. Activity    ``make power``
+                                  comes from 100,000-cycle windows of RTL simulation of
+                                  fig_throughput (max-log, and log-MAP with +logmap=1) and
+                                  of an idle queue. Each gated clock is annotated from its
+                                  counted enabled cycles and checked against the rate
+                                  OpenSTA uses. The energy is busy power times the mean
+                                  block interval of the same simulation.
+loader time at K = 6,144          K = 6,144, E = 18,444, eight fixed iterations, alone in     ``make test TB=top TEST=loader_time``
+                                  the block, memory latency 2 cycles without backpressure.
+                                  The time runs from the first read of the LLR input to the
+                                  response of the last HARQ write-back burst, taken at the
+                                  AXI port, for new data at rv 0 and then a combine at rv 2
+                                  on its buffer. The target is 24,000 cycles each.
+================================  ==========================================================  =====================================================
 
 Every block of the two channel figures is also compared bit for bit with the model, and a block that passes its CRC while differing from what was sent fails the test. The channel noise and the payloads come from their own seed, so the figures do not depend on simulation timing.
 
 Log-MAP mode
 ------------
 
-The engine testbench compares both modes with its step model, whose ``max*`` comes from the reference model. The turbo decoder testbench and the top level compare every block with the reference model in the mode and table of its job. A flat four-way compare in place of the grouped one, applied to a copy of the forward unit by ``dv/tb_siso/flat_compare.sh`` (a deliberate test bug), fails ten log-MAP tests of ``tb_siso``. In max-log mode and with a table of equal entries it passes, because no flat compare there reaches 512.
+The engine testbench compares both modes with its step model, whose ``max*`` comes from the reference model. The turbo decoder testbench and the top level compare every block with the reference model in the mode and table of its job. A flat four-way compare in place of the grouped one, applied to a copy of the forward unit by ``dv/tb_siso/flat_compare.sh`` (a deliberate test bug), fails ten log-MAP tests of ``tb_siso``. In max-log mode and with a table of equal entries it passes, because no flat compare there reaches 512. No make target runs the script.
 
 =========================================  ===============================================================================
 test                                       what it checks
@@ -110,18 +137,18 @@ test                                       what it checks
 Loader and LLR buffer
 ---------------------
 
-The loader (rate recovery and HARQ combining) and the LLR input buffer that it shares with both decoders have their own top-level tests. How the buffer is banked and how many values the loader moves per cycle are invisible in the decoded bits, so every job of these tests is held bit for bit against the model, and the tests must pass on any design that meets the specification.
+The loader (rate recovery and HARQ combining) and the LLR input buffer that it shares with both decoders have their own top-level tests. How the buffer is banked and how many values the loader moves per cycle are invisible in the decoded bits. Every job of these tests is therefore held bit for bit against the model, and the tests must pass on any design that meets the specification.
 
 =======================  =====  ====================================================================================
 test                     seed   what it checks
 =======================  =====  ====================================================================================
 ``loader_cc_sizes``      1001   convolutional K = 16, 17, 18 and 511, each with E below K, below 3K, 3K - 1, 5 x 3K
-                                and E_MAX; K = 16 with random bytes 6 to 20 times past the buffer
+                                and E_MAX, and K = 16 with random bytes 6 to 20 times past the buffer
 ``loader_stale_parity``  1002   K = 18, E = 18 over 32 columns (and other counts), which sends only d0, right behind
                                 jobs that leave strong parity LLRs of the wrong sign in the buffer
 ``loader_cc_repeat``     1003   K = 16 with E from 3 to 10 times the 48 positions, over 1, 2, 7, 16, 31 and 32 columns
 ``loader_cols``          1004   1, 3, 31, 2, 32 and 18 columns, turbo and convolutional, E below and above the
-                                circular buffer and never a multiple of the column count; K = 6,144 at rate 1/3
+                                circular buffer and never a multiple of the column count, and K = 6,144 at rate 1/3
                                 over 1 and 31 columns
 ``loader_harq_chain``    1005   new data and then combine jobs on one HARQ buffer, one job at a time, with the
                                 buffer held against the model after every job: every rv in turn, rv 3 with E
@@ -143,14 +170,50 @@ A test that can only fail if the decoded bits show the fault draws its inputs un
 * ``loader_cc_repeat`` draws LLRs of both signs small enough that no sum saturates, and keeps a block only when leaving out any one of at least a quarter of its additions changes the decisions. A lost read-modify-write, a parity word written without its mask or a read that misses a pending write each leave out an addition.
 * ``loader_abort_harq`` expects ABORTED from the aborted job, because its completion entry waits for the write response that is still outstanding, and expects no AXI transfer open once the queue is IDLE.
 
-Other loader cases are covered by earlier tests: rv 3 with E below K by ``dec_rv3_short``, filler in block 0 with C > 1 by ``dec_filler``, a Q-channel request under a HARQ write-back by ``q_harq_burst`` and ``qchannel_harq``, and a reset during a HARQ write-back, an LLR gather and the iterations by ``dec_reset``.
+Other loader cases are covered by earlier tests:
+
+- rv 3 with E below K by ``dec_rv3_short``
+- filler in block 0 with C > 1 by ``dec_filler``
+- a Q-channel request under a HARQ write-back by ``q_harq_burst`` and ``qchannel_harq``
+- a reset during a HARQ write-back, an LLR gather and the iterations by ``dec_reset``
 
 Cover points
 ------------
 
-The test plan's cover points are the cases that must be seen in simulation: every K of the QPP table; rv 0 to 3; E below K, E equal to the buffer size and E above it; filler in block 0; C = 1 and C > 1 with both block sizes; every early-termination mode and a stop in each; K = 40 split across both engines; a 16-bit tail-biting block; every descriptor check failing alone; a bus error on every AXI client; an abort in every path stage; a full CQ; ring wrap on both rings; coalescing by count and by timer; a reset in mid-traffic; and a register access in the first cycle after reset.
+The cover points are the cases that must be seen in simulation:
 
-The Q-channel and statistics tests (``q_*`` and ``stats_*`` in ``dv/tb_top/tests.txt``) add these cover points: a request accepted with no queue enabled and with enabled empty queues; a request denied for a job in flight, for a descriptor waiting for a CQ slot, for a running coalescing timer and for a HARQ write-back burst whose response is held back; a doorbell whose handshake is swept over the cycles around the one in which the synchronized request is seen, at both phases of ``qreqn_i``, giving both a deny and a refusal until the exit; the answer measured against its 8-cycle bound; a register access in the first cycle after an exit; a register write, a read and a doorbell presented with the clock stopped, raising ``qactive_o``; a reset in each of STOPPED, DENIED and REQUEST; every completion status counted on all four queues, with turbo decodes of several code blocks; a counter stepped past ``0xFFFFFFFF``; a statistics write and clear during traffic, both with an exact and with an ambiguous order against a completion; a failed completion write, whose entry and dropped jobs are not counted; the reserved statistics offsets; and a statistics access in the first cycle after reset.
+- every K of the QPP table
+- rv 0 to 3
+- E below K, E equal to the buffer size and E above it
+- filler in block 0
+- C = 1 and C > 1 with both block sizes
+- every early-termination mode and a stop in each
+- K = 40 split across both engines
+- a 16-bit tail-biting block
+- every descriptor check failing alone
+- a bus error on every AXI client
+- an abort in every path stage
+- a full CQ
+- ring wrap on both rings
+- coalescing by count and by timer
+- a reset in mid-traffic
+- a register access in the first cycle after reset
+
+The Q-channel and statistics tests (``q_*`` and ``stats_*`` in ``dv/tb_top/tests.txt``) add these cover points:
+
+- a request accepted with no queue enabled and with enabled empty queues
+- a request denied for a job in flight, for a descriptor waiting for a CQ slot, for a running coalescing timer and for a HARQ write-back burst whose response is held back
+- a doorbell whose handshake is swept over the cycles around the one in which the synchronized request is seen, at both phases of ``qreqn_i``, giving both a deny and a refusal until the exit
+- the answer measured against its 8-cycle bound
+- a register access in the first cycle after an exit
+- a register write, a read and a doorbell presented with the clock stopped, raising ``qactive_o``
+- a reset in each of STOPPED, DENIED and REQUEST
+- every completion status counted on all four queues, with turbo decodes of several code blocks
+- a counter stepped past ``0xFFFFFFFF``
+- a statistics write and clear during traffic, both with an exact and with an ambiguous order against a completion
+- a failed completion write, whose entry and dropped jobs are not counted
+- the reserved statistics offsets
+- a statistics access in the first cycle after reset
 
 The statistics are checked exactly where the interface specification fixes every field of the entries counted. It leaves ``cb_count`` and ``half_iters`` open for an ABORTED entry and for a BUS_ERROR entry after the descriptor was read, so ``STAT_CBS`` and ``STAT_HALF_ITERS`` are then checked between the least and the most such entries can add.
 
@@ -162,15 +225,23 @@ Coverage
 * A line is a source line that Verilator attaches to a coverage point. It is covered when every point that lists it was hit at least once.
 * A branch is one arm of a decision as Verilator instruments it: the then arm and the else arm of every ``if``, an implied else included, every item of a ``case`` including ``default``, and both arms of every ``?:``. Verilator gives a ``case`` without ``default`` no point for the values that no item names, so those values are not counted.
 
-The log-MAP tests add these cover points: each table register used by a job, each index shift, a mode change in both directions between consecutive code blocks at the top level and in the decoder testbench, a killed log-MAP block and an early stop in each mode. In ``tb_siso`` the step model also counts every table index in the forward and backward recursions and in each level of the output tree, over the segments whose table has unequal entries, and each log-MAP test fails if one was never taken.
+The log-MAP tests add these cover points:
+
+- each table register used by a job
+- each index shift
+- a mode change in both directions between consecutive code blocks, at the top level and in the decoder testbench
+- a killed log-MAP block
+- an early stop in each mode
+
+In ``tb_siso`` the step model also counts every table index in the forward and backward recursions and in each level of the output tree, over the segments whose table has unequal entries. Each log-MAP test fails if one of them was never taken.
 
 The target is 90 % of the lines and 90 % of the branches of the whole RTL. The run fails when either figure is below its target, when a test fails or writes no data, when a line of the data cannot be parsed, or when a cover point is not hit. A test listed in ``dv/known_failures.txt`` may fail without failing the run, as in ``make test``, and its data is merged only if it wrote some. The report prints both figures, the figures of every RTL file, and the count of every cover point, and lists the unhit points in ``uncovered.txt`` beside the data. Instrumented simulation is slower, so the target gives each test 3,600 s of wall clock.
 
-Exclusions are listed in ``dv/coverage/exclusions.txt``, one range of lines per entry with the text of its first line and the reason. An entry whose first line no longer reads as quoted, or that matches no point, fails the run. We exclude only code that cannot run in simulation: the constant functions of the RAM wrappers that choose a macro shape (they run at elaboration), and the ``default`` arms of state ``case`` statements whose items name every value of the state enumeration.
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one range of lines per entry with the text of its first line and the reason. An entry whose first line no longer reads as quoted, or that matches no point, fails the run. We exclude only code that cannot run in simulation. That is the constant functions of the RAM wrappers that choose a macro shape, which run at elaboration, and the ``default`` arms of state ``case`` statements whose items name every value of the state enumeration.
 
 Verilator places the counter of an ``if`` arm that ends in ``return`` after the return, so such an arm never counts. The one arm of this kind in the RTL, in ``reduce_once`` of ``kfec_qpp_agen`` (taken for every K whose ``2 f2`` is below K), stays in the figures as unhit.
 
-The cover points of the previous section are covergroups in ``dv/tb_top/kfec_tb_cover.sv``, instantiated in ``tb_top``. They observe the ports: descriptors on read ID 0, completion entries on write ID 3, error responses on every ID, the register port and the Q-channel. Where no port shows the case, they read the design by hierarchical reference: the busy flags of each path stage at an abort, the ring indices, the coalescing fires, the busy flags behind a Q-channel deny, and the walk's choice of one or two picks. A job's cases are sampled when its completion entry is written, and the circular buffer of ``e_size`` holds 3K + 12 - 2F bits for a turbo block (F counts in block 0 only) and 3K bits for a convolutional one. The table names each point as the report prints it, with the tests that hit it.
+The cover points of the previous section are covergroups in ``dv/tb_top/kfec_tb_cover.sv``, instantiated in ``tb_top``. They observe the ports: descriptors on read ID 0, completion entries on write ID 3, error responses on every ID, the register port and the Q-channel. Where no port shows the case, they read the design by hierarchical reference. They read the busy flags of each path stage at an abort, the ring indices, the coalescing fires, the busy flags behind a Q-channel deny, and the choice of one or two picks in the walk. A job's cases are sampled when its completion entry is written. The circular buffer of ``e_size`` holds 3K + 12 - 2F bits for a turbo block (F counts in block 0 only) and 3K bits for a convolutional one. The table names each point as the report prints it, with the tests that hit it.
 
 ================================================  ======================================================  ==========================================
 cover point                                       case                                                    tests that hit it
@@ -248,7 +319,7 @@ Formal properties
 
 ``make formal`` runs the SymbiYosys proofs in ``dv/formal``, one folder per unit, ``JOBS`` tasks at a time, and prints one verdict per task. Each harness instantiates the unit at a small size and drives its inputs from free values, kept to legal handshakes by ``assume`` statements. Ghost counters and shadow registers in the harness turn "exactly once" and "in order" into one boolean expression per property, because the ``read_slang`` front end reads only immediate assertions and single-expression clocked assertions. Every property also stands as a concurrent assertion in the unit's bound checker, so the simulation suite checks it as well.
 
-A ``prove`` task is a full proof, by k-induction in smtbmc or by abc pdr. A ``bmc`` task is bounded: no counterexample exists up to its depth, and nothing is claimed beyond it. A task that fails, errors, times out or stays undecided fails the target. Each harness also has a ``cover`` task whose cover statements must all be reached, to show that the events the properties speak about happen under the assumptions.
+A ``prove`` task is a full proof, by k-induction in smtbmc or by abc pdr. A ``bmc`` task is bounded. No counterexample exists up to its depth, and nothing is claimed beyond it. A task that fails, errors, times out or stays undecided fails the target. Each harness also has a ``cover`` task whose cover statements must all be reached, to show that the events the properties speak about happen under the assumptions.
 
 =============================================================================  ================================  ==================  =============================  ========================================
 property                                                                       unit                              engine              result                         mirrored by
@@ -271,21 +342,21 @@ QACCEPTn is never low with a job in flight or an AXI transfer open             `
 the register port stays closed while QACCEPTn is low                           ``kfec_power_ctrl``               abc pdr             full proof                     ``a_port_closed_when_stopped``
 =============================================================================  ================================  ==================  =============================  ========================================
 
-Depths are in clock cycles, except for the queue scheduler. It gates its own clock, so its harness runs with ``multiclock on``, steps the clock as a signal and counts two steps per cycle. In its 20 cycles a job is dispatched, fetched, finished and completed, and a later job is retired behind a failed completion write, as its cover task shows. A tag is not yet reused within that depth. In the DMA proofs the flop RAMs of the engines see each word gate as the write enable it stands for, through a branch of the RAM wrappers that only the proofs compile, because the formal tools take no derived clock. The gates themselves are tested in ``tb_wrappers`` and run in every simulation. The DMA depth of 15 cycles reaches eight bursts in flight with a cycle to spare for a ninth. The error and client rows run as a separate task at 12 cycles, by which the first error record and the first done have been seen. The QPP and loader proofs carry helper assertions (the closed form of the QPP recursion, the loader's own write-back count) that make the properties inductive, and they are checked like the others.
+Depths are in clock cycles, except for the queue scheduler. It gates its own clock, so its harness runs with ``multiclock on``, steps the clock as a signal and counts two steps per cycle. In its 20 cycles a job is dispatched, fetched, finished and completed, and a later job is retired behind a failed completion write, as its cover task shows. A tag is not yet reused within that depth. The formal tools take no derived clock, so in the DMA proofs the flop RAMs of the engines see each word gate as the write enable it stands for. This goes through a branch of the RAM wrappers that only the proofs compile. The gates themselves are tested in ``tb_wrappers`` and run in every simulation. The DMA depth of 15 cycles reaches eight bursts in flight with a cycle to spare for a ninth. The error and client rows run as a separate task at 12 cycles, by which the first error record and the first done have been seen. The QPP and loader proofs carry helper assertions (the closed form of the QPP recursion, the loader's own write-back count) that make the properties inductive, and they are checked like the others.
 
-The environment of each harness is:
+Each harness constrains its unit as follows:
 
-- queue scheduler: rings of two or four entries, ring registers written only in IDLE, fetch results in dispatch order, one path result per fetched job, DMA errors, busy flags and completion-write responses only for tags and writes in flight, and reset free at any cycle;
-- DMA engines: requests of 1 to 160 bytes below 16 KB, held until taken, and a subordinate that answers only accepted bursts, with ``rlast`` on the last read beat (IDs may interleave) and a write response after the burst's last data beat;
-- loader: turbo decode jobs with K = 40 and up to two code blocks, read data that matches each request, at most two write-back requests held by the DMA, and a write-back done at any time after its request. The LLR gather and the walk are cut out of the model and their done and ready flags left free, which only adds behaviour. The cover task alone also keeps the DMA ready and free of errors, to keep its traces short;
-- QPP generator: K, f1 and f2 from one row of the interleaver table (3GPP TS 36.212, Table 5.1.3-3), with start and advance free;
-- power controller: a requester that keeps the Q-channel protocol, a register port that drains within 3 cycles of closing, and new work only from a register transfer, taking effect at the latest in the cycle after the port is idle.
+- The queue scheduler sees rings of two or four entries, ring registers written only in IDLE, fetch results in dispatch order and one path result per fetched job. DMA errors, busy flags and completion-write responses come only for tags and writes in flight, and reset is free at any cycle.
+- The DMA engines get requests of 1 to 160 bytes below 16 KB, held until taken. The subordinate answers only accepted bursts, with ``rlast`` on the last read beat (IDs may interleave) and a write response after the last data beat of the burst.
+- The loader gets turbo decode jobs with K = 40 and up to two code blocks, read data that matches each request, at most two write-back requests held by the DMA, and a write-back done at any time after its request. The LLR gather and the walk are cut out of the model and their done and ready flags left free, which only adds behaviour. The cover task alone also keeps the DMA ready and free of errors, to keep its traces short.
+- The QPP generator takes K, f1 and f2 from one row of the interleaver table (E-UTRA Multiplexing and channel coding, Table 5.1.3-3), with start and advance free.
+- The power controller sees a requester that keeps the Q-channel protocol, a register port that drains within 3 cycles of closing, and new work only from a register transfer, taking effect at the latest in the cycle after the port is idle.
 
-We checked that each proof can fail by planting one bug in a copy of the unit:
+We checked that each proof can fail by planting one deliberate test bug in a copy of the unit:
 
-- queue scheduler: the tag freed when the entry is issued rather than at its response fails ``a_end_held``;
-- DMA read engine: a burst not cut at its 16-beat boundary fails ``a_in_page``;
-- DMA write engine: the done taking the tag of entry 0 fails ``a_done_route``;
-- QPP generator: ``pi`` not reduced by K fails ``a_range``, and ``2 f2`` replaced by ``f2`` fails ``a_permutation``;
-- loader: the HARQ unit told that no write-back is open makes the induction step of ``a_harq_order`` fail;
-- power controller: a decision that ignores the previous cycle's work fails ``a_accept_no_job``.
+- In the queue scheduler, the tag freed when the entry is issued rather than at its response fails ``a_end_held``.
+- In the DMA read engine, a burst not cut at its 16-beat boundary fails ``a_in_page``.
+- In the DMA write engine, the done taking the tag of entry 0 fails ``a_done_route``.
+- In the QPP generator, ``pi`` not reduced by K fails ``a_range``, and ``2 f2`` replaced by ``f2`` fails ``a_permutation``.
+- In the loader, the HARQ unit told that no write-back is open makes the induction step of ``a_harq_order`` fail.
+- In the power controller, a decision that ignores the work of the previous cycle fails ``a_accept_no_job``.
