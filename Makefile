@@ -142,7 +142,7 @@ sta-report:
 # syn/constraint.sdc. The top is far past the cell count up to which the
 # specification asks for a whole layout, and most of its logic does not shrink with
 # the block sizes, so the units below it are laid out one by one. The turbo decoder
-# alone has about 261,000 cells, so its engine and its memories go separately.
+# alone has about 216,000 cells, so its engine and its memories go separately.
 PNR_UNITS ?= \
 	kfec_turbo_dec:kfec_siso \
 	kfec_turbo_dec:kfec_turbo_mem \

@@ -132,6 +132,10 @@ test                                       what it checks
 ``tb_top/logmap_tail``                     the widest tail vector with ``Lsa`` at its limit, in both modes
 ``tb_top/logmap_abort``, ``logmap_reset``  an abort or a reset while a log-MAP block iterates, then further jobs
 ``tb_top/logmap_table_write_sweep``        a table write swept cycle by cycle over a descriptor read, checked against the copy-cycle rule of the interface specification, then writes during busy descriptor reads
+``tb_top/audit_logmap_flags``              reserved ``flags[7:6]`` on every opcode and ``flags[5:3]`` on the opcodes that ignore them, against the model with those bits clear
+``tb_top/audit_logmap_flat``               tables of equal entries against the zero table on the same LLRs, in every early-termination mode, with filler and K = 40
+``tb_top/audit_logmap_sq_head``            table writes once ``SQ_HEAD`` has passed a job's descriptor, and the table rotation that the interface specification gives software, under traffic
+``tb_top/audit_logmap_port``               the reset table by its rounding rule, ``AW`` and ``W`` apart, a read with a write, and tables kept through Q-channel stops
 =========================================  ===============================================================================
 
 Loader and LLR buffer
