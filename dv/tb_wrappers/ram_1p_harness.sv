@@ -16,6 +16,8 @@ module ram_1p_harness #(
     output int unsigned errors_o
 );
 
+  import ram_harness_pkg::*;
+
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
   logic              en;
@@ -56,130 +58,63 @@ module ram_1p_harness #(
   end
 
   // GATED CLOCK PULSES
-  // The rising edge that takes a write of a flop array must pulse the word clock of the
-  // written group, and no other. Pulses are gathered per group and compared at the falling
-  // edge with the write seen at the rising edge.
-  localparam int unsigned GATE_COUNT = (DEPTH + EXPECT_GATE - 1) / EXPECT_GATE;
-
-  int unsigned                  gate_pulses;
-  int unsigned                  writes_issued;
-  logic        [GATE_COUNT-1:0] group_pulsed;
-  logic        [GATE_COUNT-1:0] group_written;
+  int unsigned gate_pulses;
+  int unsigned pulse_errors;
 
   if (!EXPECT_MACRO) begin : g_pulses
-    for (genvar group = 0; group < GATE_COUNT; group++) begin : g_group
-      always @(posedge g_dut.u_dut.g_flop.gate_clk[group]) begin
-        group_pulsed[group] = 1'b1;
-        gate_pulses++;
-      end
-    end
-
-    always @(posedge clk_i) begin
-      group_written = '0;
-      if (en && we) group_written[32'(addr)/EXPECT_GATE] = 1'b1;
-    end
-
-    always @(negedge clk_i) begin
-      if (group_pulsed != group_written) begin
-        errors_o++;
-        if (errors_o <= 10) begin
-          $display("%m: word clocks pulsed %h for a write to %h at %0t", group_pulsed,
-                   group_written, $time);
-        end
-      end
-      group_pulsed = '0;
-    end
+    ram_gate_monitor #(
+        .DEPTH     (DEPTH),
+        .GATE_WORDS(EXPECT_GATE)
+    ) u_monitor (
+        .clk_i       (clk_i),
+        .gate_clk_i  (g_dut.u_dut.g_flop.gate_clk),
+        .write_i     (en && we),
+        .write_addr_i(addr),
+        .pulses_o    (gate_pulses),
+        .errors_o    (pulse_errors)
+    );
+  end else begin : g_no_pulses
+    assign gate_pulses  = 0;
+    assign pulse_errors = 0;
   end
 
-  // STIMULUS SETTINGS
-  int unsigned             seed;
-  int unsigned             cycles;
-  int unsigned             read_pct;
-  string                   mask_mode;
-  bit                      fill;
-  bit                      directed;
-
   // GOLDEN ARRAY
-  logic        [WIDTH-1:0] golden        [DEPTH];
-  logic        [WIDTH-1:0] golden_known  [DEPTH];
-  logic        [WIDTH-1:0] expect_data;
-  logic        [WIDTH-1:0] expect_known;
-  int unsigned             reads_checked;
-  int unsigned             bits_checked;
-  int unsigned             rng_state;
+  ram_golden #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) model;
 
-  function automatic int unsigned next_random();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 17;
-    rng_state ^= rng_state << 5;
-    return rng_state;
-  endfunction
-
-  function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word = '0;
-    for (int unsigned chunk = 0; chunk < (WIDTH + 31) / 32; chunk++) begin
-      word = WIDTH'({word, next_random()});
-    end
-    return word;
-  endfunction
-
-  function automatic logic [WIDTH-1:0] random_mask();
-    case (mask_mode)
-      "full":  return '1;
-      "bit":   return WIDTH'(1) << (next_random() % WIDTH);
-      default: return random_word();
-    endcase
-  endfunction
-
-  function automatic logic [ADDR_W-1:0] random_addr();
-    return ADDR_W'(next_random() % DEPTH);
-  endfunction
-
-  task automatic check_output();
-    if (expect_known != '0) bits_checked += $countones(expect_known);
-    if (((rd_data ^ expect_data) & expect_known) != '0) begin
-      errors_o++;
-      if (errors_o <= 10) begin
-        $display("%m: read data %h, expected %h on bits %h at %0t", rd_data, expect_data,
-                 expect_known, $time);
-      end
-    end
-  endtask
-
+  // PORT
   task automatic issue_write(logic [ADDR_W-1:0] write_addr, logic [WIDTH-1:0] data,
                              logic [WIDTH-1:0] mask);
-    en                 = 1'b1;
-    we                 = 1'b1;
-    addr               = write_addr;
-    wr_data            = data;
-    wr_mask            = mask;
-    golden[write_addr] = (golden[write_addr] & ~mask) | (data & mask);
-    golden_known[write_addr] |= mask;
-    writes_issued++;
+    en      = 1'b1;
+    we      = 1'b1;
+    addr    = write_addr;
+    wr_data = data;
+    wr_mask = mask;
+    model.write(write_addr, data, mask);
   endtask
 
   task automatic issue_read(logic [ADDR_W-1:0] read_addr);
-    en = 1'b1;
-    we = 1'b0;
+    en   = 1'b1;
+    we   = 1'b0;
     addr = read_addr;
-    expect_data = golden[read_addr];
-    expect_known = golden_known[read_addr];
-    reads_checked++;
+    model.read(read_addr);
   endtask
 
   // An idle port carries a random address, data and write enable, which must have no effect.
   task automatic idle_port();
     en      = 1'b0;
-    we      = 1'(next_random());
-    addr    = random_addr();
-    wr_data = random_word();
-    wr_mask = random_word();
+    we      = 1'(model.next_random());
+    addr    = model.random_addr();
+    wr_data = model.random_word();
+    wr_mask = model.random_word();
   endtask
 
   // Ends a cycle at the falling edge, checks the read data and idles the port.
   task automatic next_cycle();
     @(negedge clk_i);
-    check_output();
+    model.check(rd_data);
     idle_port();
   endtask
 
@@ -189,7 +124,7 @@ module ram_1p_harness #(
   // back to back, and are read back.
   task automatic boundary_writes();
     for (int unsigned word = 0; word < DEPTH; word++) begin
-      issue_write(ADDR_W'(word), random_word(), '1);
+      issue_write(ADDR_W'(word), model.random_word(), '1);
       next_cycle();
     end
     for (int unsigned word = 0; word < DEPTH; word++) begin
@@ -197,9 +132,9 @@ module ram_1p_harness #(
       next_cycle();
     end
     for (int unsigned word = EXPECT_GATE; word < DEPTH; word += EXPECT_GATE) begin
-      issue_write(ADDR_W'(word - 1), random_word(), random_word());
+      issue_write(ADDR_W'(word - 1), model.random_word(), model.random_word());
       next_cycle();
-      issue_write(ADDR_W'(word), random_word(), random_word());
+      issue_write(ADDR_W'(word), model.random_word(), model.random_word());
       next_cycle();
       issue_read(ADDR_W'(word - 1));
       next_cycle();
@@ -212,7 +147,7 @@ module ram_1p_harness #(
   // of its neighbours.
   task automatic repeated_writes(int unsigned word);
     for (int unsigned count = 0; count < 4; count++) begin
-      issue_write(ADDR_W'(word), random_word(), random_mask());
+      issue_write(ADDR_W'(word), model.random_word(), model.random_mask());
       next_cycle();
     end
     issue_read(ADDR_W'(word));
@@ -239,84 +174,49 @@ module ram_1p_harness #(
   initial begin
     done_o = 1'b0;
     errors_o = 0;
-    reads_checked = 0;
-    bits_checked = 0;
-    expect_known = '0;
-    expect_data = '0;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("cycles=%d", cycles)) cycles = 10000;
-    if (!$value$plusargs("read_pct=%d", read_pct)) read_pct = 50;
-    if (!$value$plusargs("mask=%s", mask_mode)) mask_mode = "random";
-    fill = $test$plusargs("fill");
-    directed = $test$plusargs("directed");
-    gate_pulses = 0;
-    writes_issued = 0;
-    group_pulsed = '0;
-    group_written = '0;
-    rng_state = seed * 32'h9E37_79B9 + INSTANCE * 32'h85EB_CA6B + 1;
-    for (int unsigned addr = 0; addr < DEPTH; addr++) golden_known[addr] = '0;
+    model = new($sformatf("%m"), INSTANCE);
 
     // MAPPING
-    if (g_dut.u_dut.USE_MACRO != EXPECT_MACRO || (EXPECT_MACRO && (g_dut.u_dut.MACRO_DEPTH !=
-        EXPECT_DEPTH || g_dut.u_dut.MACRO_WIDTH != EXPECT_WIDTH || g_dut.u_dut.FOLD != EXPECT_FOLD ||
-        g_dut.u_dut.MACRO_COUNT != EXPECT_COUNT))) begin
-      errors_o++;
-      $display(
-          "%m: %0dx%0d mapped to macro %0d, %0dx%0d, fold %0d, %0d macros; expected %0d, %0dx%0d, fold %0d, %0d",
-          DEPTH, WIDTH, g_dut.u_dut.USE_MACRO, g_dut.u_dut.MACRO_DEPTH, g_dut.u_dut.MACRO_WIDTH,
-          g_dut.u_dut.FOLD, g_dut.u_dut.MACRO_COUNT, EXPECT_MACRO, EXPECT_DEPTH, EXPECT_WIDTH,
-          EXPECT_FOLD, EXPECT_COUNT);
-    end
-    if (!EXPECT_MACRO && (g_dut.u_dut.GATE_WORDS != EXPECT_GATE ||
-        g_dut.u_dut.GATE_COUNT != GATE_COUNT)) begin
-      errors_o++;
-      $display("%m: %0dx%0d has %0d clock gates of %0d words; expected %0d of %0d", DEPTH, WIDTH,
-               g_dut.u_dut.GATE_COUNT, g_dut.u_dut.GATE_WORDS, GATE_COUNT, EXPECT_GATE);
-    end
+    model.expect_mapping(EXPECT_MACRO, EXPECT_DEPTH, EXPECT_WIDTH, EXPECT_FOLD, EXPECT_COUNT,
+                         EXPECT_GATE);
+    model.check_mapping(g_dut.u_dut.USE_MACRO, g_dut.u_dut.MACRO_DEPTH, g_dut.u_dut.MACRO_WIDTH,
+                        g_dut.u_dut.FOLD, g_dut.u_dut.MACRO_COUNT, g_dut.u_dut.GATE_WORDS,
+                        g_dut.u_dut.GATE_COUNT);
 
     idle_port();
     @(negedge clk_i);
 
-    if (fill) begin
+    if (model.fill) begin
       for (int unsigned word = 0; word < DEPTH; word++) begin
-        issue_write(ADDR_W'(word), random_word(), '1);
+        issue_write(ADDR_W'(word), model.random_word(), '1);
         @(negedge clk_i);
       end
     end
 
-    if (directed) directed_sequences();
+    if (model.directed) directed_sequences();
 
     // Reads take read_pct of the cycles, writes half of the rest.
-    for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
+    for (int unsigned cycle = 0; cycle < model.cycles; cycle++) begin
       int unsigned choice;
-      check_output();
-      choice = next_random() % 100;
-      if (choice < read_pct) issue_read(random_addr());
-      else if (choice % 2 == 0) issue_write(random_addr(), random_word(), random_mask());
+      model.check(rd_data);
+      choice = model.next_random() % 100;
+      if (choice < model.read_pct) issue_read(model.random_addr());
+      else if (choice % 2 == 0)
+        issue_write(model.random_addr(), model.random_word(), model.random_mask());
       else idle_port();
       @(negedge clk_i);
     end
 
     // The last read data must hold while the port stays idle.
     for (int unsigned cycle = 0; cycle < 20; cycle++) begin
-      check_output();
+      model.check(rd_data);
       idle_port();
       @(negedge clk_i);
     end
 
-    if (!EXPECT_MACRO && gate_pulses != writes_issued) begin
-      errors_o++;
-      $display("%m: %0d word clock pulses for %0d writes", gate_pulses, writes_issued);
-    end
-
-    $display(
-        "%m: %0dx%0d, %0d reads, %0d bit checks, %0d writes, %0d word clock pulses, %0d errors",
-        DEPTH, WIDTH, reads_checked, bits_checked, writes_issued, gate_pulses, errors_o);
-    if (bits_checked == 0) begin
-      errors_o++;
-      $display("%m: no read data was checked");
-    end
-    done_o = 1'b1;
+    model.report(!EXPECT_MACRO, gate_pulses, pulse_errors);
+    errors_o = model.errors;
+    done_o   = 1'b1;
   end
 
 endmodule
