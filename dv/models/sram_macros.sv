@@ -1,7 +1,7 @@
 // Behavioural models of the SG13G2 SRAM macros that the RAM wrappers use.
 
-`define SRAM_1P_MACRO(name, words, bits) \
-  module name ( \
+// PORTS
+`define SRAM_PORTS_A(words, bits) \
       input logic                          A_CLK, \
       input logic                          A_MEN, \
       input logic                          A_WEN, \
@@ -18,51 +18,9 @@
       input logic                          A_BIST_REN, \
       input logic  [$clog2(words)-1:0]     A_BIST_ADDR, \
       input logic  [bits-1:0]              A_BIST_DIN, \
-      input logic  [bits-1:0]              A_BIST_BM \
-  ); \
-    sram_1p_model #( \
-        .DEPTH(words), \
-        .WIDTH(bits) \
-    ) u_core ( \
-        .A_CLK(A_CLK), \
-        .A_MEN(A_MEN), \
-        .A_WEN(A_WEN), \
-        .A_REN(A_REN), \
-        .A_ADDR(A_ADDR), \
-        .A_DIN(A_DIN), \
-        .A_DLY(A_DLY), \
-        .A_DOUT(A_DOUT), \
-        .A_BM(A_BM), \
-        .A_BIST_CLK(A_BIST_CLK), \
-        .A_BIST_EN(A_BIST_EN), \
-        .A_BIST_MEN(A_BIST_MEN), \
-        .A_BIST_WEN(A_BIST_WEN), \
-        .A_BIST_REN(A_BIST_REN), \
-        .A_BIST_ADDR(A_BIST_ADDR), \
-        .A_BIST_DIN(A_BIST_DIN), \
-        .A_BIST_BM(A_BIST_BM) \
-    ); \
-  endmodule
+      input logic  [bits-1:0]              A_BIST_BM
 
-`define SRAM_2P_MACRO(name, words, bits) \
-  module name ( \
-      input logic                          A_CLK, \
-      input logic                          A_MEN, \
-      input logic                          A_WEN, \
-      input logic                          A_REN, \
-      input logic  [$clog2(words)-1:0]     A_ADDR, \
-      input logic  [bits-1:0]              A_DIN, \
-      input logic                          A_DLY, \
-      output logic [bits-1:0]              A_DOUT, \
-      input logic  [bits-1:0]              A_BM, \
-      input logic                          A_BIST_CLK, \
-      input logic                          A_BIST_EN, \
-      input logic                          A_BIST_MEN, \
-      input logic                          A_BIST_WEN, \
-      input logic                          A_BIST_REN, \
-      input logic  [$clog2(words)-1:0]     A_BIST_ADDR, \
-      input logic  [bits-1:0]              A_BIST_DIN, \
-      input logic  [bits-1:0]              A_BIST_BM, \
+`define SRAM_PORTS_B(words, bits) \
       input logic                          B_CLK, \
       input logic                          B_MEN, \
       input logic                          B_WEN, \
@@ -79,46 +37,48 @@
       input logic                          B_BIST_REN, \
       input logic  [$clog2(words)-1:0]     B_BIST_ADDR, \
       input logic  [bits-1:0]              B_BIST_DIN, \
-      input logic  [bits-1:0]              B_BIST_BM \
+      input logic  [bits-1:0]              B_BIST_BM
+
+// A single-port macro is the two-port model with port B held idle.
+`define SRAM_1P_MACRO(name, words, bits) \
+  module name ( \
+      `SRAM_PORTS_A(words, bits) \
   ); \
-    sram_2p_model #( \
+    sram_model #( \
         .DEPTH(words), \
         .WIDTH(bits) \
     ) u_core ( \
-        .A_CLK(A_CLK), \
-        .A_MEN(A_MEN), \
-        .A_WEN(A_WEN), \
-        .A_REN(A_REN), \
-        .A_ADDR(A_ADDR), \
-        .A_DIN(A_DIN), \
-        .A_DLY(A_DLY), \
-        .A_DOUT(A_DOUT), \
-        .A_BM(A_BM), \
-        .A_BIST_CLK(A_BIST_CLK), \
-        .A_BIST_EN(A_BIST_EN), \
-        .A_BIST_MEN(A_BIST_MEN), \
-        .A_BIST_WEN(A_BIST_WEN), \
-        .A_BIST_REN(A_BIST_REN), \
-        .A_BIST_ADDR(A_BIST_ADDR), \
-        .A_BIST_DIN(A_BIST_DIN), \
-        .A_BIST_BM(A_BIST_BM), \
-        .B_CLK(B_CLK), \
-        .B_MEN(B_MEN), \
-        .B_WEN(B_WEN), \
-        .B_REN(B_REN), \
-        .B_ADDR(B_ADDR), \
-        .B_DIN(B_DIN), \
-        .B_DLY(B_DLY), \
-        .B_DOUT(B_DOUT), \
-        .B_BM(B_BM), \
-        .B_BIST_CLK(B_BIST_CLK), \
-        .B_BIST_EN(B_BIST_EN), \
-        .B_BIST_MEN(B_BIST_MEN), \
-        .B_BIST_WEN(B_BIST_WEN), \
-        .B_BIST_REN(B_BIST_REN), \
-        .B_BIST_ADDR(B_BIST_ADDR), \
-        .B_BIST_DIN(B_BIST_DIN), \
-        .B_BIST_BM(B_BIST_BM) \
+        .*, \
+        .B_CLK      (A_CLK), \
+        .B_MEN      (1'b0), \
+        .B_WEN      (1'b0), \
+        .B_REN      (1'b0), \
+        .B_ADDR     ('0), \
+        .B_DIN      ('0), \
+        .B_DLY      (1'b1), \
+        .B_DOUT     (), \
+        .B_BM       ('0), \
+        .B_BIST_CLK (1'b0), \
+        .B_BIST_EN  (1'b0), \
+        .B_BIST_MEN (1'b0), \
+        .B_BIST_WEN (1'b0), \
+        .B_BIST_REN (1'b0), \
+        .B_BIST_ADDR('0), \
+        .B_BIST_DIN ('0), \
+        .B_BIST_BM  ('0) \
+    ); \
+  endmodule
+
+`define SRAM_2P_MACRO(name, words, bits) \
+  module name ( \
+      `SRAM_PORTS_A(words, bits), \
+      `SRAM_PORTS_B(words, bits) \
+  ); \
+    sram_model #( \
+        .DEPTH(words), \
+        .WIDTH(bits) \
+    ) u_core ( \
+        .* \
     ); \
   endmodule
 
@@ -146,5 +106,7 @@
 `SRAM_2P_MACRO(RM_IHPSG13_2P_1024x16_c2_bm_bist, 1024, 16)
 `SRAM_2P_MACRO(RM_IHPSG13_2P_1024x32_c2_bm_bist, 1024, 32)
 
+`undef SRAM_PORTS_A
+`undef SRAM_PORTS_B
 `undef SRAM_1P_MACRO
 `undef SRAM_2P_MACRO

@@ -1,5 +1,5 @@
-// Behavioural model of a two-port SG13G2 SRAM macro with bit masks.
-module sram_2p_model #(
+// Behavioural model of an SG13G2 SRAM macro with bit masks, two-port or with port B idle.
+module sram_model #(
     parameter  int unsigned DEPTH  = 256,
     parameter  int unsigned WIDTH  = 8,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
@@ -51,7 +51,8 @@ module sram_2p_model #(
 
   // TIE-OFFS
   always @(posedge A_CLK) begin
-    if ({A_DLY, B_DLY} !== 2'b11) $error("%m: A_DLY and B_DLY must be tied high");
+    if (A_DLY !== 1'b1) $error("%m: A_DLY must be tied high");
+    if (B_DLY !== 1'b1) $error("%m: B_DLY must be tied high");
     if ({A_BIST_EN, A_BIST_MEN, A_BIST_CLK, B_BIST_EN, B_BIST_MEN, B_BIST_CLK} !== 6'b0) begin
       $error("%m: BIST inputs must be inactive");
     end
