@@ -28,6 +28,11 @@ module tb_ref;
   endfunction
 
   // CRC KNOWN ANSWERS
+  function automatic void expect_remainder(int unsigned value, int unsigned count, int unsigned len,
+                                           bit [23:0] poly, bit [23:0] expected, string what);
+    expect_true(kfec_ref_crc::remainder(bits_of(value, count), len, poly) == expected, what);
+  endfunction
+
   // One or two message bits worked through the register by hand, from all ones:
   // bit 0 gives fb = 1, so r = (ffffff << 1) ^ g = fffffe ^ g; bit 1 gives fb = 0, so r = fffffe.
   // A second 0 after fffffe ^ g shifts once more when its top bit is 0.
@@ -36,25 +41,16 @@ module tb_ref;
     int unsigned len;
     kfec_ref_bits_t message;
 
-    expect_true(kfec_ref_crc::remainder(bits_of(0, 1), 24, KFEC_REF_CRC24A) == 24'h79b305,
-                "CRC24A of 0");
-    expect_true(kfec_ref_crc::remainder(bits_of(1, 1), 24, KFEC_REF_CRC24A) == 24'hfffffe,
-                "CRC24A of 1");
-    expect_true(kfec_ref_crc::remainder(bits_of(0, 2), 24, KFEC_REF_CRC24A) == 24'hf3660a,
-                "CRC24A of 00");
-    expect_true(kfec_ref_crc::remainder(bits_of(1, 2), 24, KFEC_REF_CRC24A) == 24'h79b307,
-                "CRC24A of 10");
-    expect_true(kfec_ref_crc::remainder(bits_of(0, 1), 24, KFEC_REF_CRC24B) == 24'h7fff9d,
-                "CRC24B of 0");
-    expect_true(kfec_ref_crc::remainder(bits_of(0, 2), 24, KFEC_REF_CRC24B) == 24'hffff3a,
-                "CRC24B of 00");
-    expect_true(kfec_ref_crc::remainder(bits_of(1, 2), 24, KFEC_REF_CRC24B) == 24'h7fff9f,
-                "CRC24B of 10");
-    expect_true(kfec_ref_crc::remainder(bits_of(0, 1), 16, KFEC_REF_CRC16) == 24'h00efdf,
-                "CRC16 of 0");
-    expect_true(kfec_ref_crc::remainder(message, 24, KFEC_REF_CRC24A) == 24'hffffff,
-                "CRC24A of nothing");
-    expect_true(kfec_ref_crc::remainder(bits_of(0, 5), 0, KFEC_REF_CRC24A) == 24'h0, "no CRC");
+    expect_remainder(0, 1, 24, KFEC_REF_CRC24A, 24'h79b305, "CRC24A of 0");
+    expect_remainder(1, 1, 24, KFEC_REF_CRC24A, 24'hfffffe, "CRC24A of 1");
+    expect_remainder(0, 2, 24, KFEC_REF_CRC24A, 24'hf3660a, "CRC24A of 00");
+    expect_remainder(1, 2, 24, KFEC_REF_CRC24A, 24'h79b307, "CRC24A of 10");
+    expect_remainder(0, 1, 24, KFEC_REF_CRC24B, 24'h7fff9d, "CRC24B of 0");
+    expect_remainder(0, 2, 24, KFEC_REF_CRC24B, 24'hffff3a, "CRC24B of 00");
+    expect_remainder(1, 2, 24, KFEC_REF_CRC24B, 24'h7fff9f, "CRC24B of 10");
+    expect_remainder(0, 1, 16, KFEC_REF_CRC16, 24'h00efdf, "CRC16 of 0");
+    expect_remainder(0, 0, 24, KFEC_REF_CRC24A, 24'hffffff, "CRC24A of nothing");
+    expect_remainder(0, 5, 0, KFEC_REF_CRC24A, 24'h0, "no CRC");
     expect_true(kfec_ref_crc::check(bits_of(5, 3), 0, 24'h0), "no CRC always passes");
 
     // L ones cancel the start value, for any polynomial
@@ -288,9 +284,6 @@ module tb_ref;
   task automatic test_cc();
     kfec_ref_bits_t c;
     kfec_ref_bits_t d[3];
-    kfec_ref_bits_t d0;
-    kfec_ref_bits_t d1;
-    kfec_ref_bits_t d2;
     bit [5:0] start;
     bit [5:0] finish;
     bit expected;
@@ -329,13 +322,10 @@ module tb_ref;
     for (k = 16; k <= 512; k++) begin
       c = kfec_ref_util::random_bits(k);
       start = kfec_ref_cc_enc::start_state(c);
-      finish = kfec_ref_cc_enc::encode_from(c, start, d0, d1, d2);
+      finish = kfec_ref_cc_enc::encode_from(c, start, d[0], d[1], d[2]);
       expect_true(finish == start, $sformatf("K=%0d end state equals start state", k));
       expect_true(start == {c[k-1], c[k-2], c[k-3], c[k-4], c[k-5], c[k-6]}, $sformatf(
                   "K=%0d start state is the last six bits", k));
-      d[0] = d0;
-      d[1] = d1;
-      d[2] = d2;
       for (int i = 0; i < 3; i++) begin
         g = kfec_ref_cc_enc::generator(i);
         for (int unsigned t = 0; t < k; t++) begin
@@ -353,205 +343,27 @@ module tb_ref;
   // RATE MATCHING
   task automatic test_sub_block_k40();
     // Turbo K = 40: D = 44, R = 2, 20 dummy bits; v[i] = y[P[i/2] + 32 (i%2)], written out.
+    // verilog_format: off
     int expected_v0[64] = '{
-        -1,
-        12,
-        -1,
-        28,
-        -1,
-        20,
-        4,
-        36,
-        -1,
-        16,
-        0,
-        32,
-        -1,
-        24,
-        8,
-        40,
-        -1,
-        14,
-        -1,
-        30,
-        -1,
-        22,
-        6,
-        38,
-        -1,
-        18,
-        2,
-        34,
-        -1,
-        26,
-        10,
-        42,
-        -1,
-        13,
-        -1,
-        29,
-        -1,
-        21,
-        5,
-        37,
-        -1,
-        17,
-        1,
-        33,
-        -1,
-        25,
-        9,
-        41,
-        -1,
-        15,
-        -1,
-        31,
-        -1,
-        23,
-        7,
-        39,
-        -1,
-        19,
-        3,
-        35,
-        -1,
-        27,
-        11,
-        43
+      -1, 12, -1, 28, -1, 20,  4, 36, -1, 16,  0, 32, -1, 24,  8, 40,
+      -1, 14, -1, 30, -1, 22,  6, 38, -1, 18,  2, 34, -1, 26, 10, 42,
+      -1, 13, -1, 29, -1, 21,  5, 37, -1, 17,  1, 33, -1, 25,  9, 41,
+      -1, 15, -1, 31, -1, 23,  7, 39, -1, 19,  3, 35, -1, 27, 11, 43
     };
     int expected_v2[64] = '{
-        -1,
-        13,
-        -1,
-        29,
-        -1,
-        21,
-        5,
-        37,
-        -1,
-        17,
-        1,
-        33,
-        -1,
-        25,
-        9,
-        41,
-        -1,
-        15,
-        -1,
-        31,
-        -1,
-        23,
-        7,
-        39,
-        -1,
-        19,
-        3,
-        35,
-        -1,
-        27,
-        11,
-        43,
-        -1,
-        14,
-        -1,
-        30,
-        -1,
-        22,
-        6,
-        38,
-        -1,
-        18,
-        2,
-        34,
-        -1,
-        26,
-        10,
-        42,
-        -1,
-        16,
-        0,
-        32,
-        -1,
-        24,
-        8,
-        40,
-        -1,
-        20,
-        4,
-        36,
-        -1,
-        28,
-        12,
-        -1
+      -1, 13, -1, 29, -1, 21,  5, 37, -1, 17,  1, 33, -1, 25,  9, 41,
+      -1, 15, -1, 31, -1, 23,  7, 39, -1, 19,  3, 35, -1, 27, 11, 43,
+      -1, 14, -1, 30, -1, 22,  6, 38, -1, 18,  2, 34, -1, 26, 10, 42,
+      -1, 16,  0, 32, -1, 24,  8, 40, -1, 20,  4, 36, -1, 28, 12, -1
     };
     // Convolutional K = 40: R = 2, 24 dummy bits
     int expected_cc[64] = '{
-        -1,
-        9,
-        -1,
-        25,
-        -1,
-        17,
-        1,
-        33,
-        -1,
-        13,
-        -1,
-        29,
-        -1,
-        21,
-        5,
-        37,
-        -1,
-        11,
-        -1,
-        27,
-        -1,
-        19,
-        3,
-        35,
-        -1,
-        15,
-        -1,
-        31,
-        -1,
-        23,
-        7,
-        39,
-        -1,
-        8,
-        -1,
-        24,
-        -1,
-        16,
-        0,
-        32,
-        -1,
-        12,
-        -1,
-        28,
-        -1,
-        20,
-        4,
-        36,
-        -1,
-        10,
-        -1,
-        26,
-        -1,
-        18,
-        2,
-        34,
-        -1,
-        14,
-        -1,
-        30,
-        -1,
-        22,
-        6,
-        38
+      -1,  9, -1, 25, -1, 17,  1, 33, -1, 13, -1, 29, -1, 21,  5, 37,
+      -1, 11, -1, 27, -1, 19,  3, 35, -1, 15, -1, 31, -1, 23,  7, 39,
+      -1,  8, -1, 24, -1, 16,  0, 32, -1, 12, -1, 28, -1, 20,  4, 36,
+      -1, 10, -1, 26, -1, 18,  2, 34, -1, 14, -1, 30, -1, 22,  6, 38
     };
+    // verilog_format: on
     kfec_ref_rate_match rm = new(1, 44, 0);
     kfec_ref_rate_match rm_filler = new(1, 44, 8);
     kfec_ref_rate_match rm_cc = new(0, 40, 0);
@@ -658,9 +470,6 @@ module tb_ref;
   task automatic test_round_trip_turbo();
     kfec_ref_bits_t c;
     kfec_ref_bits_t d[3];
-    kfec_ref_bits_t d0;
-    kfec_ref_bits_t d1;
-    kfec_ref_bits_t d2;
     int unsigned k;
     int unsigned f1;
     int unsigned f2;
@@ -674,12 +483,10 @@ module tb_ref;
       filler = (t % 3 == 0) ? $urandom() % ((k < 64) ? k : 64) : 0;
       c = kfec_ref_util::random_bits(k);
       for (int unsigned i = 0; i < filler; i++) c[i] = 1'b0;
-      kfec_ref_turbo_enc::encode(c, k, f1, f2, d0, d1, d2);
-      expect_true(d0.size() == k + 4 && d1.size() == k + 4 && d2.size() == k + 4, "D = K + 4");
-      d[0] = d0;
-      d[1] = d1;
-      d[2] = d2;
-      rm   = new(1, k + 4, filler);
+      kfec_ref_turbo_enc::encode(c, k, f1, f2, d[0], d[1], d[2]);
+      expect_true(d[0].size() == k + 4 && d[1].size() == k + 4 && d[2].size() == k + 4,
+                  "D = K + 4");
+      rm = new(1, k + 4, filler);
       expect_true(rm.num_valid == 3 * (k + 4) - 2 * filler, $sformatf("K=%0d non-NULL count", k));
       rv = $urandom() % 4;
 
@@ -722,17 +529,11 @@ module tb_ref;
 
   task automatic test_round_trip_cc();
     kfec_ref_bits_t c;
-    kfec_ref_bits_t d  [3];
-    kfec_ref_bits_t d0;
-    kfec_ref_bits_t d1;
-    kfec_ref_bits_t d2;
+    kfec_ref_bits_t d [3];
 
     for (int unsigned k = 16; k <= 512; k++) begin
       c = kfec_ref_util::random_bits(k);
-      kfec_ref_cc_enc::encode(c, d0, d1, d2);
-      d[0] = d0;
-      d[1] = d1;
-      d[2] = d2;
+      kfec_ref_cc_enc::encode(c, d[0], d[1], d[2]);
       round_trip(0, k, 0, d, 3 * k, $urandom() % 4, 1 + $urandom() % 32, 1);
       if (k % 8 == 0)
         round_trip(0, k, 0, d, 3 * k + 1 + $urandom() % (2 * k), 0, 1 + $urandom() % 32, 1);
@@ -1060,6 +861,25 @@ module tb_ref;
     return bytes;
   endfunction
 
+  function automatic int open_cases(string path);
+    int fd = $fopen(path, "w");
+    expect_true(fd != 0, {"cannot write ", path});
+    return fd;
+  endfunction
+
+  // Runs a NumPy script and opens its answers. The answer file is emptied first, so that
+  // stale answers cannot survive a failed run.
+  function automatic int run_numpy(string command, string answers_path, string what);
+    int fd = $fopen(answers_path, "w");
+    int rc;
+    $fclose(fd);
+    rc = $system(command);
+    expect_true(rc == 0, $sformatf("%s exit code %0d", what, rc));
+    fd = $fopen(answers_path, "r");
+    expect_true(fd != 0, {"cannot read ", answers_path});
+    return fd;
+  endfunction
+
   task automatic test_python();
     kfec_ref_desc descs[$];
     kfec_ref_bytes_t payloads[$];
@@ -1076,8 +896,8 @@ module tb_ref;
     int unsigned id;
     int unsigned count;
     int unsigned answered;
+    string command;
     int fd;
-    int rc;
     int opcode;
 
     void'($value$plusargs("check_model=%s", script));
@@ -1095,22 +915,15 @@ module tb_ref;
                          kfec_ref_util::random_bits((d.tb_size <= 200000) ? d.tb_size : 0)));
     end
 
-    fd = $fopen(cases_path, "w");
-    expect_true(fd != 0, {"cannot write ", cases_path});
+    fd = open_cases(cases_path);
     if (fd == 0) return;
     foreach (descs[i])
       $fdisplay(
           fd, "case %0d %s %s", i, bytes_to_hex(descs[i].to_bytes()), bytes_to_hex(payloads[i])
       );
     $fclose(fd);
-
-    // Stale answers must not survive a failed run.
-    fd = $fopen(expected_path, "w");
-    $fclose(fd);
-    rc = $system($sformatf("python3 %s %s %s", script, cases_path, expected_path));
-    expect_true(rc == 0, $sformatf("NumPy model exit code %0d", rc));
-    fd = $fopen(expected_path, "r");
-    expect_true(fd != 0, {"cannot read ", expected_path});
+    command = $sformatf("python3 %s %s %s", script, cases_path, expected_path);
+    fd = run_numpy(command, expected_path, "NumPy model");
     if (fd == 0) return;
 
     answered = 0;
@@ -1150,24 +963,32 @@ module tb_ref;
   endtask
 
   // DECODE JOBS
-  // Encodes a fresh payload with the encode opcode of the same descriptor and writes the
-  // noiseless LLR bytes at the decode input; magnitude 0 draws each magnitude from 1 to 31.
-  function automatic kfec_ref_bits_t send_noiseless(kfec_ref_desc d, kfec_ref_mem mem,
-                                                    int magnitude, kfec_ref_bits_t payload = {});
+  // Coded bits of a payload under the encode opcode of a decode descriptor
+  function automatic kfec_ref_bits_t encode_payload(kfec_ref_desc d, kfec_ref_mem mem,
+                                                    kfec_ref_bits_t payload);
     kfec_ref_desc encode = d.copy();
-    kfec_ref_job job = new();
-    kfec_ref_bytes_t bytes;
-    if (payload.size() == 0) payload = kfec_ref_util::random_bits(d.tb_size);
+    kfec_ref_job  job = new();
     encode.opcode = d.turbo() ? KFEC_REF_OP_TURBO_ENC : KFEC_REF_OP_CC_ENC;
     encode.input_addr = 64'h7_0000_0000;
     mem.write_bytes(encode.input_addr, kfec_ref_util::bits_to_bytes(payload));
     job.run_desc(encode, mem);
+    return job.coded;
+  endfunction
+
+  // Encodes a fresh payload and writes the noiseless LLR bytes at the decode input;
+  // magnitude 0 draws each magnitude from 1 to 31.
+  function automatic kfec_ref_bits_t send_noiseless(kfec_ref_desc d, kfec_ref_mem mem,
+                                                    int magnitude, kfec_ref_bits_t payload = {});
+    kfec_ref_bits_t  coded;
+    kfec_ref_bytes_t bytes;
+    if (payload.size() == 0) payload = kfec_ref_util::random_bits(d.tb_size);
+    coded = encode_payload(d, mem, payload);
     if (magnitude > 0) begin
-      bytes = kfec_ref_channel::noiseless_bytes(job.coded, magnitude);
+      bytes = kfec_ref_channel::noiseless_bytes(coded, magnitude);
     end else begin
-      foreach (job.coded[n]) begin
+      foreach (coded[n]) begin
         int value = 1 + int'($urandom() % 31);
-        bytes.push_back(8'(job.coded[n] ? -value : value));
+        bytes.push_back(8'(coded[n] ? -value : value));
       end
     end
     mem.write_bytes(d.input_addr, bytes);
@@ -1420,9 +1241,6 @@ module tb_ref;
     kfec_ref_bits_t payload;
     kfec_ref_bits_t c;
     kfec_ref_bits_t d[3];
-    kfec_ref_bits_t d0;
-    kfec_ref_bits_t d1;
-    kfec_ref_bits_t d2;
     kfec_ref_bytes_t garbage;
     kfec_ref_bytes_t old_harq;
     int hits[3][];
@@ -1510,10 +1328,7 @@ module tb_ref;
 
       // Expected soft values from the hit counts, each LLR being +-12
       c = first.seg().block_bits(first.seg().attach_tb_crc(payload), 0);
-      kfec_ref_turbo_enc::encode(c, k, first.f1_plus, first.f2_plus, d0, d1, d2);
-      d[0] = d0;
-      d[1] = d1;
-      d[2] = d2;
+      kfec_ref_turbo_enc::encode(c, k, first.f1_plus, first.f2_plus, d[0], d[1], d[2]);
       foreach (hits[s]) begin
         hits[s] = new[k + 4];
         foreach (hits[s][j]) hits[s][j] = 0;
@@ -1675,24 +1490,20 @@ module tb_ref;
     int unsigned best;
     int unsigned answered = 0;
     int unsigned flips = 0;
+    string command;
     int fd;
-    int rc;
 
     for (int i = 0; i < 6; i++) ks.push_back(16 + $urandom() % 497);
 
     // Noisy LLRs at several Eb/N0, random LLRs, and sparse LLRs full of ties
     foreach (ks[b]) begin
       kfec_ref_bits_t c = kfec_ref_util::random_bits(ks[b]);
-      kfec_ref_bits_t d0;
-      kfec_ref_bits_t d1;
-      kfec_ref_bits_t d2;
+      kfec_ref_bits_t d[3];
       kfec_ref_bytes_t llr[3];
       k = ks[b];
-      kfec_ref_cc_enc::encode(c, d0, d1, d2);
+      kfec_ref_cc_enc::encode(c, d[0], d[1], d[2]);
       channel.set_ebn0(-1.0 + 0.5 * (b % 8));
-      llr[0] = channel.llr_bytes(d0);
-      llr[1] = channel.llr_bytes(d1);
-      llr[2] = channel.llr_bytes(d2);
+      for (int n = 0; n < 3; n++) llr[n] = channel.llr_bytes(d[n]);
       viterbi.set_block(k);
       for (int unsigned t = 0; t < k; t++) begin
         case (b % 3)
@@ -1718,8 +1529,7 @@ module tb_ref;
       lp2.push_back(viterbi.lp2);
     end
 
-    fd = $fopen(cases_path, "w");
-    expect_true(fd != 0, {"cannot write ", cases_path});
+    fd = open_cases(cases_path);
     if (fd == 0) return;
     foreach (ls[b])
       $fdisplay(
@@ -1738,12 +1548,8 @@ module tb_ref;
           )
       );
     $fclose(fd);
-    fd = $fopen(answers_path, "w");
-    $fclose(fd);
-    rc = $system($sformatf("python3 dv/tb_ref/check_viterbi.py %s %s", cases_path, answers_path));
-    expect_true(rc == 0, $sformatf("NumPy Viterbi exit code %0d", rc));
-    fd = $fopen(answers_path, "r");
-    expect_true(fd != 0, {"cannot read ", answers_path});
+    command = $sformatf("python3 dv/tb_ref/check_viterbi.py %s %s", cases_path, answers_path);
+    fd = run_numpy(command, answers_path, "NumPy Viterbi");
     if (fd == 0) return;
 
     while ($fgets(
@@ -1816,6 +1622,18 @@ module tb_ref;
     return logmap_table(entries, (shift < 0) ? $urandom() % 4 : shift);
   endfunction
 
+  // The three LLRs of step i, data steps first and then the tail steps
+  function automatic void set_step(kfec_ref_turbo_dec dec, int unsigned k, int unsigned i,
+                                   int value[3]);
+    if (i < k) begin
+      dec.ls[i]  = value[0];
+      dec.lp1[i] = value[1];
+      dec.lp2[i] = value[2];
+    end else begin
+      for (int n = 0; n < 3; n++) dec.tail[4*n+int'(i-k)] = value[n];
+    end
+  endfunction
+
   // Encoded block through the channel, or noiseless at magnitude 31 when ebn0_db is below -50.
   function automatic kfec_ref_bits_t load_block(kfec_ref_turbo_dec dec, int unsigned k,
                                                 kfec_ref_channel channel, real ebn0_db);
@@ -1832,13 +1650,7 @@ module tb_ref;
         if (ebn0_db > -50.0) value[n] = channel.quantise(channel.receive(d[n][i]));
         else value[n] = d[n][i] ? -31 : 31;
       end
-      if (i < k) begin
-        dec.ls[i]  = value[0];
-        dec.lp1[i] = value[1];
-        dec.lp2[i] = value[2];
-      end else begin
-        for (int n = 0; n < 3; n++) dec.tail[4*n+int'(i-k)] = value[n];
-      end
+      set_step(dec, k, i, value);
     end
     return c;
   endfunction
@@ -2095,16 +1907,11 @@ module tb_ref;
       mem.clear();
       if (opcode == KFEC_REF_OP_TURBO_DEC || opcode == KFEC_REF_OP_CC_DEC) begin
         kfec_ref_channel channel = new(seed + n);
-        kfec_ref_desc encode = d.copy();
-        kfec_ref_job encoder = new();
+        kfec_ref_bits_t  coded;
         payload = kfec_ref_util::random_bits(d.tb_size);
-        encode.opcode = (opcode == KFEC_REF_OP_TURBO_DEC) ? KFEC_REF_OP_TURBO_ENC :
-            KFEC_REF_OP_CC_ENC;
-        encode.input_addr = 64'h7_0000_0000;
-        mem.write_bytes(encode.input_addr, kfec_ref_util::bits_to_bytes(payload));
-        encoder.run_desc(encode, mem);
+        coded   = encode_payload(d, mem, payload);
         channel.set_ebn0(0.5);
-        mem.write_bytes(d.input_addr, channel.llr_bytes(encoder.coded));
+        mem.write_bytes(d.input_addr, channel.llr_bytes(coded));
       end else begin
         mem.write_bytes(d.input_addr, kfec_ref_util::bits_to_bytes(kfec_ref_util::random_bits(a)));
       end
@@ -2153,8 +1960,8 @@ module tb_ref;
     int unsigned half_iters;
     int unsigned answered = 0;
     int unsigned count = 16;
+    string command;
     int fd;
-    int rc;
 
     void'($value$plusargs("blocks=%d", count));
     for (int unsigned n = 0; n < count; n++) begin
@@ -2193,20 +2000,17 @@ module tb_ref;
       for (int unsigned i = 0; i < k + 4; i++) begin
         int value[3];
         for (int b = 0; b < 3; b++) value[b] = channel.quantise(channel.receive(d[b][i]));
-        if (i < k) begin
-          dec.ls[i]  = (i < filler) ? 31 : value[0];
-          dec.lp1[i] = (i < filler) ? 0 : value[1];
-          dec.lp2[i] = value[2];
-        end else begin
-          for (int b = 0; b < 3; b++) dec.tail[4*b+int'(i-k)] = value[b];
+        if (i < filler) begin
+          value[0] = 31;
+          value[1] = 0;
         end
+        set_step(dec, k, i, value);
       end
       dec.run();
       blocks.push_back(dec);
     end
 
-    fd = $fopen(cases_path, "w");
-    expect_true(fd != 0, {"cannot write ", cases_path});
+    fd = open_cases(cases_path);
     if (fd == 0) return;
     foreach (blocks[b]) begin
       kfec_ref_turbo_dec dec = blocks[b];
@@ -2219,12 +2023,8 @@ module tb_ref;
                 ints_to_csv(dec.lp2), ints_to_csv(dec.tail));
     end
     $fclose(fd);
-    fd = $fopen(answers_path, "w");
-    $fclose(fd);
-    rc = $system($sformatf("python3 dv/tb_ref/check_turbo.py %s %s", cases_path, answers_path));
-    expect_true(rc == 0, $sformatf("NumPy turbo decoder exit code %0d", rc));
-    fd = $fopen(answers_path, "r");
-    expect_true(fd != 0, {"cannot read ", answers_path});
+    command = $sformatf("python3 dv/tb_ref/check_turbo.py %s %s", cases_path, answers_path);
+    fd = run_numpy(command, answers_path, "NumPy turbo decoder");
     if (fd == 0) return;
 
     while ($fgets(
@@ -2337,8 +2137,8 @@ module tb_ref;
     int unsigned bins_read = 0;
     int unsigned answered = 0;
     int unsigned matched = 0;
+    string command;
     int fd;
-    int rc;
     bit ok;
 
     // Gaussian moments
@@ -2414,30 +2214,23 @@ module tb_ref;
     values.push_back(1.0e6);
     values.push_back(-1.0e6);
     foreach (values[i]) quantised.push_back(channel.quantise(values[i]));
-    fd = $fopen(request_path, "w");
-    expect_true(fd != 0, {"cannot write ", request_path});
+    fd = open_cases(request_path);
     if (fd == 0) return;
     $fdisplay(fd, "%.17g", channel.gain);
     foreach (values[i]) $fdisplay(fd, "%.17g", values[i]);
     $fclose(fd);
-    fd = $fopen(answer_path, "w");
-    $fclose(fd);
-    rc = $system(
-        $sformatf(
-            {
-              "python3 dv/perf/float_turbo.py --seed %0d histogram --ebn0 %.17g --scale %.17g",
-              " --samples 200000 --values %s --out %s"
-            },
-            seed,
-            ebn0,
-            channel.scale,
-            request_path,
-            answer_path
-        )
+    command = $sformatf(
+        {
+          "python3 dv/perf/float_turbo.py --seed %0d histogram --ebn0 %.17g --scale %.17g",
+          " --samples 200000 --values %s --out %s"
+        },
+        seed,
+        ebn0,
+        channel.scale,
+        request_path,
+        answer_path
     );
-    expect_true(rc == 0, $sformatf("NumPy histogram exit code %0d", rc));
-    fd = $fopen(answer_path, "r");
-    expect_true(fd != 0, {"cannot read ", answer_path});
+    fd = run_numpy(command, answer_path, "NumPy histogram");
     if (fd == 0) return;
     for (int b = 0; b < 2; b++) begin
       probabilities[b] = new[64];
@@ -2497,6 +2290,7 @@ module tb_ref;
     int unsigned wrong;
     int unsigned half_iters;
     int unsigned false_passes;
+    bit correct;
     real ebn0;
     real offset = 0.25;
     real scale = kfec_ref_channel::LLR_SCALE;
@@ -2538,14 +2332,9 @@ module tb_ref;
         encoder.run_desc(encode, mem);
         mem.write_bytes(d.input_addr, channel.llr_bytes(encoder.coded));
         job.run_desc(d, mem);
-        if (job.cqe.status != KFEC_REF_STATUS_OK || job.out_bytes != kfec_ref_util::bits_to_bytes(
-                payload
-            ))
-          wrong++;
-        if (job.cqe.status == KFEC_REF_STATUS_OK && job.out_bytes != kfec_ref_util::bits_to_bytes(
-                payload
-            ))
-          false_passes++;
+        correct = job.out_bytes == kfec_ref_util::bits_to_bytes(payload);
+        if (job.cqe.status != KFEC_REF_STATUS_OK || !correct) wrong++;
+        if (job.cqe.status == KFEC_REF_STATUS_OK && !correct) false_passes++;
         half_iters += job.cqe.half_iters;
         expect_true(job.bound_errors == 0, "metric bounds hold under noise");
       end
