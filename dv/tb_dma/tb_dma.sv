@@ -329,17 +329,20 @@ module tb_dma;
   endfunction
 
   // CHECKS
-  function automatic void check_read(tb_dma_req request);
-    int beat_state[$];
+  // How the memory served a request, by beat. The request's err must be set exactly when one
+  // of its bursts stopped or failed, or when its job was killed.
+  function automatic void check_served(bit write, tb_dma_req request, bit err,
+                                       output int beat_state[$]);
+    string kind = write ? "write" : "read";
     bit stopped;
     bit any_err;
-    int unsigned offset = int'(request.addr % 8);
-    mem.served(1'b0, request.client, request.addr, request.len, beat_state, stopped, any_err);
+    mem.served(write, request.client, request.addr, request.len, beat_state, stopped, any_err);
     if (stopped) stopped_requests++;
-    if (request.err) err_requests++;
-    if ((stopped || any_err) && !request.err) begin
+    if (err) err_requests++;
+    if ((stopped || any_err) && !err) begin
       fail($sformatf(
-           "read client %0d at %h len %0d: err missing (stopped %0d, bus error %0d)",
+           "%s client %0d at %h len %0d: err missing (stopped %0d, bus error %0d)",
+           kind,
            request.client,
            request.addr,
            request.len,
@@ -347,14 +350,21 @@ module tb_dma;
            any_err
            ));
     end
-    if (!stopped && !any_err && !request.kill_seen && request.err) begin
+    if (!stopped && !any_err && !request.kill_seen && err) begin
       fail($sformatf(
-           "read client %0d at %h len %0d: err without a cause",
+           "%s client %0d at %h len %0d: err without a cause",
+           kind,
            request.client,
            request.addr,
            request.len
            ));
     end
+  endfunction
+
+  function automatic void check_read(tb_dma_req request);
+    int beat_state[$];
+    int unsigned offset = int'(request.addr % 8);
+    check_served(1'b0, request, request.err, beat_state);
     for (int i = 0; i < request.bytes.size(); i++) begin
       byte unsigned expected;
       int state = (i < request.len) ? beat_state[(offset+i)/8] : 0;
@@ -377,8 +387,6 @@ module tb_dma;
 
   function automatic void check_write(tb_dma_req request, kfec_dma_wr_done_t done);
     int beat_state[$];
-    bit stopped;
-    bit any_err;
     int unsigned offset = int'(request.addr % 8);
     if (done.tag != request.tag) begin
       fail(
@@ -386,27 +394,7 @@ module tb_dma;
           "write client %0d completion tag %0d, expected %0d", request.client, done.tag, request.tag
           ));
     end
-    mem.served(1'b1, request.client, request.addr, request.len, beat_state, stopped, any_err);
-    if (stopped) stopped_requests++;
-    if (done.err) err_requests++;
-    if ((stopped || any_err) && !done.err) begin
-      fail($sformatf(
-           "write client %0d at %h len %0d: err missing (stopped %0d, bus error %0d)",
-           request.client,
-           request.addr,
-           request.len,
-           stopped,
-           any_err
-           ));
-    end
-    if (!stopped && !any_err && !request.kill_seen && done.err) begin
-      fail($sformatf(
-           "write client %0d at %h len %0d: err without a cause",
-           request.client,
-           request.addr,
-           request.len
-           ));
-    end
+    check_served(1'b1, request, done.err, beat_state);
     for (int i = 0; i < request.len; i++) begin
       longint unsigned addr = request.addr + i;
       int state = beat_state[(offset+i)/8];
@@ -450,6 +438,19 @@ module tb_dma;
       end
     end
     return 1'b1;
+  endfunction
+
+  // An error report must name a failed burst of its client.
+  function automatic void check_error_report(bit write, kfec_dma_error_t error);
+    errors_reported++;
+    if (!find_error(write, error)) begin
+      fail($sformatf(
+           "%s error report for client %0d at %h without a failed burst",
+           write ? "write" : "read",
+           error.client,
+           error.addr
+           ));
+    end
   endfunction
 
   function automatic void remember(int unsigned index, tb_dma_req request);
@@ -787,26 +788,8 @@ module tb_dma;
       end
       if (rd_error_valid) draining[rd_error.tag] = 1'b1;
       if (wr_error_valid) draining[wr_error.tag] = 1'b1;
-      if (rd_error_valid) begin
-        errors_reported++;
-        if (!find_error(1'b0, rd_error)) begin
-          fail($sformatf(
-               "read error report for client %0d at %h without a failed burst",
-               rd_error.client,
-               rd_error.addr
-               ));
-        end
-      end
-      if (wr_error_valid) begin
-        errors_reported++;
-        if (!find_error(1'b1, wr_error)) begin
-          fail($sformatf(
-               "write error report for client %0d at %h without a failed burst",
-               wr_error.client,
-               wr_error.addr
-               ));
-        end
-      end
+      if (rd_error_valid) check_error_report(1'b0, rd_error);
+      if (wr_error_valid) check_error_report(1'b1, wr_error);
 
       // KILLS
       for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
@@ -917,6 +900,17 @@ module tb_dma;
   endtask
 
   // THROUGHPUT
+  // Every AXI channel and every client accepts and offers on every cycle.
+  function automatic void no_backpressure();
+    mem.ar_ready_pct = 100;
+    mem.aw_ready_pct = 100;
+    mem.w_ready_pct = 100;
+    mem.r_valid_pct = 100;
+    mem.b_valid_pct = 100;
+    rd_ready_pct = '{100, 100, 100, 100};
+    wr_valid_pct = '{100, 100, 100, 100};
+  endfunction
+
   function automatic real rate(tb_dma_req request);
     longint unsigned cycles = request.last_beat_cycle - request.first_beat_cycle + 1;
     return real'((request.len + 7) / 8) / real'(cycles);
@@ -928,13 +922,7 @@ module tb_dma;
 
     mem.latency_min = 100;
     mem.latency_max = 100;
-    mem.ar_ready_pct = 100;
-    mem.aw_ready_pct = 100;
-    mem.w_ready_pct = 100;
-    mem.r_valid_pct = 100;
-    mem.b_valid_pct = 100;
-    rd_ready_pct = '{100, 100, 100, 100};
-    wr_valid_pct = '{100, 100, 100, 100};
+    no_backpressure();
 
     // one read client alone, aligned and unaligned
     requests.push_back(new_read(RD_CLIENT_LLR, 65536, READ_BASE));
@@ -1061,13 +1049,7 @@ module tb_dma;
     end
     if ($test$plusargs("interleave_off")) mem.interleave = 1'b0;
     if ($test$plusargs("fast")) begin
-      mem.ar_ready_pct = 100;
-      mem.aw_ready_pct = 100;
-      mem.w_ready_pct = 100;
-      mem.r_valid_pct = 100;
-      mem.b_valid_pct = 100;
-      rd_ready_pct = '{100, 100, 100, 100};
-      wr_valid_pct = '{100, 100, 100, 100};
+      no_backpressure();
       job_ready_pct = 100;
     end
     void'($urandom(seed));
