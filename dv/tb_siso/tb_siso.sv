@@ -669,6 +669,87 @@ module tb_siso;
     end
   endtask
 
+  // FLAT COMPARE BOUND
+  // Per mode, the bound on two alpha candidates through different middle states, at the
+  // first two step pairs from each kind of start vector and from the third pair on from any
+  // alpha vector. Then the max-log segment from KNOWN that favours, at full scale, the
+  // branches of one path of the first steps, the path that spreads those candidates the
+  // most, must reach the bound, and runs through the engine.
+  localparam int FLAT_HISTORY = 4;
+  localparam int FLAT_PATH_STEPS = 10;
+
+  // Max-log segment from KNOWN, the first steps at full scale for the branches of the path
+  // from state 0 whose inputs are the bits of word
+  function automatic void favour_path(int word, const ref int rest_lsa[DIRECTED_M],
+                                      const ref int rest_lp[DIRECTED_M]);
+    int state = 0;
+    model.set_segment(DIRECTED_M, 0, 1'b0);
+    model.mode = kfec_ref_turbo_dec::logmap_mode(1'b0, kfec_ref_turbo_dec::LOGMAP_TABLE_RESET);
+    foreach (model.alpha_init[s]) model.alpha_init[s] = (s == 0) ? 0 : -128;
+    foreach (model.beta_last[s]) model.beta_last[s] = 0;
+    for (int t = 0; t < DIRECTED_M; t++) begin
+      if (t < FLAT_PATH_STEPS) begin
+        int u = (word >> t) & 1;
+        set_step(t, (u == 0) ? LSA_MAX : -LSA_MAX, (trellis_parity[state][u] == 0) ? 31 : -32);
+        state = trellis_next[state][u];
+      end else begin
+        set_step(t, rest_lsa[t], rest_lp[t]);
+      end
+    end
+  endfunction
+
+  task automatic flat_bound_case();
+    tb_flat_bound flat_bound = new();
+    int bound_by_mode[2];
+    int rest_lsa[DIRECTED_M];
+    int rest_lp[DIRECTED_M];
+    int best_word = 0;
+    int best_flat = -1;
+
+    // BOUNDS
+    for (int enable = 0; enable < 2; enable++) begin
+      int lsa_limit = enable ? LSA_MAX_LOGMAP : LSA_MAX;
+      int late = flat_bound.bound(lsa_limit, enable, START_ANY, FLAT_HISTORY);
+      int early[3][2];
+      bound_by_mode[enable] = late;
+      for (int start = START_KNOWN; start <= START_NII; start++) begin
+        for (int pair_index = 0; pair_index < 2; pair_index++) begin
+          early[start-START_KNOWN][pair_index] =
+              flat_bound.bound(lsa_limit, enable, start_kind_e'(start), 2 * pair_index);
+          if (early[start-START_KNOWN][pair_index] > bound_by_mode[enable]) begin
+            bound_by_mode[enable] = early[start-START_KNOWN][pair_index];
+          end
+        end
+      end
+      $display("%s: flat compare bound %0d from the third step pair on",
+               enable ? "log-MAP" : "max-log", late);
+      $display("  first and second pair from KNOWN %0d %0d, EQUAL %0d %0d, NII %0d %0d",
+               early[0][0], early[0][1], early[1][0], early[1][1], early[2][0], early[2][1]);
+      if (bound_by_mode[enable] >= 512) error("the flat compare bound reaches 512");
+    end
+
+    // DIRECTED SEGMENT
+    foreach (rest_lsa[t]) begin
+      rest_lsa[t] = ($urandom_range(2) - 1) * LSA_MAX;
+      rest_lp[t]  = $urandom_range(1) ? 31 : -32;
+    end
+    for (int word = 0; word < 1 << FLAT_PATH_STEPS; word++) begin
+      favour_path(word, rest_lsa, rest_lp);
+      model.run();
+      if (model.max_flat > best_flat) begin
+        best_flat = model.max_flat;
+        best_word = word;
+      end
+    end
+    favour_path(best_word, rest_lsa, rest_lp);
+    run_segment(DIRECTED_M, 1'b0, 1'b0, INPUT_PRESET, 0, -1);
+    $display("max-log: the directed segment reaches a flat compare of %0d", model.max_flat);
+    if (model.max_flat != bound_by_mode[0]) begin
+      error($sformatf("the directed segment does not reach the max-log bound %0d", bound_by_mode[0]
+            ));
+    end
+  endtask
+
   function automatic int random_k();
     int index = $urandom_range(187);
     if (index < 60) return 40 + 8 * index;
@@ -775,6 +856,9 @@ module tb_siso;
       end
       "largest_spread": begin
         largest_spread_case();
+      end
+      "flat_bound": begin
+        flat_bound_case();
       end
       default: error($sformatf("unknown test %s", test));
     endcase

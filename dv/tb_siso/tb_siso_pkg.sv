@@ -475,4 +475,106 @@ package tb_siso_pkg;
 
   endclass
 
+  // FLAT COMPARE BOUND
+  // Largest distance of two alpha candidates of one state through different middle states,
+  // at the step pair that starts history steps after the vector v. In max-log mode each
+  // alpha there is the largest of v(y) plus a path sum from some y, so a candidate along a
+  // path A from x exceeds the candidate along any path B from any y, into the other middle
+  // state, by at most v(x) - v(y) plus the largest branch distances of A and B. Those are the
+  // Lsa limit where the inputs of a step differ and 32 where the parities do. Log-MAP mode
+  // adds at most 7 per recursion step on the side of A.
+  typedef enum int {
+    START_ANY,  // nothing known of v, so B starts where A does
+    START_KNOWN,
+    START_EQUAL,
+    START_NII  // any stored NII vector
+  } start_kind_e;
+
+  class tb_flat_bound;
+
+    localparam int CORRECTION_MAX = 7;
+    localparam int LP_DISTANCE = 32;
+    localparam int NO_BOUND = 1 << 30;
+
+    protected int next_state[STATES][2];
+    protected int parity[STATES][2];
+
+    function new();
+      kfec_ref_turbo_dec::trellis(next_state, parity);
+    endfunction
+
+    // Largest v(x) - v(y) over the start vectors of one kind
+    protected function int start_distance(start_kind_e start, int x, int y);
+      if (x == y) return 0;
+      case (start)
+        START_ANY: return NO_BOUND;
+        START_KNOWN: return (x == 0) ? 128 : (y == 0) ? -128 : 0;
+        START_EQUAL: return 0;
+        default: return (x == 0 || y == 0) ? NII_CLAMP : 2 * NII_CLAMP;
+      endcase
+    endfunction
+
+    // States and branches {u, p} of the path from x with inputs taken from the bits of word,
+    // the first step from bit 0
+    protected function void path(int x, int word, int steps, output int state[],
+                                 output int branch[]);
+      state = new[steps + 1];
+      branch = new[steps];
+      state[0] = x;
+      for (int k = 0; k < steps; k++) begin
+        int u = (word >> k) & 1;
+        branch[k]  = 2 * u + parity[state[k]][u];
+        state[k+1] = next_state[state[k]][u];
+      end
+    endfunction
+
+    function int bound(int lsa_limit, bit logmap, start_kind_e start, int history);
+      int steps = history + 2;
+      int paths = 1 << steps;
+      int widest = 0;
+      for (int xa = 0; xa < STATES; xa++) begin
+        for (int wa = 0; wa < paths; wa++) begin
+          int state_a[];
+          int branch_a[];
+          int least[STATES];
+          path(xa, wa, steps, state_a, branch_a);
+          foreach (least[s]) least[s] = NO_BOUND;
+
+          // closest path B into the other middle state, for each state before it
+          for (int y = 0; y < STATES; y++) begin
+            for (int wb = 0; wb < paths; wb++) begin
+              int state_b[];
+              int branch_b[];
+              int distance = start_distance(start, xa, y);
+              path(y, wb, steps, state_b, branch_b);
+              if (distance == NO_BOUND || state_b[steps] != state_a[steps]
+                  || state_b[steps-1] == state_a[steps-1]) begin
+                continue;
+              end
+              for (int k = 0; k < steps; k++) begin
+                if (branch_a[k][1] != branch_b[k][1]) distance += lsa_limit;
+                if (branch_a[k][0] != branch_b[k][0]) distance += LP_DISTANCE;
+              end
+              if (distance < least[state_b[history]]) least[state_b[history]] = distance;
+            end
+          end
+
+          // A state before the other middle state that no path B reaches leaves no bound
+          for (int s = 0; s < STATES; s++) begin
+            for (int u = 0; u < 2; u++) begin
+              int middle = next_state[s][u];
+              if (middle != state_a[steps-1] && (next_state[middle][0] == state_a[steps]
+                  || next_state[middle][1] == state_a[steps])) begin
+                if (least[s] > widest) widest = least[s];
+              end
+            end
+          end
+          if (widest == NO_BOUND) return NO_BOUND;
+        end
+      end
+      return widest + (logmap ? history * CORRECTION_MAX : 0);
+    endfunction
+
+  endclass
+
 endpackage
