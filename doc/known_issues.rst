@@ -24,7 +24,7 @@ Weaknesses
 * Every natural-order read of the hard-decision copies reads both macros, and half of each read is dropped. The low bits of the three words of each copy from the split on are kept in 72 flops beside the RAM, and a reader must read its copy in natural order without gaps from where it starts, which ``kfec_turbo_mem_checker`` asserts and both readers do. ``tb_turbo_dec/hd_port_share`` always starts its reads at word 0, so a stream that starts past the split is exercised only at the top level (``dec_k40_1``), and in ``tb_top/dec_hd_port_share`` the CRC check waited only two cycles for output reads.
 * Each radix-4 engine with its log-MAP datapath has 102,357 cells and 1.41 mm² after ``make synth TOP=kfec_siso LISTS=kfec_turbo_dec`` (76,207 cells and 1.07 mm² in max-log form), against 0.58 mm² and four 256x32 macros for a radix-2 engine.
 * The two-bank staging RAM maps to two 2048x64 macros where the single RAM used three 4096x16, about 22 % more macro area by the wrapper's footprint table, for the same number of bits.
-* The largest compare spread that a search in ``tb_siso/largest_spread`` reached is 381 in both modes, and the search is a heuristic, not a proof. A flat four-way compare, applied to a copy of the forward unit as a deliberate test bug, fails ten log-MAP tests of ``tb_siso`` but passes every max-log test and the tables of equal entries, because no test drives a flat compare past 512 there. In max-log mode the grouping therefore still rests on the argument of the architecture notes and on the checker's span assertion (at most 384 at every metric update). The exact bound from the tail vector is proved by ``tb_ref/ref_metric_bound``; the bound from every other start vector is the specification's argument.
+* A flat four-way compare would be exact in the radix-4 forward unit in max-log mode, so no max-log test can catch one. Two candidates of one state through different intermediate states lie at most 381 apart in max-log mode and 388 in log-MAP mode. ``make test TB=siso TEST=flat_bound`` computes these bounds over trellis paths from every start vector the design uses, and its directed max-log segment reaches 381, as does the search of ``tb_siso/largest_spread``. The bound is the testbench's own path analysis, checked against an integer optimisation outside the repository, not a formal proof. A flat compare applied to a copy of the forward unit as a deliberate test bug (``dv/tb_siso/flat_compare.sh``) fails ten log-MAP tests only, because ``max*`` with unequal entries is not associative. The exact bound from the tail vector is proved by ``tb_ref/ref_metric_bound``.
 * Which table index a correction takes is counted by the step model of ``tb_siso`` on the engine's inputs, not by the engine, whose index logic sits inside functions. A log-MAP test there fails if an index was never taken in the forward or backward recursion or in a level of the output tree, but these counts are not cover points of ``make coverage``, and neither ``tb_turbo_dec`` nor the top level counts them. ``tb_siso/logmap_distinct`` runs tables of eight different entries at every shift, and three deliberate test bugs in a copy of the index logic (a shift one bit short, an index capped at 6, no carry for a negative difference) each fail it and at least nine other log-MAP tests of ``tb_siso``.
 * Noiseless blocks decode to the same bits in both modes, so ``tb_turbo_dec/logmap_all_k`` does not tell the modes apart by itself, and neither do the log-MAP busy blocks of ``make power`` at their Eb/N0. The other log-MAP tests do, and ``make power`` counts each engine's busy cycles by the mode it holds.
 * The initial value of the four table registers is checked by ``tb_top/reg_map`` and ``tb_top/logmap_reg_reset``, not by the shared register check of the mid-traffic reset tests. The descriptor fetch checker takes the descriptor's flags from inside the design, so its copy assertion is not independent of the fetch's own decode.

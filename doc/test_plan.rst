@@ -110,13 +110,14 @@ Every block of the two channel figures is also compared bit for bit with the mod
 Log-MAP mode
 ------------
 
-The engine testbench compares both modes with its step model, whose ``max*`` comes from the reference model. The turbo decoder testbench and the top level compare every block with the reference model in the mode and table of its job. A flat four-way compare in place of the grouped one, applied to a copy of the forward unit by ``dv/tb_siso/flat_compare.sh`` (a deliberate test bug), fails ten log-MAP tests of ``tb_siso``. In max-log mode and with a table of equal entries it passes, because no flat compare there reaches 512. No make target runs the script.
+The engine testbench compares both modes with its step model, whose ``max*`` comes from the reference model. The turbo decoder testbench and the top level compare every block with the reference model in the mode and table of its job. A flat four-way compare in place of the grouped one, applied to a copy of the forward unit by ``dv/tb_siso/flat_compare.sh`` (a deliberate test bug), fails ten log-MAP tests of ``tb_siso``. In max-log mode and with a table of equal entries it passes, because a flat compare is exact there. ``tb_siso/flat_bound`` computes the largest spread between candidates through different intermediate states over trellis paths from every start vector the design uses (381 in max-log mode, 388 in log-MAP mode), fails if it reaches 512, and drives a directed max-log segment that reaches 381. The log-MAP failures come from ``max*`` with unequal entries not being associative. No make target runs the script.
 
 =========================================  ===============================================================================
 test                                       what it checks
 =========================================  ===============================================================================
 ``tb_siso/logmap_*``                       reset, zero, all-seven, random and eight-distinct-entry tables, every shift, mixed modes per segment, gaps, extreme LLRs, clears and resets
 ``tb_siso/largest_spread``                 the largest compare spread a search finds in each mode (381 in max-log mode, 381 in log-MAP mode with a table whose last entry is 7 and ``S = 3``, 357 with the reset table)
+``tb_siso/flat_bound``                     the largest cross-group compare spread over trellis paths from each start vector in both modes, below 512, and a directed max-log segment that reaches it
 ``tb_turbo_dec/logmap_all_k``              every K of the QPP table noiseless, with the reset, zero, all-seven and random tables and every shift
 ``tb_turbo_dec/logmap_noisy``              noisy blocks in log-MAP mode, decision by decision
 ``tb_turbo_dec/logmap_et``                 early termination by CRC and by unchanged decisions in both modes
