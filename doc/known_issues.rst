@@ -39,5 +39,10 @@ Weaknesses
 * A register-port manager that presents a write address and holds back its data keeps a Q-channel request waiting in REQUEST until the data comes, because the port drains every accepted transfer before the decision. Jobs and the other ports run on meanwhile, and AXI4-Lite obliges the manager to send the data it owes, so this is a wait on the manager rather than a hang of the block. The 8-cycle answer bound assumes the data comes no later than the cycle after the address, and the tests always present both together.
 * The queue scheduler and DMA proofs of ``make formal`` are bounded (depth 40, and 15 and 12 for the DMA tasks). That every job eventually completes is not proved, only that none completes twice or out of order. The Q-channel proof assumes that the register port drains within three cycles of closing, which is not proved for ``kfec_csr``. The loader proof cuts out the LLR gather and the walk and lets a write-back response arrive at any time, which only adds behaviour. The DMA proofs compile the flop RAMs with their word gates as write enables, so no proof covers the gated clocks themselves. The flop branch of the two RAM wrappers also repeats its word-gate array in both files, once more for the proofs' branch.
 * For an ABORTED entry, and for a BUS_ERROR entry whose descriptor was read, ``cb_count`` and ``half_iters`` depend on timing, so the statistics tests check ``STAT_CBS`` and ``STAT_HALF_ITERS`` between bounds after such jobs.
-* Seven branch points stay unhit in ``make coverage`` without exclusion: the wait arm of both encoders at the block hand-over (we believe it unreachable but have not proved it), the ``default`` arms of the register write decode and of the Q-channel state ``case``, an implied else in ``kfec_rx_output``, an ``if`` arm in ``kfec_qpp_agen`` that ends in ``return``, after which Verilator places its counter, and the two arms of the walk's interlock that hold a read whose buffer word has a write pending. The read-modify-write of the walk takes two cycles and a parity word comes back no sooner than eight, so the interlock never fires, which the walk checker's assertion that no read meets a pending write also shows in every test.
+* Six branches and five lines stay unhit in ``make coverage`` without exclusion (CI run of commit 8db25f5):
+
+  - The implied else of the convolutional encoder's hand-over wait, a branch only. We believe it unreachable but have not proved it.
+  - The ``default`` arms of the register write decode and of the Q-channel state ``case``, a line and a branch each.
+  - An ``if`` arm in ``kfec_qpp_agen`` that ends in ``return``, after which Verilator places its counter, a line and a branch.
+  - The two arms of the walk's interlock that hold a read whose buffer word has a write pending, a line and a branch each. The read-modify-write of the walk takes two cycles and a parity word comes back no sooner than eight, so the interlock never fires, which the walk checker's assertion that no read meets a pending write also shows in every test.
 * Mutant ``tx-03`` survives and is waived. The flag it changes only gates the encoders' ready, which both encoders ignore while a job is dropped, and the drop lasts until the flag is clear again. eqy finds no proof, because it starts unmatched flops at arbitrary values. An SBY proof at reduced sizes (``dv/mutants/eqy/tx-03.sby``) shows that the changed flag never differs from the real one while a block waits for an encoder outside a drop, which is the invariant the argument rests on. Neither ``make mutants`` nor ``make mutants-equivalence`` runs that proof.

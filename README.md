@@ -90,7 +90,7 @@ Each figure below was measured by the make target beside it. The paragraph after
 | formal | every task proved or bounded at its stated depth | 8 full proofs, 5 bounded tasks (depths 12 to 40), 7 cover tasks reached | `make formal` |
 | units alone after synthesis, 15.6 ns clock, setup at the slow corner with every fanout buffered | no negative slack | `kfec_turbo_dec` +5.53 ns slow and +6.18 ns fast (215,793 cells, 13,439 flops and 18 SRAM macros in 4.09 mm², worst path in an engine's backward unit), `kfec_siso` +5.63 ns with its log-MAP datapath (102,357 cells, worst path from an input to an output, the recursion loops have more), `kfec_turbo_mem` +5.68 ns. The other units have routed figures in the layout table | `make synth TOP=<unit> LISTS=kfec_turbo_dec` |
 | whole top after synthesis, 15.6 ns clock | no negative slack at either corner | 441,046 cells with 79 SRAM macros and 31,917 flops, 13.03 mm². Setup +5.01 ns slow and +6.13 ns fast with every fanout buffered, before placement (-38.6 ns slow unbuffered). Hold -0.71 ns slow and -0.26 ns fast before clock-tree synthesis, on flop-to-SRAM-input paths | `make synth TOP=kfec_top LISTS=kfec_top` |
-| gate-level check of the synthesized top | decode and encode end to end, control outputs known after reset from X | on the netlist of the current design (441,046 cells): the flop, latch and clock-gate models match the library cells (`tb_cells`), every control output is known after reset from X in Icarus (`tb_gate`), and `gate_jobs`, `smoke`, `turbo_dec` and `cc_dec` of `tb_top` pass on the netlist in Verilator. The Verilator build took 592 s with the layouts paused. `tb_gate` failed in that run on the package's table reset value, written as a named pattern that Icarus does not read, and passed when run again after it was rewritten as a concatenation. The netlist reads VERSION 1.1, the RTL 1.0 | `make gate` |
+| gate-level check of the synthesized top | decode and encode end to end, control outputs known after reset from X | on the netlist of the current design (441,046 cells): the flop, latch and clock-gate models match the library cells (`tb_cells`), every control output is known after reset from X in Icarus (`tb_gate`), and `gate_jobs`, `smoke`, `turbo_dec` and `cc_dec` of `tb_top` pass on the netlist in Verilator, whose build took 592 s. `tb_gate` failed in that run on the package's table reset value, written as a named pattern that Icarus does not read, and passed when run again alone after it was rewritten as a concatenation | `make gate` |
 | layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | `kfec_irq`, `kfec_desc_fetch`, `kfec_power_ctrl`, `kfec_queue_sched`, `kfec_rx_output`, `kfec_csr`, `kfec_tx_path`, `kfec_dma_rd`, `kfec_dma_wr` and `kfec_llr_buf` pass. `kfec_viterbi` routes clean but misses hold by 0.19 ns, a miss after three attempts. Of the radix-4 units, the second attempt of `kfec_turbo_mem` routed with no violation but failed the final power-grid connectivity check, which makes it a miss. The second attempts of `kfec_siso` and `kfec_rate_recovery` have not started. Figures in `doc/known_issues.rst` | `make pnr` |
 | CI, `.ci/run` on a clean clone | 30 minutes on eight cores, under 90 minutes on two | 1,377 s on eight cores beside two layouts and the power simulations (lint 80 s, elab 21 s, test 637 s, coverage 11 s, formal 139 s, mutants 489 s); the two-core time was not measured again | `.ci/run` |
 | idle power, one queue enabled and empty, typical corner, synthesized netlist | under 5 % of busy | idle 1.037 mW, busy 328.4 mW on back-to-back K = 6,144 decodes in max-log mode: 0.32 %, before layout (no clock tree or wire load) | `make power` |
