@@ -36,7 +36,14 @@ Kupang-FEC is a forward-error-correction subsystem for the baseband of a battery
 - AXI4 manager with eight bursts in flight each way and byte realignment.
 - AMBA Q-channel with accept and deny, a register port that closes and drains before the decision, and QACTIVE taken from the port with no clock in between. Twelve unit clock gates (register bank, scheduler, statistics, descriptor fetch, both DMA engines, loader, turbo decoder, Viterbi decoder, decode output, transmit path, LLR buffer), a clock gate per word of every flop array, and SRAM macros with their memory enable low in every cycle without an access.
 
-The VERSION register reads 1.0. Release 1.0 contains every feature of the requirements in RTL, with its testbenches, reference model, formal proofs and mutant table, and the scripts that take it through synthesis, unit layout, the gate-level check and the power estimate. Since then the two decoder engines have become radix-4 with four-way banked decoder memories, the loader moves two values per cycle, the decoder has a log-MAP mode, the hard-decision copies sit in SRAM macros, every flop array has a clock gate per word, and the power estimate checks its gated clocks against the simulation. These are built, tested, synthesized and run as a netlist, but the layout of the radix-4 units is not finished, so the release line stays at 1.0 until it is. Several targets are missed, among them the energy per block and part of the layout. Those misses and every weakness we know of are listed in `doc/known_issues.rst`, which holds no data corruption and no hang.
+The VERSION register reads 1.1. Release 1.0 contains every feature of the requirements in RTL, with its testbenches, reference model, formal proofs and mutant table, and the scripts that take it through synthesis, unit layout, the gate-level check and the power estimate. Release 1.1 adds the first two items of the later work and the energy work of the faster decoder:
+
+- radix-4 decoder engines with four-way banked decoder memories, and a loader that moves two values per cycle,
+- the log-MAP mode with its four table registers,
+- hard-decision copies in SRAM macros and a clock gate per word of every flop array,
+- a power estimate that checks its gated clocks against the simulation and splits busy power by unit.
+
+Several targets are missed, among them the energy per block and the layout of the radix-4 engine and the loader. Those misses and every weakness we know of are listed in `doc/known_issues.rst`, which holds no data corruption and no hang.
 
 ## Repository
 
