@@ -14,7 +14,7 @@ Targets not met or not measured
 * ``make gate`` on the netlist of the current design passed ``tb_cells`` and the four top-level tests on the netlist in Verilator, but its ``tb_gate`` check from unknown state failed in that run, because Icarus does not read the named assignment pattern in which ``kfec_pkg`` then gave the table registers' reset value. The value is now a concatenation, and ``tb_gate`` passed when run again alone with the same commands on the same netlist, not by a second whole ``make gate``. The RTL has changed since only in the form of the table reset value, in a branch of the RAM wrappers that only the formal proofs compile, and in the way the wrappers write their macro instances, which Yosys elaborates to the same design.
 * The power figures (``make power``) are taken on the synthesized netlist before layout, so they have no clock tree and no wire load. Registers and named nets get their activity from RTL simulation of the same commit (34,677 nets matched by name), every clock-gate output gets two toggles per enabled cycle counted in that simulation, and OpenSTA propagates the activity of everything else. The combinational logic of the engines is therefore estimated, not simulated, and no gate-level activity was used to check that estimate. OpenSTA passes no activity through the SRAM macros, so their 1,081 read-data pins and the logic behind them count as idle, and every figure is low by an amount we have not measured. The split by unit places the 408,811 unnamed cells by the named cells they feed, which is a heuristic.
 * The energy per block misses its budget after two attempts. A K = 6,144 block at eight fixed iterations takes 128.5 uJ in max-log mode (328.4 mW busy over 25,072.5 cycles), against 84.2 uJ for release 1.0 measured again from its own commit by the same method (108.1 mW over 49,922.5 cycles), and 221.9 uJ in log-MAP mode (``make power``). The first attempt moved the hard-decision copies into SRAM macros (turbo memories from 63.8 to 17.4 mW) and gave every flop array a clock gate per word (window LIFOs from 63.9 to 29.7 mW), but it came with the log-MAP datapath, whose lookup logic toggled in both modes, and measured 226.7 uJ (commit e0b0a05). The second attempt isolates the lookup in max-log mode and keeps the NII compression still outside its store cycles, which took the engines from 520.1 to 268.8 mW. With the hard-decision macros but neither the word gates nor the engines' log-MAP datapath (commit b9aca9c), the design took 88.9 uJ. The engines take 82 % of busy power in max-log mode: the output unit 91.5 mW, the backward and forward units 72.2 and 69.8 mW, against 45.4, 26.1 and 24.8 mW before the log-MAP datapath. The output unit's two eight-way trees per step, which are now ``max*`` trees with three-input sums, and the folded second-level compare are the next places to look; the per-unit split is in the README.
-* CI time was measured on this machine only, and not on two cores for the current design. A full ``.ci/run`` on a clean clone, with an empty ``HOME``, took 1,377 s on eight cores while two layouts and the power simulations ran beside it (``make lint`` 80 s, ``make elab`` 21 s, ``make test`` 637 s, ``make coverage`` 11 s, ``make formal`` 139 s, ``make mutants`` 489 s), against an aim of 30 minutes. The log-MAP figures add 28 simulation shards of the same length as those of the two max-log figures, which took most of the 1,190 s of ``make test`` in the last two-core measurement (2,075 s in all), so we expect the two-core run to stay under its 90-minute limit, but we have not run it.
+* CI misses its half-hour aim in both measured runs, each of a clean clone with an empty ``HOME``. On eight cores (commit bac429e) ``.ci/run`` took 2,303 s while two layouts ran beside it with eight router threads, and the mutants alone took 1,115 s, against 489 s in a run beside lighter load. On two of the eight cores (commit 8db25f5, ``taskset``, with every other process held on the other six) it took 4,066 s, of which ``make test`` took 2,388 s and the mutants 1,240 s. Both runs stay inside the two-hour limit. We have not measured an eight-core run on an otherwise idle machine for this design.
 
 Weaknesses
 ----------
