@@ -7,10 +7,14 @@ Targets not met or not measured
 -------------------------------
 
 * The whole top has not been placed, so its timing after layout is not known. After synthesis (``make synth TOP=kfec_top LISTS=kfec_top``, netlist of commit bd51889) it has 441,046 cells, 31,917 flops and 79 SRAM macros in 13.03 mm². With every fanout buffered and no wires, setup slack is +5.01 ns at the slow corner and +6.13 ns at the fast one. Unbuffered, as synthesis leaves it, the slow corner shows -38.6 ns, all of it on nets with thousands of loads that the flow buffers in placement. Hold slack is -0.71 ns slow and -0.26 ns fast before clock-tree synthesis, on flop-to-SRAM-input paths. The flow's hold repair closed such paths in every routed unit except ``kfec_viterbi``.
-* The layout is not closed. ``make pnr`` lays the block out unit by unit, because the top has 441,000 cells and no size parameter would bring it under 40,000, and the turbo decoder, with two engines of 102,357 cells each, goes as its engine (``kfec_siso``) and its memories (``kfec_turbo_mem``). Every figure comes from ``syn/config.mk`` and ``syn/constraint.sdc`` as committed, on RTL that elaborates to the same design as the current commit for each unit. The units that closed are in the README's layout table. KLayout DRC and LVS were not run.
+* The layout is not closed. ``make pnr`` lays the block out unit by unit, because the top has 441,000 cells and no size parameter would bring it under 40,000, and the turbo decoder, with two engines of 102,357 cells each, goes as its engine (``kfec_siso``) and its memories (``kfec_turbo_mem``). Every figure comes from ``syn/config.mk`` and ``syn/constraint.sdc`` as committed, on RTL that elaborates to the same design as the current commit for each unit, apart from the VERSION constant of ``kfec_csr``. The units that closed are in the README's layout table. KLayout DRC and LVS were not run.
 
   - ``kfec_viterbi`` is a miss after its third attempt, which spread it over a larger core (``CORE_UTILIZATION`` 25 and ``PLACE_DENSITY`` 0.42 for this unit in ``syn/config.mk``) at four router threads. It routed with every net connected and no router DRC violation (23,660 nets, 23,646 cells in 327,476 um² and 2 SRAM macros) and meets setup (+4.21 ns slow, +5.44 ns fast), but misses hold by 0.190 ns at the slow corner and 0.047 ns at the fast corner, from the ACS decision flops straight into the survivor SRAM's data inputs. The flow's hold repair ran after clock-tree synthesis with a margin of 0.2 ns; the routed clock tree adds skew that it did not see. A hold buffer on those 64 data inputs, or a larger hold margin for this unit, is the likely fix, and neither was tried.
-  - ``kfec_siso``, ``kfec_turbo_mem``, ``kfec_llr_buf`` and ``kfec_rate_recovery`` are the units of the radix-4 decoder and its loader. Their first attempt did not finish (best figures then: ``kfec_siso`` 48,989 cells after clock-tree synthesis with setup +3.45 ns, ``kfec_llr_buf`` 13,834 nets after global routing with setup +1.83 ns, ``kfec_rate_recovery`` 29,329 cells after clock-tree synthesis with setup +0.20 ns, each at the worst corner with hold +0.20 ns). The second attempt started on the final RTL of each unit, at most two layouts at a time with four router threads each. ``kfec_llr_buf`` closed (14,309 nets, 14,082 cells in 159,734 um² and 48 SRAM macros, setup +3.27 ns slow and +5.04 ns fast, hold +0.254 and +0.194 ns). ``kfec_turbo_mem``, now 2,816 cells and 18 SRAM macros, routed every net with no router DRC violation after its antenna repair, but the flow's final report stopped on a failed connectivity check of ``VSS`` (PSM-0069): fill cells in rows that the power grid does not reach between the macros. No routed timing was reported, so this second attempt is a miss. A floorplan that places the macros in fewer columns, or a core sized to the macros with straps over every row, is the likely fix. ``kfec_siso`` (102,357 cells with the log-MAP datapath) and ``kfec_rate_recovery`` had not started. After synthesis alone, with every fanout buffered, the slow-corner setup slack is +5.63 ns for ``kfec_siso`` and +5.68 ns for ``kfec_turbo_mem`` on the current RTL, and +2.51 ns for ``kfec_rate_recovery`` before its ports became packed structs.
+  - ``kfec_siso``, ``kfec_turbo_mem``, ``kfec_llr_buf`` and ``kfec_rate_recovery`` are the units of the radix-4 decoder and its loader. Their first attempt did not finish. The second attempt ran on the final RTL of each unit, at most two layouts at a time with three to five router threads each. ``kfec_llr_buf`` closed, and the other three are misses after this second attempt:
+
+    - ``kfec_turbo_mem`` (2,816 cells and 18 SRAM macros) routed every net with no router DRC violation after its antenna repair, but the flow's final report stopped on a failed connectivity check of ``VSS`` (PSM-0069), from fill cells in rows that the power grid does not reach between the macros. No routed timing was reported. A floorplan that places the macros in fewer columns, or a core sized to the macros with straps over every row, is the likely fix.
+    - ``kfec_siso`` (102,357 cells with the log-MAP datapath, 64,275 nets after placement) had not finished detailed routing when these figures were taken, with 50,940 violations after its second pass (82,736 after the first). Global routing had no overflow. After global routing the slow corner showed setup slack of -0.00 ns on one endpoint and no hold violation. That endpoint closes the backward unit's beta recursion, from the window-start flag ``pair_first_s3``, which placement buffered four times, through 35 gates to the end-beta register, 15.5 ns in all. Synthesis alone timed the engine at +5.63 ns with ideal wires, so the recursion loop sits at the edge of the clock once placed. Closing the unit needs work on that loop, for example a local copy of the flag for each group of states, not only more routing time.
+    - ``kfec_rate_recovery`` routed every net (30,065) with no router DRC violation and no antenna violation, in 29,535 cells of 431,655 um² and 2 SRAM macros. Setup is met (+0.492 ns slow, +3.968 ns fast, from the kill input to the LLR-buffer request), but hold misses by 0.054 ns at the slow corner and 0.005 ns at the fast corner, from the staging word register into the address of a 2048x64 staging macro, the same kind of flop-to-SRAM-input path as in ``kfec_viterbi``.
 * ``make gate`` on the netlist of the current design passed ``tb_cells`` and the four top-level tests on the netlist in Verilator, but its ``tb_gate`` check from unknown state failed in that run, because Icarus does not read the named assignment pattern in which ``kfec_pkg`` then gave the table registers' reset value. The value is now a concatenation, and ``tb_gate`` passed when run again alone with the same commands on the same netlist, not by a second whole ``make gate``. The RTL has changed since only in the form of the table reset value, in a branch of the RAM wrappers that only the formal proofs compile, and in the way the wrappers write their macro instances, which Yosys elaborates to the same design.
 * The power figures (``make power``) are taken on the synthesized netlist before layout, so they have no clock tree and no wire load. Registers and named nets get their activity from RTL simulation of the same commit (34,677 nets matched by name), every clock-gate output gets two toggles per enabled cycle counted in that simulation, and OpenSTA propagates the activity of everything else. The combinational logic of the engines is therefore estimated, not simulated, and no gate-level activity was used to check that estimate. OpenSTA passes no activity through the SRAM macros, so their 1,081 read-data pins and the logic behind them count as idle, and every figure is low by an amount we have not measured. The split by unit places the 408,811 unnamed cells by the named cells they feed, which is a heuristic.
 * The energy per block misses its budget after two attempts. A K = 6,144 block at eight fixed iterations takes 128.5 uJ in max-log mode (328.4 mW busy over 25,072.5 cycles), against 84.2 uJ for release 1.0 measured again from its own commit by the same method (108.1 mW over 49,922.5 cycles), and 221.9 uJ in log-MAP mode (``make power``). The first attempt moved the hard-decision copies into SRAM macros (turbo memories from 63.8 to 17.4 mW) and gave every flop array a clock gate per word (window LIFOs from 63.9 to 29.7 mW), but it came with the log-MAP datapath, whose lookup logic toggled in both modes, and measured 226.7 uJ (commit e0b0a05). The second attempt isolates the lookup in max-log mode and keeps the NII compression still outside its store cycles, which took the engines from 520.1 to 268.8 mW. With the hard-decision macros but neither the word gates nor the engines' log-MAP datapath (commit b9aca9c), the design took 88.9 uJ. The engines take 82 % of busy power in max-log mode: the output unit 91.5 mW, the backward and forward units 72.2 and 69.8 mW, against 45.4, 26.1 and 24.8 mW before the log-MAP datapath. The output unit's two eight-way trees per step, which are now ``max*`` trees with three-input sums, and the folded second-level compare are the next places to look; the per-unit split is in the README.

@@ -98,7 +98,7 @@ Each figure below was measured by the make target beside it. The paragraph after
 | units alone after synthesis, 15.6 ns clock, setup at the slow corner with every fanout buffered | no negative slack | `kfec_turbo_dec` +5.53 ns slow and +6.18 ns fast (215,793 cells, 13,439 flops and 18 SRAM macros in 4.09 mm², worst path in an engine's backward unit), `kfec_siso` +5.63 ns with its log-MAP datapath (102,357 cells, worst path from an input to an output, the recursion loops have more), `kfec_turbo_mem` +5.68 ns. The other units have routed figures in the layout table | `make synth TOP=<unit> LISTS=kfec_turbo_dec` |
 | whole top after synthesis, 15.6 ns clock | no negative slack at either corner | 441,046 cells with 79 SRAM macros and 31,917 flops, 13.03 mm². Setup +5.01 ns slow and +6.13 ns fast with every fanout buffered, before placement (-38.6 ns slow unbuffered). Hold -0.71 ns slow and -0.26 ns fast before clock-tree synthesis, on flop-to-SRAM-input paths | `make synth TOP=kfec_top LISTS=kfec_top` |
 | gate-level check of the synthesized top | decode and encode end to end, control outputs known after reset from X | on the netlist of the current design (441,046 cells): the flop, latch and clock-gate models match the library cells (`tb_cells`), every control output is known after reset from X in Icarus (`tb_gate`), and `gate_jobs`, `smoke`, `turbo_dec` and `cc_dec` of `tb_top` pass on the netlist in Verilator, whose build took 592 s. `tb_gate` failed in that run on the package's table reset value, written as a named pattern that Icarus does not read, and passed when run again alone after it was rewritten as a concatenation | `make gate` |
-| layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | `kfec_irq`, `kfec_desc_fetch`, `kfec_power_ctrl`, `kfec_queue_sched`, `kfec_rx_output`, `kfec_csr`, `kfec_tx_path`, `kfec_dma_rd`, `kfec_dma_wr` and `kfec_llr_buf` pass. `kfec_viterbi` routes clean but misses hold by 0.19 ns, a miss after three attempts. Of the radix-4 units, the second attempt of `kfec_turbo_mem` routed with no violation but failed the final power-grid connectivity check, which makes it a miss. The second attempts of `kfec_siso` and `kfec_rate_recovery` have not started. Figures in `doc/known_issues.rst` | `make pnr` |
+| layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | `kfec_irq`, `kfec_desc_fetch`, `kfec_power_ctrl`, `kfec_queue_sched`, `kfec_rx_output`, `kfec_csr`, `kfec_tx_path`, `kfec_dma_rd`, `kfec_dma_wr` and `kfec_llr_buf` pass. `kfec_viterbi` routes clean but misses hold by 0.19 ns, a miss after three attempts. Of the other radix-4 units, all misses after their second attempt, `kfec_rate_recovery` routes clean but misses hold by 0.054 ns, `kfec_turbo_mem` routed with no violation but failed the final power-grid connectivity check, and `kfec_siso` had not finished detailed routing, with its beta recursion at the edge of the clock after placement. Figures in `doc/known_issues.rst` | `make pnr` |
 | CI, `.ci/run` on a clean clone with an empty `HOME` | about half an hour, within the two-hour limit | 279 tests passed. Eight cores, commit bac429e, beside two layouts with eight router threads: 2,303 s (lint 58 s, elab 19 s, test 837 s, coverage 16 s, formal 257 s, mutants 1,115 s). Two of the eight cores, commit 8db25f5, the layouts held on the other six: 4,066 s (lint 54 s, elab 18 s, test 2,388 s, coverage 14 s, formal 352 s, mutants 1,240 s) | `.ci/run` |
 | idle power, one queue enabled and empty, typical corner, synthesized netlist | under 5 % of busy | idle 1.037 mW, busy 328.4 mW on back-to-back K = 6,144 decodes in max-log mode: 0.32 %, before layout (no clock tree or wire load) | `make power` |
 | energy of one K = 6,144 block, eight fixed iterations (busy power times the block interval of the same simulation), max-log mode | no higher than release 1.0 by the same method (84.2 uJ) | 128.5 uJ (328.4 mW, 25,072.5 cycles): missed, see the split below and `doc/known_issues.rst` | `make power` |
@@ -138,7 +138,8 @@ Unit layouts (`make pnr`), routed figures at the slow and fast corners:
 | `kfec_dma_wr` | 22,103 | 358,402 um² and 2 macros | +2.50 / +4.79 ns | +0.107 / +0.066 ns | closed |
 | `kfec_viterbi` | 23,660 | 327,476 um² and 2 macros | +4.21 / +5.44 ns | -0.190 / -0.047 ns | miss after three attempts: routed with no violation, hold missed on ACS decision flops into the survivor SRAM |
 | `kfec_llr_buf` | 14,309 | 159,734 um² and 48 macros | +3.27 / +5.04 ns | +0.254 / +0.194 ns | closed |
-| `kfec_turbo_mem` | | | | | second attempt a miss: routed with no router violation, final report stopped on the VSS connectivity check |
-| `kfec_siso`, `kfec_rate_recovery` | | | | | second attempt not started |
+| `kfec_turbo_mem` | | | | | miss after two attempts: routed with no router violation, final report stopped on the VSS connectivity check |
+| `kfec_rate_recovery` | 30,065 | 431,655 um² and 2 macros | +0.492 / +3.968 ns | -0.054 / -0.005 ns | miss after two attempts: routed with no violation, hold missed from the staging word register into a staging macro's address |
+| `kfec_siso` | 64,275 after placement | | -0.00 ns slow after global routing | met after global routing | miss after two attempts: 50,940 violations after the second detailed-routing pass, the beta recursion at the edge of the clock once placed |
 
 The six CI targets ran on a clean clone of commit bac429e, and after it only documents changed. The power figures and the gate-level check come from the netlist of commit bd51889, synthesized with this release's VERSION value. The RTL has changed since only in the form of the table registers' reset value and of the RAM wrappers' macro instances, which elaborate to the same design, and in a branch of the RAM wrappers that only the formal proofs compile. The layout figures come from commits whose RTL for those units elaborates to the same design as now, apart from the VERSION constant in `kfec_csr`. The layout is not closed, see `doc/known_issues.rst`. The decoding figures are also checked bit for bit against the reference model in every block.
