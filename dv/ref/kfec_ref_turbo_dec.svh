@@ -132,12 +132,14 @@ class kfec_ref_turbo_dec;
 
   // MAX-STAR
   // The index is the exact difference shifted right and capped at the last entry.
+  static function int unsigned table_index(int diff, kfec_ref_logmap_t mode);
+    int unsigned index = ((diff < 0) ? -diff : diff) >> mode.shift;
+    return (index > LOGMAP_ENTRIES - 1) ? LOGMAP_ENTRIES - 1 : index;
+  endfunction
+
   static function int correction(int diff, kfec_ref_logmap_t mode);
-    int unsigned index;
     if (!mode.enable) return 0;
-    index = ((diff < 0) ? -diff : diff) >> mode.shift;
-    if (index > LOGMAP_ENTRIES - 1) index = LOGMAP_ENTRIES - 1;
-    return int'(mode.entry[index]);
+    return int'(mode.entry[table_index(diff, mode)]);
   endfunction
 
   static function int max_star(int x, int y, kfec_ref_logmap_t mode);

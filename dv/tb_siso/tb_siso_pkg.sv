@@ -9,7 +9,7 @@ package tb_siso_pkg;
   localparam int LSA_MAX_LOGMAP = 88;
   localparam int NII_CLAMP = 64;
   localparam int NII_ADDRESSES = 256;
-  localparam int TABLE_ENTRIES = 8;
+  localparam int TABLE_ENTRIES = kfec_ref_turbo_dec::LOGMAP_ENTRIES;
 
   typedef int vector_t[STATES];
 
@@ -24,13 +24,6 @@ package tb_siso_pkg;
   localparam int STAR_PLACES = STAR_OUTPUT_ROOT + 1;
 
   typedef int unsigned index_count_t[STAR_PLACES][TABLE_ENTRIES];
-
-  // Table index min(|x - y| >> S, 7) of a log-MAP max*
-  function automatic int table_index(int x, int y, kfec_ref_logmap_t mode);
-    int distance = (x > y) ? x - y : y - x;
-    int index = distance >> mode.shift;
-    return (index < TABLE_ENTRIES) ? index : TABLE_ENTRIES - 1;
-  endfunction
 
   class tb_siso_model;
 
@@ -86,7 +79,7 @@ package tb_siso_pkg;
     endfunction
 
     protected function int counted_star(star_place_e place, int x, int y);
-      if (mode.enable) index_count[place][table_index(x, y, mode)]++;
+      if (mode.enable) index_count[place][kfec_ref_turbo_dec::table_index(x-y, mode)]++;
       return kfec_ref_turbo_dec::max_star(x, y, mode);
     endfunction
 
