@@ -53,7 +53,7 @@ module kfec_siso
   logic                                         lifo_siso_busy;
 
   // BACKWARD AND OUTPUT
-  kfec_metric_vec_t                             siso_bwd_beta_start_q;
+  kfec_metric_vec_t                             siso_bwd_beta_start;
   logic                                         bwd_llr_valid;
   kfec_metric_rel_t                             bwd_llr_alpha;
   kfec_branch_t                                 bwd_llr_gamma;
@@ -79,7 +79,6 @@ module kfec_siso
   logic                                         alpha_end_valid_q;
   kfec_nii_vec_t                                alpha_end_q;
   logic                                         siso_clear;
-  kfec_metric_vec_t                             end_beta_held;
   kfec_nii_vec_t                                end_beta_nii;
   kfec_metric_vec_t                             end_alpha_held;
 
@@ -141,7 +140,7 @@ module kfec_siso
 
   // WINDOW START VECTOR
   // The NII read is issued with the window's first LIFO read, so its data is registered
-  // together with the first popped entry and the start vector one cycle later.
+  // together with the first popped entry.
   assign siso_mem_nii_rd_en_o = lifo_siso_issue_first && !lifo_siso_issue_last
       && ctrl_siso_nii_valid_i && !siso_clear;
   assign siso_mem_nii_rd_addr_o = {lifo_siso_issue_window, ctrl_siso_code_i};
@@ -160,15 +159,13 @@ module kfec_siso
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (lifo_bwd_pop_valid && lifo_bwd_pop_first) begin
-      if (lifo_bwd_pop_last) begin
-        siso_bwd_beta_start_q <= ctrl_siso_beta_last_i;
-      end else if (ctrl_siso_nii_valid_i) begin
-        siso_bwd_beta_start_q <= nii_expand(nii_data_s2);
-      end else begin
-        siso_bwd_beta_start_q <= '0;
-      end
+  always_comb begin
+    if (lifo_bwd_pop_last) begin
+      siso_bwd_beta_start = ctrl_siso_beta_last_i;
+    end else if (ctrl_siso_nii_valid_i) begin
+      siso_bwd_beta_start = nii_expand(nii_data_s2);
+    end else begin
+      siso_bwd_beta_start = '0;
     end
   end
 
@@ -183,7 +180,7 @@ module kfec_siso
       .lifo_bwd_pop_first_i (lifo_bwd_pop_first),
       .lifo_bwd_pop_end_i   (lifo_bwd_pop_end),
       .lifo_bwd_pop_window_i(lifo_bwd_pop_window),
-      .siso_bwd_beta_start_i(siso_bwd_beta_start_q),
+      .siso_bwd_beta_start_i(siso_bwd_beta_start),
       .bwd_llr_valid_o      (bwd_llr_valid),
       .bwd_llr_alpha_o      (bwd_llr_alpha),
       .bwd_llr_gamma_o      (bwd_llr_gamma),
@@ -231,10 +228,7 @@ module kfec_siso
     end
   end
 
-  // Beta changes on every pair but is stored once a window, so the compression sees zero
-  // in the other cycles to keep it from toggling.
-  assign end_beta_held = bwd_siso_end_valid ? bwd_siso_end_beta : '0;
-  assign end_beta_nii  = nii_compress(end_beta_held);
+  assign end_beta_nii = nii_compress(bwd_siso_end_beta);
 
   always_ff @(posedge clk_i) begin
     if (bwd_siso_end_valid) begin

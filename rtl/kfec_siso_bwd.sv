@@ -13,7 +13,7 @@ module kfec_siso_bwd
     input logic lifo_bwd_pop_first_i,  // last pair of the window, processed first
     input logic lifo_bwd_pop_end_i,  // first pair of the window, processed last
     input logic [NW_W-1:0] lifo_bwd_pop_window_i,
-    // start vector of the window, valid from the cycle after lifo_bwd_pop_first_i
+    // start vector of the window, valid with lifo_bwd_pop_first_i
     input kfec_metric_vec_t siso_bwd_beta_start_i,
     // pair outputs towards the LLR unit, steps 2k and 2k + 1
     output logic bwd_llr_valid_o,
@@ -34,7 +34,6 @@ module kfec_siso_bwd
 
   // stage 3: branch metrics, and the recursion
   logic pair_valid_s3;
-  logic pair_first_s3;
   logic pair_end_s3;
   logic [NW_W-1:0] pair_window_s3;
   kfec_metric_rel_t pair_alpha_s3;
@@ -45,13 +44,15 @@ module kfec_siso_bwd
   kfec_siso_pos_t [PAIR-1:0] pair_pos_s3;
 
   kfec_metric_vec_t beta_q;
-  kfec_metric_vec_t beta_in;
+  logic beta_load;
+  logic beta_en;
   kfec_metric_vec_t beta_next;
   kfec_metric_star_t [NUM_STATES-1:0][1:0] beta_level;  // [s][u1], through trellis_next(s, u1)
   kfec_metric_vec_t beta_mid;
 
   logic end_valid_s4;
   logic [NW_W-1:0] end_window_s4;
+  kfec_metric_vec_t end_beta_s4;
 
   // BRANCH METRICS
   always_comb begin
@@ -70,7 +71,6 @@ module kfec_siso_bwd
 
   always_ff @(posedge clk_i) begin
     if (lifo_bwd_pop_valid_i) begin
-      pair_first_s3  <= lifo_bwd_pop_first_i;
       pair_end_s3    <= lifo_bwd_pop_end_i;
       pair_window_s3 <= lifo_bwd_pop_window_i;
       pair_alpha_s3  <= lifo_bwd_pop_entry_i.alpha;
@@ -84,8 +84,6 @@ module kfec_siso_bwd
 
   // BACKWARD RECURSION
   // Beta two steps back, grouped by the state between the steps as in the forward unit.
-  assign beta_in = pair_first_s3 ? siso_bwd_beta_start_i : beta_q;
-
   // The first-level compare through s1 is the same for both states that lead to s1,
   // because the first step's branch metric cancels, so it is made once, from the state
   // with s[0] = 0.
@@ -99,7 +97,7 @@ module kfec_siso_bwd
         s1 = trellis_next(STATE_W'(s), u1[0]);
         a  = branch_kind(STATE_W'(s), u1[0]);
         for (int unsigned u2 = 0; u2 < 2; u2++) begin
-          cand[s][u1][u2] = beta_in[trellis_next(s1, u2[0])] +
+          cand[s][u1][u2] = beta_q[trellis_next(s1, u2[0])] +
               path_ext(pair_sums_s3[a][branch_kind(s1, u2[0])]);
         end
       end
@@ -134,9 +132,14 @@ module kfec_siso_bwd
     end
   end
 
+  // The start vector is loaded as the window's first pair enters stage 3, so no select
+  // sits between the metric register and the compare trees.
+  assign beta_load = lifo_bwd_pop_valid_i && lifo_bwd_pop_first_i;
+  assign beta_en   = beta_load || pair_valid_s3;
+
   always_ff @(posedge clk_i) begin
-    if (pair_valid_s3) begin
-      beta_q <= beta_next;
+    if (beta_en) begin
+      beta_q <= beta_load ? siso_bwd_beta_start_i : beta_next;
     end
   end
 
@@ -149,9 +152,11 @@ module kfec_siso_bwd
     end
   end
 
+  // Kept apart from beta_q, which takes the next window's start vector in the same cycle
   always_ff @(posedge clk_i) begin
     if (pair_valid_s3 && pair_end_s3) begin
       end_window_s4 <= pair_window_s3;
+      end_beta_s4   <= beta_next;
     end
   end
 
@@ -160,12 +165,12 @@ module kfec_siso_bwd
   assign bwd_llr_alpha_o       = pair_alpha_s3;
   assign bwd_llr_gamma_o       = pair_gamma_s3;
   assign bwd_llr_beta_mid_o    = beta_mid;
-  assign bwd_llr_beta_o        = beta_in;
+  assign bwd_llr_beta_o        = beta_q;
   assign bwd_llr_lsa_o         = pair_lsa_s3;
   assign bwd_llr_lp_o          = pair_lp_s3;
   assign bwd_llr_pos_o         = pair_pos_s3;
   assign bwd_siso_end_valid_o  = end_valid_s4;
   assign bwd_siso_end_window_o = end_window_s4;
-  assign bwd_siso_end_beta_o   = beta_q;
+  assign bwd_siso_end_beta_o   = end_beta_s4;
 
 endmodule
