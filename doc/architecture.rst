@@ -76,7 +76,9 @@ One address generator serves both engines. It runs two recursions, for ``pi(2k)`
 
 Each engine runs a forward unit over window ``w`` while its backward unit works on window ``w - 1`` from a window LIFO. A window of 32 steps is 16 pairs. The LIFO carries one entry per pair: the branch inputs of both steps, the forward metrics of the even step relative to state 0, and both write positions, so the backward unit has the address of every extrinsic it writes. The forward unit computes alpha two steps on and the backward unit beta two steps back, each with a four-way add-compare-select per state. The four candidates of a state are grouped by the state between the two steps. The first level compares the two paths through one intermediate state, and the second compares the two winners. Each comparison is then one that a radix-2 step makes, so the spread bound of the specification keeps the 10-bit modulo compare exact. A flat four-way compare would need a bound of its own. For arbitrary metric vectors, candidates through different intermediate states can lie 5G = 635 apart (with the branch-metric spread ``G = 127`` of max-log mode in the specification). Over the paths the decoder can really take they lie at most 381 apart in max-log mode and 388 in log-MAP mode (``make test TB=siso TEST=flat_bound``), so a flat compare would also be exact, but the grouping needs no such argument and fixes the order of the ``max*`` evaluations that the specification defines. The two-step branch sums are registered ahead of each loop, so a loop is one add, two levels of compare and select, and the metric register. The metrics of the odd step are formed off the loops by one radix-2 step each, beta in the backward unit and alpha in the output unit from the LIFO entry, which keeps the entry at 124 bits. The output unit forms the outputs of both steps per cycle. Everything outside the loops (input saturation, branch metrics, the eight-state maximum trees and the 0.75 scaling) is pipelined. The half-iteration drains before the next one reads, so every extrinsic is read once and written once per half-iteration, and no bank sees two reads or two writes in one cycle.
 
-Log-MAP mode uses the same engines. Each maximum of the recursions, of the odd-step metrics and of the output trees is a ``max*``. It compares and selects as in max-log mode, and beside that the magnitude of the difference, shifted and clamped, selects one of the eight table entries, which is added to the winner. The table reaches the engines as a per-block constant from the code-block record, through the iteration controller, and each engine copies it at the start of a half-iteration. In max-log mode the table is zero, so one datapath serves both modes. The second level of the radix-4 tree compares the two first-level winners with their corrections folded into one three-input sum. The corrected first-level metrics, which the odd-step outputs, the NII store and the LIFO need, are then formed beside the loop rather than in it. The grouping stays exact under ``max*``, because a branch metric added to both arguments passes through it, so the engine still equals two radix-2 steps bit for bit. The output trees pair the states by index, as the specification fixes, because ``max*`` with a quantized table is not associative.
+Log-MAP mode uses the same engines. Each maximum of the recursions, of the odd-step metrics and of the output trees is a ``max*``. It compares and selects as in max-log mode, and beside that the magnitude of the difference, shifted and clamped, selects one of the eight table entries, which is added to the winner. The table reaches the engines as a per-block constant from the code-block record, through the iteration controller, and each engine copies it at the start of a half-iteration. In log-MAP mode the second level of the radix-4 tree compares the two first-level winners with their corrections folded into one three-input sum. The corrected first-level metrics, which the odd-step outputs, the NII store and the LIFO need, are then formed beside the loop rather than in it.
+
+In max-log mode the correction logic holds still. Every ``max*`` keeps two winners: the plain maximum, and a copy for the correction terms that is the maximum in log-MAP mode and zero in max-log mode. The correction adders, the three-input compare and the selects of corrected values work only on these copies and on the corrections, whose lookup is masked and whose table is zeroed in max-log mode, so all of them hold still there. Max-log mode compares the plain winners with a two-input compare, and a select on the registered mode takes the plain maximum at the end of each ``max*``. That select is the only logic the correction adds to a loop in max-log mode. An assertion of the engine checker holds every winner copy and correction at zero in max-log mode, and ``dv/tb_siso/maxlog_hold.sh`` applies a copy without the hold as a deliberate test bug, on which every max-log test of ``tb_siso`` fails that assertion while the decoded values stay the same. The grouping stays exact under ``max*``, because a branch metric added to both arguments passes through it, so the engine still equals two radix-2 steps bit for bit. The output trees pair the states by index, as the specification fixes, because ``max*`` with a quantized table is not associative.
 
 The iteration controller runs up to ``2 max_iter`` half-iterations and checks each finished hard-decision copy with the CRC unit, eight bits per cycle, while the next half-iteration runs. Two copies alternate. A copy handed to the output is not overwritten until the output releases it.
 

@@ -48,6 +48,7 @@ module kfec_siso_bwd
   logic beta_en;
   kfec_metric_vec_t beta_next;
   kfec_metric_star_t [NUM_STATES-1:0][1:0] beta_level;  // [s][u1], through trellis_next(s, u1)
+  kfec_metric_star_t [NUM_STATES-1:0] beta_top;
   kfec_metric_vec_t beta_mid;
 
   logic end_valid_s4;
@@ -111,11 +112,17 @@ module kfec_siso_bwd
     end
     for (int unsigned s = 0; s < NUM_STATES; s++) begin
       for (int unsigned u1 = 0; u1 < 2; u1++) begin
-        beta_level[s][u1] =
-            metric_pick(cand[s][u1][0], cand[s][u1][1], first[trellis_next(STATE_W'(s), u1[0])]);
+        beta_level[s][u1] = metric_pick(
+          cand[s][u1][0],
+          cand[s][u1][1],
+          first[trellis_next(
+            STATE_W'(s), u1[0]
+          )],
+          siso_bwd_logmap_i.enable
+        );
       end
-      beta_next[s] = metric_star_value(
-          metric_star_folded(beta_level[s][0], beta_level[s][1], siso_bwd_logmap_i));
+      beta_top[s]  = metric_star_folded(beta_level[s][0], beta_level[s][1], siso_bwd_logmap_i);
+      beta_next[s] = metric_star_value(beta_top[s], siso_bwd_logmap_i.enable);
     end
   end
 
@@ -127,7 +134,7 @@ module kfec_siso_bwd
       logic u1;
       s = {s1[1], s1[0], 1'b0};
       u1 = s1[2] ^ s1[0];
-      beta_mid[s1] = metric_star_value(beta_level[s][u1]) -
+      beta_mid[s1] = metric_star_value(beta_level[s][u1], siso_bwd_logmap_i.enable) -
           gamma_ext(pair_gamma_s3[branch_kind(s, u1)]);
     end
   end

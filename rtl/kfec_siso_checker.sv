@@ -3,27 +3,36 @@ module kfec_siso_checker
   import kfec_pkg::*;
   import kfec_turbo_pkg::*;
 (
-    input logic                       clk_i,
-    input logic                       rst_ni,
-    input logic                       ctrl_siso_start_i,
-    input logic                       ctrl_siso_clear_i,
-    input logic             [M_W-1:0] ctrl_siso_m_i,
-    input kfec_logmap_t               ctrl_siso_logmap_i,
-    input kfec_logmap_t               logmap_q,
-    input logic                       fetch_siso_pair_valid_i,
-    input logic                       siso_mem_out_valid_o,
-    input logic                       siso_ctrl_busy_o,
+    input logic                                                           clk_i,
+    input logic                                                           rst_ni,
+    input logic                                                           ctrl_siso_start_i,
+    input logic                                                           ctrl_siso_clear_i,
+    input logic              [       M_W-1:0]                             ctrl_siso_m_i,
+    input kfec_logmap_t                                                   ctrl_siso_logmap_i,
+    input kfec_logmap_t                                                   logmap_q,
+    input logic                                                           fetch_siso_pair_valid_i,
+    input logic                                                           siso_mem_out_valid_o,
+    input logic                                                           siso_ctrl_busy_o,
     // forward recursion
-    input logic                       alpha_en,
-    input kfec_metric_vec_t           alpha_update,
-    input logic                       alpha_capture_q,
-    input kfec_metric_vec_t           fwd_siso_alpha,
+    input logic                                                           alpha_en,
+    input kfec_metric_vec_t                                               alpha_update,
+    input logic                                                           alpha_capture_q,
+    input kfec_metric_vec_t                                               fwd_siso_alpha,
     // backward recursion and the odd-step vectors behind it
-    input logic                       bwd_llr_valid,
-    input kfec_metric_vec_t           beta_in,
-    input kfec_metric_vec_t           beta_next,
-    input kfec_metric_vec_t           beta_mid,
-    input kfec_metric_vec_t           alpha_odd
+    input logic                                                           bwd_llr_valid,
+    input kfec_metric_vec_t                                               beta_in,
+    input kfec_metric_vec_t                                               beta_next,
+    input kfec_metric_vec_t                                               beta_mid,
+    input kfec_metric_vec_t                                               alpha_odd,
+    // max* results of the recursions and the output unit
+    input kfec_metric_star_t [NUM_STATES-1:0][1:0]                        alpha_level,
+    input kfec_metric_star_t [NUM_STATES-1:0]                             alpha_top,
+    input kfec_metric_star_t [NUM_STATES-1:0][1:0]                        beta_level,
+    input kfec_metric_star_t [NUM_STATES-1:0]                             beta_top,
+    input kfec_metric_star_t [NUM_STATES-1:0]                             alpha_odd_star,
+    input kfec_sum_star_t    [      PAIR-1:0][1:0][NUM_STATES/4-1:0][1:0] tree_level,
+    input kfec_sum_star_t    [      PAIR-1:0][1:0][NUM_STATES/4-1:0]      tree_top,
+    input kfec_sum_star_t    [      PAIR-1:0][1:0]                        q_star
 );
 
   localparam int unsigned COUNT_W = M_W;
@@ -175,6 +184,58 @@ module kfec_siso_checker
   ) |-> !siso_ctrl_busy_o)
   else $error("decoding mode changed while the engine holds work");
 
+  // MAX-LOG HOLD
+  // In max-log mode the winner copies and corrections of every max*, the operands of
+  // the logic that serves only the correction, are held at zero.
+  logic logmap_terms_quiet;
+
+  function automatic logic star_quiet(input logic [SUM_W-1:0] larger_logmap,
+                                      input kfec_correction_t correction);
+    return (larger_logmap == '0) && (correction == '0);
+  endfunction
+
+  always_comb begin
+    logmap_terms_quiet = 1'b1;
+    for (int unsigned s = 0; s < NUM_STATES; s++) begin
+      for (int unsigned k = 0; k < 2; k++) begin
+        logmap_terms_quiet &= star_quiet(
+            SUM_W'(alpha_level[s][k].larger_logmap), alpha_level[s][k].correction
+        );
+        logmap_terms_quiet &= star_quiet(
+            SUM_W'(beta_level[s][k].larger_logmap), beta_level[s][k].correction
+        );
+      end
+      logmap_terms_quiet &= star_quiet(SUM_W'(alpha_top[s].larger_logmap), alpha_top[s].correction);
+      logmap_terms_quiet &= star_quiet(SUM_W'(beta_top[s].larger_logmap), beta_top[s].correction);
+      logmap_terms_quiet &= star_quiet(
+          SUM_W'(alpha_odd_star[s].larger_logmap), alpha_odd_star[s].correction
+      );
+    end
+    for (int unsigned p = 0; p < PAIR; p++) begin
+      for (int unsigned u = 0; u < 2; u++) begin
+        for (int unsigned i = 0; i < NUM_STATES / 4; i++) begin
+          logmap_terms_quiet &= star_quiet(
+              SUM_W'(tree_level[p][u][i][0].larger_logmap), tree_level[p][u][i][0].correction
+          );
+          logmap_terms_quiet &= star_quiet(
+              SUM_W'(tree_level[p][u][i][1].larger_logmap), tree_level[p][u][i][1].correction
+          );
+          logmap_terms_quiet &= star_quiet(
+              SUM_W'(tree_top[p][u][i].larger_logmap), tree_top[p][u][i].correction
+          );
+        end
+        logmap_terms_quiet &= star_quiet(
+            SUM_W'(q_star[p][u].larger_logmap), q_star[p][u].correction
+        );
+      end
+    end
+  end
+
+  a_maxlog_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    !logmap_q.enable |-> logmap_terms_quiet)
+  else $error("log-MAP correction operands move in max-log mode");
+
   // HALF-ITERATION ORDER
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
@@ -207,5 +268,13 @@ bind kfec_siso kfec_siso_checker u_siso_checker (
     .beta_in                (bwd_llr_beta),
     .beta_next              (u_bwd.beta_next),
     .beta_mid               (bwd_llr_beta_mid),
-    .alpha_odd              (u_llr.alpha_odd)
+    .alpha_odd              (u_llr.alpha_odd),
+    .alpha_level            (u_fwd.alpha_level),
+    .alpha_top              (u_fwd.alpha_top),
+    .beta_level             (u_bwd.beta_level),
+    .beta_top               (u_bwd.beta_top),
+    .alpha_odd_star         (u_llr.alpha_odd_star),
+    .tree_level             (u_llr.tree_level),
+    .tree_top               (u_llr.tree_top),
+    .q_star                 (u_llr.q_star)
 );

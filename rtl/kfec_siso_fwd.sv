@@ -22,69 +22,30 @@ module kfec_siso_fwd
   localparam logic signed [EXT_W:0] LSA_HIGH_LOGMAP = (EXT_W + 1)'(LSA_LIMIT_LOGMAP);
   localparam logic signed [EXT_W:0] LSA_LOW_LOGMAP = (EXT_W + 1)'(-LSA_LIMIT_LOGMAP);
 
-  logic signed       [ EXT_W:0]            lsa_high;
-  logic signed       [ EXT_W:0]            lsa_low;
-  logic              [PAIR-1:0][LSA_W-1:0] step_lsa;
+  logic signed       [       EXT_W:0]            lsa_high;
+  logic signed       [       EXT_W:0]            lsa_low;
+  logic              [      PAIR-1:0][LSA_W-1:0] step_lsa;
 
   // stage 1: branch metrics of each step
-  logic                                    branch_valid_s1;
-  kfec_branch_t      [PAIR-1:0]            branch_gamma_s1;
-  logic              [PAIR-1:0][LSA_W-1:0] branch_lsa_s1;
-  logic              [PAIR-1:0][LLR_W-1:0] branch_lp_s1;
-  kfec_siso_pos_t    [PAIR-1:0]            branch_pos_s1;
+  logic                                          branch_valid_s1;
+  kfec_branch_t      [      PAIR-1:0]            branch_gamma_s1;
+  logic              [      PAIR-1:0][LSA_W-1:0] branch_lsa_s1;
+  logic              [      PAIR-1:0][LLR_W-1:0] branch_lp_s1;
+  kfec_siso_pos_t    [      PAIR-1:0]            branch_pos_s1;
 
   // stage 2: branch metrics of the two-step paths, and the recursion
-  logic                                    path_valid_s2;
-  kfec_branch_pair_t                       path_sums_s2;
-  logic              [PAIR-1:0][LSA_W-1:0] path_lsa_s2;
-  logic              [PAIR-1:0][LLR_W-1:0] path_lp_s2;
-  kfec_siso_pos_t    [PAIR-1:0]            path_pos_s2;
+  logic                                          path_valid_s2;
+  kfec_branch_pair_t                             path_sums_s2;
+  logic              [      PAIR-1:0][LSA_W-1:0] path_lsa_s2;
+  logic              [      PAIR-1:0][LLR_W-1:0] path_lp_s2;
+  kfec_siso_pos_t    [      PAIR-1:0]            path_pos_s2;
 
-  kfec_metric_vec_t                        alpha_q;
-  kfec_metric_vec_t                        alpha_next;
-  logic                                    alpha_en;
-  kfec_metric_rel_t                        alpha_rel;
-
-  // Alpha two steps on. The four paths into a state are compared in two levels grouped by
-  // the state between the steps, so each comparison is one a radix-2 step makes and stays
-  // exact in METRIC_W bits. A flat four-way compare would not be, and with max* its
-  // corrections would differ as well. The first-level compare through s1 is the same for
-  // both states that s1 leads to, because the second step's branch metric cancels, so it
-  // is made once, on the paths into the state with s2[2] = 0.
-  function automatic kfec_metric_vec_t alpha_pair_step(
-      input kfec_metric_vec_t alpha, input kfec_branch_pair_t sums, input kfec_logmap_t logmap);
-    kfec_metric_vec_t                                          next;
-    logic             [NUM_STATES-1:0][1:0][1:0][METRIC_W-1:0] cand;  // [s2][k2][k1]
-    kfec_star_pick_t  [NUM_STATES-1:0]                         first;  // by s1
-    for (int unsigned s2 = 0; s2 < NUM_STATES; s2++) begin
-      for (int unsigned k2 = 0; k2 < 2; k2++) begin
-        logic [STATE_W-1:0] s1;
-        logic [1:0] b;
-        s1 = {s2[1], s2[0], k2[0]};
-        b  = branch_kind(s1, trellis_input_into(STATE_W'(s2), s1));
-        for (int unsigned k1 = 0; k1 < 2; k1++) begin
-          logic [STATE_W-1:0] s0;
-          logic [1:0] a;
-          s0 = {s1[1], s1[0], k1[0]};
-          a = branch_kind(s0, trellis_input_into(s1, s0));
-          cand[s2][k2][k1] = alpha[s0] + path_ext(sums[a][b]);
-        end
-      end
-    end
-    for (int unsigned s1 = 0; s1 < NUM_STATES; s1++) begin
-      logic [STATE_W-1:0] s2;
-      s2 = {1'b0, s1[2], s1[1]};
-      first[s1] = metric_compare(cand[s2][s1[0]][0], cand[s2][s1[0]][1], logmap);
-    end
-    for (int unsigned s2 = 0; s2 < NUM_STATES; s2++) begin
-      kfec_metric_star_t [1:0] level;
-      for (int unsigned k2 = 0; k2 < 2; k2++) begin
-        level[k2] = metric_pick(cand[s2][k2][0], cand[s2][k2][1], first[{s2[1], s2[0], k2[0]}]);
-      end
-      next[s2] = metric_star_value(metric_star_folded(level[0], level[1], logmap));
-    end
-    return next;
-  endfunction
+  kfec_metric_vec_t                              alpha_q;
+  kfec_metric_star_t [NUM_STATES-1:0][      1:0] alpha_level;  // [s2][k2], through {s2[1:0], k2}
+  kfec_metric_star_t [NUM_STATES-1:0]            alpha_top;
+  kfec_metric_vec_t                              alpha_next;
+  logic                                          alpha_en;
+  kfec_metric_rel_t                              alpha_rel;
 
   // BRANCH METRICS
   // The a-priori value is already zero in the first half-iteration.
@@ -141,8 +102,46 @@ module kfec_siso_fwd
   end
 
   // FORWARD RECURSION
-  assign alpha_next = alpha_pair_step(alpha_q, path_sums_s2, siso_fwd_logmap_i);
-  assign alpha_en   = siso_fwd_start_i || path_valid_s2;
+  // Alpha two steps on. The four paths into a state are compared in two levels grouped by
+  // the state between the steps, so each comparison is one a radix-2 step makes and stays
+  // exact in METRIC_W bits. A flat four-way compare would not be, and with max* its
+  // corrections would differ as well. The first-level compare through s1 is the same for
+  // both states that s1 leads to, because the second step's branch metric cancels, so it
+  // is made once, on the paths into the state with s2[2] = 0.
+  always_comb begin
+    logic [NUM_STATES-1:0][1:0][1:0][METRIC_W-1:0] cand;  // [s2][k2][k1]
+    kfec_star_pick_t [NUM_STATES-1:0] first;  // by s1
+    for (int unsigned s2 = 0; s2 < NUM_STATES; s2++) begin
+      for (int unsigned k2 = 0; k2 < 2; k2++) begin
+        logic [STATE_W-1:0] s1;
+        logic [1:0] b;
+        s1 = {s2[1], s2[0], k2[0]};
+        b  = branch_kind(s1, trellis_input_into(STATE_W'(s2), s1));
+        for (int unsigned k1 = 0; k1 < 2; k1++) begin
+          logic [STATE_W-1:0] s0;
+          logic [1:0] a;
+          s0 = {s1[1], s1[0], k1[0]};
+          a = branch_kind(s0, trellis_input_into(s1, s0));
+          cand[s2][k2][k1] = alpha_q[s0] + path_ext(path_sums_s2[a][b]);
+        end
+      end
+    end
+    for (int unsigned s1 = 0; s1 < NUM_STATES; s1++) begin
+      logic [STATE_W-1:0] s2;
+      s2 = {1'b0, s1[2], s1[1]};
+      first[s1] = metric_compare(cand[s2][s1[0]][0], cand[s2][s1[0]][1], siso_fwd_logmap_i);
+    end
+    for (int unsigned s2 = 0; s2 < NUM_STATES; s2++) begin
+      for (int unsigned k2 = 0; k2 < 2; k2++) begin
+        alpha_level[s2][k2] = metric_pick(cand[s2][k2][0], cand[s2][k2][1],
+                                          first[{s2[1], s2[0], k2[0]}], siso_fwd_logmap_i.enable);
+      end
+      alpha_top[s2] = metric_star_folded(alpha_level[s2][0], alpha_level[s2][1], siso_fwd_logmap_i);
+      alpha_next[s2] = metric_star_value(alpha_top[s2], siso_fwd_logmap_i.enable);
+    end
+  end
+
+  assign alpha_en = siso_fwd_start_i || path_valid_s2;
 
   always_ff @(posedge clk_i) begin
     if (alpha_en) begin

@@ -25,57 +25,44 @@ module kfec_siso_llr
   typedef logic signed [METRIC_W-1:0] rel_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
-  kfec_metric_vec_t                                               alpha_even;
-  kfec_metric_vec_t                                               alpha_odd;
+  kfec_metric_vec_t                                                          alpha_even;
+  kfec_metric_star_t   [NUM_STATES-1:0]                                      alpha_odd_star;
+  kfec_metric_vec_t                                                          alpha_odd;
 
   // stage 4: metrics relative to state 0
-  logic                                                           valid_s4;
-  rel_t                [PAIR-1:0][NUM_STATES-1:0]                 rel_alpha_s4;
-  rel_t                [PAIR-1:0][NUM_STATES-1:0]                 rel_beta_s4;
-  logic                [PAIR-1:0][     LSA_W-1:0]                 lsa_s4;
-  logic                [PAIR-1:0][     LLR_W-1:0]                 lp_s4;
-  kfec_siso_pos_t      [PAIR-1:0]                                 pos_s4;
+  logic                                                                      valid_s4;
+  rel_t                [      PAIR-1:0][NUM_STATES-1:0]                      rel_alpha_s4;
+  rel_t                [      PAIR-1:0][NUM_STATES-1:0]                      rel_beta_s4;
+  logic                [      PAIR-1:0][     LSA_W-1:0]                      lsa_s4;
+  logic                [      PAIR-1:0][     LLR_W-1:0]                      lp_s4;
+  kfec_siso_pos_t      [      PAIR-1:0]                                      pos_s4;
 
   // stage 5: path sums
-  logic                                                           valid_s5;
-  sum_t                [PAIR-1:0][           1:0][NUM_STATES-1:0] path_sum_s5;
-  logic                [PAIR-1:0][     LSA_W-1:0]                 lsa_s5;
-  kfec_siso_pos_t      [PAIR-1:0]                                 pos_s5;
+  logic                                                                      valid_s5;
+  sum_t                [      PAIR-1:0][           1:0][NUM_STATES-1:0]      path_sum_s5;
+  logic                [      PAIR-1:0][     LSA_W-1:0]                      lsa_s5;
+  kfec_siso_pos_t      [      PAIR-1:0]                                      pos_s5;
 
   // stage 6: two levels of the max trees
-  logic                                                           valid_s6;
-  sum_t                [PAIR-1:0][           1:0][    TREE_W-1:0] tree_s6;
-  sum_t                [PAIR-1:0][           1:0][    TREE_W-1:0] tree_next;
-  logic                [PAIR-1:0][     LSA_W-1:0]                 lsa_s6;
-  kfec_siso_pos_t      [PAIR-1:0]                                 pos_s6;
+  logic                                                                      valid_s6;
+  kfec_sum_star_t      [      PAIR-1:0][           1:0][    TREE_W-1:0][1:0] tree_level;
+  kfec_sum_star_t      [      PAIR-1:0][           1:0][    TREE_W-1:0]      tree_top;
+  sum_t                [      PAIR-1:0][           1:0][    TREE_W-1:0]      tree_s6;
+  sum_t                [      PAIR-1:0][           1:0][    TREE_W-1:0]      tree_next;
+  logic                [      PAIR-1:0][     LSA_W-1:0]                      lsa_s6;
+  kfec_siso_pos_t      [      PAIR-1:0]                                      pos_s6;
 
   // stage 7: Q(0) and Q(1)
-  logic                                                           valid_s7;
-  sum_t                [PAIR-1:0][           1:0]                 q_s7;
-  logic                [PAIR-1:0][     LSA_W-1:0]                 lsa_s7;
-  kfec_siso_pos_t      [PAIR-1:0]                                 pos_s7;
+  kfec_sum_star_t      [      PAIR-1:0][           1:0]                      q_star;
+  logic                                                                      valid_s7;
+  sum_t                [      PAIR-1:0][           1:0]                      q_s7;
+  logic                [      PAIR-1:0][     LSA_W-1:0]                      lsa_s7;
+  kfec_siso_pos_t      [      PAIR-1:0]                                      pos_s7;
 
   // stage 8: outputs
-  kfec_siso_out_pair_t                                            out_next;
-  logic                                                           valid_s8;
-  kfec_siso_out_pair_t                                            out_s8;
-
-  // Alpha one step on. This is the first level of the forward unit's compare tree, formed
-  // again here so that the LIFO holds one alpha vector per pair.
-  function automatic kfec_metric_vec_t alpha_step(
-      input kfec_metric_vec_t alpha, input kfec_branch_t gamma, input kfec_logmap_t logmap);
-    kfec_metric_vec_t next;
-    for (int unsigned sn = 0; sn < NUM_STATES; sn++) begin
-      logic [1:0][METRIC_W-1:0] cand;
-      for (int unsigned k = 0; k < 2; k++) begin
-        logic [STATE_W-1:0] s;
-        s = {sn[1], sn[0], k[0]};
-        cand[k] = alpha[s] + gamma_ext(gamma[branch_kind(s, trellis_input_into(STATE_W'(sn), s))]);
-      end
-      next[sn] = metric_star_value(metric_star(cand[0], cand[1], logmap));
-    end
-    return next;
-  endfunction
+  kfec_siso_out_pair_t                                                       out_next;
+  logic                                                                      valid_s8;
+  kfec_siso_out_pair_t                                                       out_s8;
 
   // PIPELINE VALID
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -103,7 +90,22 @@ module kfec_siso_llr
   // RELATIVE METRICS
   // The span bound of 384 makes each METRIC_W difference exact.
   assign alpha_even = {bwd_llr_alpha_i, METRIC_W'(0)};
-  assign alpha_odd  = alpha_step(alpha_even, bwd_llr_gamma_i, siso_llr_logmap_i);
+
+  // Alpha one step on. This is the first level of the forward unit's compare tree, formed
+  // again here so that the LIFO holds one alpha vector per pair.
+  always_comb begin
+    for (int unsigned sn = 0; sn < NUM_STATES; sn++) begin
+      logic [1:0][METRIC_W-1:0] cand;
+      for (int unsigned k = 0; k < 2; k++) begin
+        logic [STATE_W-1:0] s;
+        s = {sn[1], sn[0], k[0]};
+        cand[k] = alpha_even[s] +
+            gamma_ext(bwd_llr_gamma_i[branch_kind(s, trellis_input_into(STATE_W'(sn), s))]);
+      end
+      alpha_odd_star[sn] = metric_star(cand[0], cand[1], siso_llr_logmap_i);
+      alpha_odd[sn] = metric_star_value(alpha_odd_star[sn], siso_llr_logmap_i.enable);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (bwd_llr_valid_i) begin
@@ -143,13 +145,13 @@ module kfec_siso_llr
     for (int unsigned p = 0; p < PAIR; p++) begin
       for (int unsigned u = 0; u < 2; u++) begin
         for (int unsigned i = 0; i < TREE_W; i++) begin
-          kfec_sum_star_t [1:0] level;
           for (int unsigned j = 0; j < 2; j++) begin
-            level[j] = sum_star(path_sum_s5[p][u][4*i+2*j], path_sum_s5[p][u][4*i+2*j+1],
-                                siso_llr_logmap_i);
+            tree_level[p][u][i][j] = sum_star(path_sum_s5[p][u][4*i+2*j],
+                                              path_sum_s5[p][u][4*i+2*j+1], siso_llr_logmap_i);
           end
-          tree_next[p][u][i] =
-              sum_star_value(sum_star_folded(level[0], level[1], siso_llr_logmap_i));
+          tree_top[p][u][i] =
+              sum_star_folded(tree_level[p][u][i][0], tree_level[p][u][i][1], siso_llr_logmap_i);
+          tree_next[p][u][i] = sum_star_value(tree_top[p][u][i], siso_llr_logmap_i.enable);
         end
       end
     end
@@ -163,12 +165,19 @@ module kfec_siso_llr
     end
   end
 
+  always_comb begin
+    for (int unsigned p = 0; p < PAIR; p++) begin
+      for (int unsigned u = 0; u < 2; u++) begin
+        q_star[p][u] = sum_star(tree_s6[p][u][0], tree_s6[p][u][1], siso_llr_logmap_i);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (valid_s6) begin
       for (int unsigned p = 0; p < PAIR; p++) begin
         for (int unsigned u = 0; u < 2; u++) begin
-          q_s7[p][u] <=
-              sum_star_value(sum_star(tree_s6[p][u][0], tree_s6[p][u][1], siso_llr_logmap_i));
+          q_s7[p][u] <= sum_star_value(q_star[p][u], siso_llr_logmap_i.enable);
         end
       end
       lsa_s7 <= lsa_s6;

@@ -140,18 +140,23 @@ package kfec_turbo_pkg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // MAX*
-  // max*(x, y) = max(x, y) + T[min(|x - y| >> S, 7)]. The table of an engine in max-log
-  // mode is all zero, so the same logic computes max there.
+  // max*(x, y) = max(x, y) + T[min(|x - y| >> S, 7)]. Each max* keeps two winners: the
+  // plain maximum, which max-log mode takes, and a copy for the correction terms, which is
+  // zero in max-log mode. Every adder, compare and select that serves only the correction
+  // works on the copy and the corrections, so all of it holds still in max-log mode, where
+  // the table is zeroed as well.
   typedef logic [LOGMAP_ENTRY_W-1:0] kfec_correction_t;
 
-  // Larger input of a max* and its correction, not yet added
+  // Winners of a max* and its correction, not yet added
   typedef struct packed {
     logic [METRIC_W-1:0] larger;
+    logic [METRIC_W-1:0] larger_logmap;  // zero in max-log mode
     kfec_correction_t    correction;
   } kfec_metric_star_t;
 
   typedef struct packed {
     logic [SUM_W-1:0] larger;
+    logic [SUM_W-1:0] larger_logmap;  // zero in max-log mode
     kfec_correction_t correction;
   } kfec_sum_star_t;
 
@@ -220,34 +225,48 @@ package kfec_turbo_pkg;
   endfunction
 
   function automatic kfec_metric_star_t metric_pick(
-      input logic [METRIC_W-1:0] a, input logic [METRIC_W-1:0] b, input kfec_star_pick_t pick);
+      input logic [METRIC_W-1:0] a, input logic [METRIC_W-1:0] b, input kfec_star_pick_t pick,
+      input logic logmap_enable);
     kfec_metric_star_t result;
     result.larger = pick.second ? b : a;
+    result.larger_logmap = result.larger & {METRIC_W{logmap_enable}};
     result.correction = pick.correction;
     return result;
   endfunction
 
   function automatic kfec_metric_star_t metric_star(
       input logic [METRIC_W-1:0] a, input logic [METRIC_W-1:0] b, input kfec_logmap_t logmap);
-    return metric_pick(a, b, metric_compare(a, b, logmap));
+    return metric_pick(a, b, metric_compare(a, b, logmap), logmap.enable);
   endfunction
 
-  function automatic logic [METRIC_W-1:0] metric_star_value(input kfec_metric_star_t x);
-    return x.larger + METRIC_W'(x.correction);
+  function automatic logic [METRIC_W-1:0] metric_star_corrected(
+      input logic [METRIC_W-1:0] larger_logmap, input kfec_correction_t correction);
+    return larger_logmap + METRIC_W'(correction);
   endfunction
 
-  // max* of two max* results. The compare takes the difference of both corrections into
-  // its sum, so the corrected inputs are formed beside it and only the selected one waits
-  // for them.
+  // The mode select is static for a block, and the adder before it holds still in max-log
+  // mode.
+  function automatic logic [METRIC_W-1:0] metric_star_value(input kfec_metric_star_t x,
+                                                            input logic logmap_enable);
+    return logmap_enable ? metric_star_corrected(x.larger_logmap, x.correction) : x.larger;
+  endfunction
+
+  // max* of two max* results. Max-log mode compares the plain winners. Log-MAP mode takes
+  // the difference of both corrections into its compare sum, so the corrected inputs are
+  // formed beside it and only the selected one waits for them.
   function automatic kfec_metric_star_t metric_star_folded(
       input kfec_metric_star_t a, input kfec_metric_star_t b, input kfec_logmap_t logmap);
     kfec_metric_star_t                result;
     logic              [METRIC_W-1:0] forward;
-    forward = a.larger - b.larger +
+    logic              [METRIC_W-1:0] forward_logmap;
+    forward = a.larger - b.larger;
+    forward_logmap = a.larger_logmap - b.larger_logmap +
         METRIC_W'($signed(correction_delta(a.correction, b.correction)));
-    result.larger = forward[METRIC_W-1] ? metric_star_value(b) : metric_star_value(a);
+    result.larger = forward[METRIC_W-1] ? b.larger : a.larger;
+    result.larger_logmap = forward_logmap[METRIC_W-1] ? metric_star_corrected(
+        b.larger_logmap, b.correction) : metric_star_corrected(a.larger_logmap, a.correction);
     result.correction =
-        logmap_correction(forward[METRIC_W-1], DISTANCE_W'($signed(forward)), logmap);
+        logmap_correction(forward_logmap[METRIC_W-1], DISTANCE_W'($signed(forward_logmap)), logmap);
     return result;
   endfunction
 
@@ -259,22 +278,35 @@ package kfec_turbo_pkg;
     logic           [SUM_W:0] forward;
     forward = {a[SUM_W-1], a} - {b[SUM_W-1], b};
     result.larger = forward[SUM_W] ? b : a;
+    result.larger_logmap = result.larger & {SUM_W{logmap.enable}};
     result.correction = logmap_correction(forward[SUM_W], forward[DISTANCE_W-1:0], logmap);
     return result;
   endfunction
 
-  function automatic logic [SUM_W-1:0] sum_star_value(input kfec_sum_star_t x);
-    return x.larger + SUM_W'(x.correction);
+  function automatic logic [SUM_W-1:0] sum_star_corrected(input logic [SUM_W-1:0] larger_logmap,
+                                                          input kfec_correction_t correction);
+    return larger_logmap + SUM_W'(correction);
+  endfunction
+
+  function automatic logic [SUM_W-1:0] sum_star_value(input kfec_sum_star_t x,
+                                                      input logic logmap_enable);
+    return logmap_enable ? sum_star_corrected(x.larger_logmap, x.correction) : x.larger;
   endfunction
 
   function automatic kfec_sum_star_t sum_star_folded(
       input kfec_sum_star_t a, input kfec_sum_star_t b, input kfec_logmap_t logmap);
     kfec_sum_star_t           result;
     logic           [SUM_W:0] forward;
-    forward = {a.larger[SUM_W-1], a.larger} - {b.larger[SUM_W-1], b.larger} +
+    logic           [SUM_W:0] forward_logmap;
+    forward = {a.larger[SUM_W-1], a.larger} - {b.larger[SUM_W-1], b.larger};
+    forward_logmap = {a.larger_logmap[SUM_W-1], a.larger_logmap} -
+        {b.larger_logmap[SUM_W-1], b.larger_logmap} +
         (SUM_W + 1)'($signed(correction_delta(a.correction, b.correction)));
-    result.larger = forward[SUM_W] ? sum_star_value(b) : sum_star_value(a);
-    result.correction = logmap_correction(forward[SUM_W], forward[DISTANCE_W-1:0], logmap);
+    result.larger = forward[SUM_W] ? b.larger : a.larger;
+    result.larger_logmap = forward_logmap[SUM_W] ? sum_star_corrected(
+        b.larger_logmap, b.correction) : sum_star_corrected(a.larger_logmap, a.correction);
+    result.correction =
+        logmap_correction(forward_logmap[SUM_W], forward_logmap[DISTANCE_W-1:0], logmap);
     return result;
   endfunction
 

@@ -8,13 +8,13 @@ set -uo pipefail
 
 copy=build/flat_compare
 fwd=rtl/kfec_siso_fwd.sv
-grouped='metric_pick(cand\[s2\]\[k2\]\[0\], cand\[s2\]\[k2\]\[1\], first\[{s2\[1\], s2\[0\], k2\[0\]}\])'
-flat='metric_star(cand[s2][0][k2], cand[s2][1][k2], logmap)'
+grouped='metric_pick\(cand\[s2\]\[k2\]\[0\], cand\[s2\]\[k2\]\[1\],\s*first\[\{s2\[1\], s2\[0\], k2\[0\]\}\], siso_fwd_logmap_i\.enable\)'
+flat='metric_star(cand[s2][0][k2], cand[s2][1][k2], siso_fwd_logmap_i)'
 
 rm -rf "$copy"
 mkdir -p "$copy"
 cp -r Makefile rtl dv syn "$copy"/
-sed "s/$grouped/$flat/" "$fwd" > "$copy/$fwd"
+perl -0777 -pe "s/$grouped/$flat/" "$fwd" > "$copy/$fwd"
 if cmp -s "$fwd" "$copy/$fwd"; then
   echo "the grouped compare was not found in $fwd, so the bug was not applied"
   exit 2
