@@ -31,6 +31,7 @@ module kfec_siso_bwd
 );
 
   kfec_branch_t [PAIR-1:0] pop_gamma;
+  logic [1:0][METRIC_W-1:0] pop_offset;
 
   // stage 3: branch metrics, and the recursion
   logic pair_valid_s3;
@@ -39,6 +40,7 @@ module kfec_siso_bwd
   kfec_metric_rel_t pair_alpha_s3;
   kfec_branch_t pair_gamma_s3;  // step 2k
   kfec_branch_pair_t pair_sums_s3;
+  logic [1:0][METRIC_W-1:0] pair_offset_s3;  // second step, by the parity of its u = 0 branch
   logic [PAIR-1:0][LSA_W-1:0] pair_lsa_s3;
   logic [PAIR-1:0][LLR_W-1:0] pair_lp_s3;
   kfec_siso_pos_t [PAIR-1:0] pair_pos_s3;
@@ -62,6 +64,14 @@ module kfec_siso_bwd
     end
   end
 
+  // The compare through s1 takes the second step's branch {0, p} against {1, !p}.
+  always_comb begin
+    for (int unsigned p = 0; p < 2; p++) begin
+      pop_offset[p] = gamma_ext(pop_gamma[1][{1'b0, p[0]}]) -
+          gamma_ext(pop_gamma[1][{1'b1, !p[0]}]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pair_valid_s3 <= 1'b0;
@@ -77,6 +87,7 @@ module kfec_siso_bwd
       pair_alpha_s3  <= lifo_bwd_pop_entry_i.alpha;
       pair_gamma_s3  <= pop_gamma[0];
       pair_sums_s3   <= branch_pair(pop_gamma[0], pop_gamma[1]);
+      pair_offset_s3 <= pop_offset;
       pair_lsa_s3    <= lifo_bwd_pop_entry_i.lsa;
       pair_lp_s3     <= lifo_bwd_pop_entry_i.lp;
       pair_pos_s3    <= lifo_bwd_pop_entry_i.pos;
@@ -86,8 +97,9 @@ module kfec_siso_bwd
   // BACKWARD RECURSION
   // Beta two steps back, grouped by the state between the steps as in the forward unit.
   // The first-level compare through s1 is the same for both states that lead to s1,
-  // because the first step's branch metric cancels, so it is made once, from the state
-  // with s[0] = 0.
+  // because the first step's branch metric cancels, so it is made once, as
+  // beta[s2] - beta[s2'] plus the registered offset of the second step's branch metrics,
+  // beside the candidate sums.
   always_comb begin
     logic [NUM_STATES-1:0][1:0][1:0][METRIC_W-1:0] cand;  // [s][u1][u2]
     kfec_star_pick_t [NUM_STATES-1:0] first;  // by s1
@@ -104,22 +116,25 @@ module kfec_siso_bwd
       end
     end
     for (int unsigned s1 = 0; s1 < NUM_STATES; s1++) begin
-      logic [STATE_W-1:0] s;
-      logic u1;
-      s = {s1[1], s1[0], 1'b0};
-      u1 = s1[2] ^ s1[0];
-      first[s1] = metric_compare(cand[s][u1][0], cand[s][u1][1], siso_bwd_logmap_i);
+      first[s1] = metric_compare_offset(
+        beta_q[trellis_next(
+          STATE_W'(s1), 1'b0
+        )],
+        beta_q[trellis_next(
+          STATE_W'(s1), 1'b1
+        )],
+        pair_offset_s3[trellis_parity(
+          STATE_W'(s1), 1'b0
+        )],
+        siso_bwd_logmap_i
+      );
     end
     for (int unsigned s = 0; s < NUM_STATES; s++) begin
       for (int unsigned u1 = 0; u1 < 2; u1++) begin
-        beta_level[s][u1] = metric_pick(
-          cand[s][u1][0],
-          cand[s][u1][1],
-          first[trellis_next(
-            STATE_W'(s), u1[0]
-          )],
-          siso_bwd_logmap_i.enable
-        );
+        logic [STATE_W-1:0] s1;
+        s1 = trellis_next(STATE_W'(s), u1[0]);
+        beta_level[s][u1] =
+            metric_pick(cand[s][u1][0], cand[s][u1][1], first[s1], siso_bwd_logmap_i.enable);
       end
       beta_top[s]  = metric_star_folded(beta_level[s][0], beta_level[s][1], siso_bwd_logmap_i);
       beta_next[s] = metric_star_value(beta_top[s], siso_bwd_logmap_i.enable);

@@ -22,30 +22,31 @@ module kfec_siso_fwd
   localparam logic signed [EXT_W:0] LSA_HIGH_LOGMAP = (EXT_W + 1)'(LSA_LIMIT_LOGMAP);
   localparam logic signed [EXT_W:0] LSA_LOW_LOGMAP = (EXT_W + 1)'(-LSA_LIMIT_LOGMAP);
 
-  logic signed       [       EXT_W:0]            lsa_high;
-  logic signed       [       EXT_W:0]            lsa_low;
-  logic              [      PAIR-1:0][LSA_W-1:0] step_lsa;
+  logic signed         [       EXT_W:0]            lsa_high;
+  logic signed         [       EXT_W:0]            lsa_low;
+  logic                [      PAIR-1:0][LSA_W-1:0] step_lsa;
 
   // stage 1: branch metrics of each step
-  logic                                          branch_valid_s1;
-  kfec_branch_t      [      PAIR-1:0]            branch_gamma_s1;
-  logic              [      PAIR-1:0][LSA_W-1:0] branch_lsa_s1;
-  logic              [      PAIR-1:0][LLR_W-1:0] branch_lp_s1;
-  kfec_siso_pos_t    [      PAIR-1:0]            branch_pos_s1;
+  logic                                            branch_valid_s1;
+  kfec_branch_t        [      PAIR-1:0]            branch_gamma_s1;
+  logic                [      PAIR-1:0][LSA_W-1:0] branch_lsa_s1;
+  logic                [      PAIR-1:0][LLR_W-1:0] branch_lp_s1;
+  kfec_siso_pos_t      [      PAIR-1:0]            branch_pos_s1;
 
   // stage 2: branch metrics of the two-step paths, and the recursion
-  logic                                          path_valid_s2;
-  kfec_branch_pair_t                             path_sums_s2;
-  logic              [      PAIR-1:0][LSA_W-1:0] path_lsa_s2;
-  logic              [      PAIR-1:0][LLR_W-1:0] path_lp_s2;
-  kfec_siso_pos_t    [      PAIR-1:0]            path_pos_s2;
+  logic                                            path_valid_s2;
+  kfec_branch_pair_t                               path_sums_s2;
+  kfec_branch_offset_t                             path_offset_s2;  // first step
+  logic                [      PAIR-1:0][LSA_W-1:0] path_lsa_s2;
+  logic                [      PAIR-1:0][LLR_W-1:0] path_lp_s2;
+  kfec_siso_pos_t      [      PAIR-1:0]            path_pos_s2;
 
-  kfec_metric_vec_t                              alpha_q;
-  kfec_metric_star_t [NUM_STATES-1:0][      1:0] alpha_level;  // [s2][k2], through {s2[1:0], k2}
-  kfec_metric_star_t [NUM_STATES-1:0]            alpha_top;
-  kfec_metric_vec_t                              alpha_next;
-  logic                                          alpha_en;
-  kfec_metric_rel_t                              alpha_rel;
+  kfec_metric_vec_t                                alpha_q;
+  kfec_metric_star_t   [NUM_STATES-1:0][      1:0] alpha_level;  // [s2][k2], through {s2[1:0], k2}
+  kfec_metric_star_t   [NUM_STATES-1:0]            alpha_top;
+  kfec_metric_vec_t                                alpha_next;
+  logic                                            alpha_en;
+  kfec_metric_rel_t                                alpha_rel;
 
   // BRANCH METRICS
   // The a-priori value is already zero in the first half-iteration.
@@ -95,9 +96,10 @@ module kfec_siso_fwd
   always_ff @(posedge clk_i) begin
     if (branch_valid_s1) begin
       path_sums_s2 <= branch_pair(branch_gamma_s1[0], branch_gamma_s1[1]);
-      path_lsa_s2  <= branch_lsa_s1;
-      path_lp_s2   <= branch_lp_s1;
-      path_pos_s2  <= branch_pos_s1;
+      path_offset_s2 <= branch_offsets(branch_gamma_s1[0]);
+      path_lsa_s2 <= branch_lsa_s1;
+      path_lp_s2 <= branch_lp_s1;
+      path_pos_s2 <= branch_pos_s1;
     end
   end
 
@@ -107,7 +109,8 @@ module kfec_siso_fwd
   // exact in METRIC_W bits. A flat four-way compare would not be, and with max* its
   // corrections would differ as well. The first-level compare through s1 is the same for
   // both states that s1 leads to, because the second step's branch metric cancels, so it
-  // is made once, on the paths into the state with s2[2] = 0.
+  // is made once, as alpha[s0] - alpha[s0'] plus the registered offset of the first step's
+  // branch metrics, beside the candidate sums.
   always_comb begin
     logic [NUM_STATES-1:0][1:0][1:0][METRIC_W-1:0] cand;  // [s2][k2][k1]
     kfec_star_pick_t [NUM_STATES-1:0] first;  // by s1
@@ -127,9 +130,14 @@ module kfec_siso_fwd
       end
     end
     for (int unsigned s1 = 0; s1 < NUM_STATES; s1++) begin
-      logic [STATE_W-1:0] s2;
-      s2 = {1'b0, s1[2], s1[1]};
-      first[s1] = metric_compare(cand[s2][s1[0]][0], cand[s2][s1[0]][1], siso_fwd_logmap_i);
+      logic [STATE_W-1:0] s0;
+      logic [STATE_W-1:0] s0_other;
+      logic [1:0] a;
+      s0 = {s1[1], s1[0], 1'b0};
+      s0_other = {s1[1], s1[0], 1'b1};
+      a = branch_kind(s0, trellis_input_into(STATE_W'(s1), s0));
+      first[s1] = metric_compare_offset(alpha_q[s0], alpha_q[s0_other], path_offset_s2[a],
+                                        siso_fwd_logmap_i);
     end
     for (int unsigned s2 = 0; s2 < NUM_STATES; s2++) begin
       for (int unsigned k2 = 0; k2 < 2; k2++) begin

@@ -224,12 +224,29 @@ package kfec_turbo_pkg;
     return result;
   endfunction
 
+  // max* compare of the candidates a + c and b + d, given the offset c - d. The offset is
+  // formed ahead of a recursion loop, so the compare waits for one sum instead of two.
+  function automatic kfec_star_pick_t metric_compare_offset(
+      input logic [METRIC_W-1:0] a, input logic [METRIC_W-1:0] b, input logic [METRIC_W-1:0] offset,
+      input kfec_logmap_t logmap);
+    kfec_star_pick_t                result;
+    logic            [METRIC_W-1:0] forward;
+    forward = a - b + offset;
+    result.second = forward[METRIC_W-1];
+    result.correction =
+        logmap_correction(forward[METRIC_W-1], DISTANCE_W'($signed(forward)), logmap);
+    return result;
+  endfunction
+
+  // The log-MAP copy is masked on both inputs, beside the compare, so that the mask does
+  // not follow the select.
   function automatic kfec_metric_star_t metric_pick(
       input logic [METRIC_W-1:0] a, input logic [METRIC_W-1:0] b, input kfec_star_pick_t pick,
       input logic logmap_enable);
     kfec_metric_star_t result;
     result.larger = pick.second ? b : a;
-    result.larger_logmap = result.larger & {METRIC_W{logmap_enable}};
+    result.larger_logmap = pick.second ? b & {METRIC_W{logmap_enable}} :
+        a & {METRIC_W{logmap_enable}};
     result.correction = pick.correction;
     return result;
   endfunction
@@ -346,6 +363,19 @@ package kfec_turbo_pkg;
 
   function automatic logic [METRIC_W-1:0] path_ext(input logic [PATH_W-1:0] g);
     return {{(METRIC_W - PATH_W) {g[PATH_W-1]}}, g};
+  endfunction
+
+  // Compare offsets of the first level of a radix-4 tree. The two paths through one
+  // intermediate state take, in the step where they differ, branch metrics of opposite
+  // index x and ~x, so their compare needs gamma(x) - gamma(~x) alone.
+  typedef logic [BRANCH_KINDS-1:0][METRIC_W-1:0] kfec_branch_offset_t;
+
+  function automatic kfec_branch_offset_t branch_offsets(input kfec_branch_t g);
+    kfec_branch_offset_t offsets;
+    for (int unsigned x = 0; x < BRANCH_KINDS; x++) begin
+      offsets[x] = gamma_ext(g[x]) - gamma_ext(g[BRANCH_KINDS-1-x]);
+    end
+    return offsets;
   endfunction
 
   // Stored NII vector: metrics relative to state 0, saturated.

@@ -20,10 +20,11 @@ fi
 rm -rf "$copy"
 mkdir -p "$copy"
 cp -r Makefile rtl dv syn "$copy"/
-sed -e 's/result.larger & {METRIC_W{logmap_enable}}/result.larger/' \
-  -e 's/result.larger & {SUM_W{logmap.enable}}/result.larger/' "$package" > "$copy/$package"
-if [[ $(diff "$package" "$copy/$package" | grep -c '^>') -ne 2 ]]; then
-  echo "the two holds were not found in $package, so the bug was not applied"
+sed -e 's/ & {METRIC_W{logmap_enable}}//g' -e 's/ & {SUM_W{logmap.enable}}//g' \
+  "$package" > "$copy/$package"
+if cmp -s "$package" "$copy/$package" \
+  || grep -q 'METRIC_W{logmap_enable}}\|SUM_W{logmap.enable}}' "$copy/$package"; then
+  echo "the holds were not all found in $package, so the bug was not applied"
   exit 2
 fi
 diff "$package" "$copy/$package"
