@@ -74,7 +74,7 @@ Two engines split the block into two segments of ``M = K/2`` steps and run in lo
 
 One address generator serves both engines. It runs two recursions, for ``pi(2k)`` and ``pi(2k + 1)``, each stepping by two positions, with increments reduced once per block in four setup cycles, and it is started with every natural half-iteration so that it is ready for the interleaved one. One swap bit per parity steers the crossbar. The encoder uses the same module at one address per cycle. The extrinsic memory (extrinsic and the last decision of each code) uses the four banks.
 
-Each engine runs a forward unit over window ``w`` while its backward unit works on window ``w - 1`` from a window LIFO. A window of 32 steps is 16 pairs. The LIFO carries one entry per pair: the branch inputs of both steps, the forward metrics of the even step relative to state 0, and both write positions, so the backward unit has the address of every extrinsic it writes. The forward unit computes alpha two steps on and the backward unit beta two steps back, each with a four-way add-compare-select per state. The four candidates of a state are grouped by the state between the two steps. The first level compares the two paths through one intermediate state, and the second compares the two winners. Each comparison is then one that a radix-2 step makes, so the spread bound of the specification keeps the 10-bit modulo compare exact. A flat four-way compare would need a bound of its own. For arbitrary metric vectors, candidates through different intermediate states can lie 5G = 635 apart (with the branch-metric spread ``G = 127`` of max-log mode in the specification). Over the paths the decoder can really take they lie at most 381 apart in max-log mode and 388 in log-MAP mode (``make test TB=siso TEST=flat_bound``), so a flat compare would also be exact, but the grouping needs no such argument and fixes the order of the ``max*`` evaluations that the specification defines. The two-step branch sums are registered ahead of each loop, so a loop is one add, two levels of compare and select, and the metric register. The two paths of a first-level compare differ in one step only, where they take branch metrics of opposite index, so that difference is also registered ahead of the loop, and the first level compares two metrics and that offset in one three-input sum, beside the candidate sums. Both units load their start vectors at the input of the metric register, so no select sits inside a loop. With ideal wires at the slow corner each loop should take at most two thirds of the period, and ``make synth`` reports the worst path of each loop by its register. The metrics of the odd step are formed off the loops by one radix-2 step each, beta in the backward unit and alpha in the output unit from the LIFO entry, which keeps the entry at 124 bits. The output unit forms the outputs of both steps per cycle. Everything outside the loops (input saturation, branch metrics, the eight-state maximum trees and the 0.75 scaling) is pipelined. The half-iteration drains before the next one reads, so every extrinsic is read once and written once per half-iteration, and no bank sees two reads or two writes in one cycle.
+Each engine runs a forward unit over window ``w`` while its backward unit works on window ``w - 1`` from a window LIFO. A window of 32 steps is 16 pairs. The LIFO carries one entry per pair: the branch inputs of both steps, the forward metrics of the even step relative to state 0, and both write positions, so the backward unit has the address of every extrinsic it writes. The forward unit computes alpha two steps on and the backward unit beta two steps back, each with a four-way add-compare-select per state. The four candidates of a state are grouped by the state between the two steps. The first level compares the two paths through one intermediate state, and the second compares the two winners. Each comparison is then one that a radix-2 step makes, so the spread bound of the specification keeps the 10-bit modulo compare exact. A flat four-way compare would need a bound of its own. For arbitrary metric vectors, candidates through different intermediate states can lie 5G = 635 apart (with the branch-metric spread ``G = 127`` of max-log mode in the specification). Over the paths the decoder can really take they lie at most 381 apart in max-log mode and 388 in log-MAP mode (``make test TB=siso TEST=flat_bound``), so a flat compare would also be exact, but the grouping needs no such argument and fixes the order of the ``max*`` evaluations that the specification defines. The two-step branch sums are registered ahead of each loop, so a loop is one add, two levels of compare and select, and the metric register. The two paths of a first-level compare differ in one step only, where they take branch metrics of opposite index, so that difference is also registered ahead of the loop, and the first level compares two metrics and that offset in one three-input sum, beside the candidate sums. Both units load their start vectors at the input of the metric register, so no select sits inside a loop. With ideal wires at the slow corner each loop should take at most two thirds of the period, and ``make synth`` reports the worst path of each loop by its register. The metrics of the odd step are formed off the loops by one radix-2 step each, beta in the backward unit and alpha in the output unit from the LIFO entry, which keeps the entry at 124 bits. The output unit forms the outputs of both steps per cycle. It registers both beta vectors as they leave the backward unit and takes them relative to state 0 behind that register, so that the glitches of the loop end at the register. Everything outside the loops (input saturation, branch metrics, the eight-state maximum trees and the 0.75 scaling) is pipelined. The half-iteration drains before the next one reads, so every extrinsic is read once and written once per half-iteration, and no bank sees two reads or two writes in one cycle.
 
 Log-MAP mode uses the same engines. Each maximum of the recursions, of the odd-step metrics and of the output trees is a ``max*``. It compares and selects as in max-log mode, and beside that the magnitude of the difference, shifted and clamped, selects one of the eight table entries, which is added to the winner. The table reaches the engines as a per-block constant from the code-block record, through the iteration controller, and each engine copies it at the start of a half-iteration. In log-MAP mode the second level of the radix-4 tree compares the two first-level winners with their corrections folded into one three-input sum. The corrected first-level metrics, which the odd-step outputs, the NII store and the LIFO need, are then formed beside the loop rather than in it.
 

@@ -29,10 +29,11 @@ module kfec_siso_llr
   kfec_metric_star_t   [NUM_STATES-1:0]                                      alpha_odd_star;
   kfec_metric_vec_t                                                          alpha_odd;
 
-  // stage 4: metrics relative to state 0
+  // stage 4: alpha relative to state 0, beta as the backward unit gives it
   logic                                                                      valid_s4;
   rel_t                [      PAIR-1:0][NUM_STATES-1:0]                      rel_alpha_s4;
-  rel_t                [      PAIR-1:0][NUM_STATES-1:0]                      rel_beta_s4;
+  kfec_metric_vec_t    [      PAIR-1:0]                                      beta_s4;
+  rel_t                [      PAIR-1:0][NUM_STATES-1:0]                      rel_beta;
   logic                [      PAIR-1:0][     LSA_W-1:0]                      lsa_s4;
   logic                [      PAIR-1:0][     LLR_W-1:0]                      lp_s4;
   kfec_siso_pos_t      [      PAIR-1:0]                                      pos_s4;
@@ -112,12 +113,22 @@ module kfec_siso_llr
       for (int unsigned s = 0; s < NUM_STATES; s++) begin
         rel_alpha_s4[0][s] <= alpha_even[s];
         rel_alpha_s4[1][s] <= alpha_odd[s] - alpha_odd[0];
-        rel_beta_s4[0][s]  <= bwd_llr_beta_mid_i[s] - bwd_llr_beta_mid_i[0];
-        rel_beta_s4[1][s]  <= bwd_llr_beta_i[s] - bwd_llr_beta_i[0];
       end
+      beta_s4[0] <= bwd_llr_beta_mid_i;
+      beta_s4[1] <= bwd_llr_beta_i;
       lsa_s4 <= bwd_llr_lsa_i;
-      lp_s4  <= bwd_llr_lp_i;
+      lp_s4 <= bwd_llr_lp_i;
       pos_s4 <= bwd_llr_pos_i;
+    end
+  end
+
+  // Beta is taken relative to its state 0 behind the stage register, so that the
+  // subtractions do not pass on the glitches of the backward recursion.
+  always_comb begin
+    for (int unsigned p = 0; p < PAIR; p++) begin
+      for (int unsigned s = 0; s < NUM_STATES; s++) begin
+        rel_beta[p][s] = beta_s4[p][s] - beta_s4[p][0];
+      end
     end
   end
 
@@ -128,7 +139,7 @@ module kfec_siso_llr
         for (int unsigned u = 0; u < 2; u++) begin
           for (int unsigned s = 0; s < NUM_STATES; s++) begin
             path_sum_s5[p][u][s] <= SUM_W'(rel_alpha_s4[p][s]) +
-                SUM_W'(rel_beta_s4[p][trellis_next(STATE_W'(s), u[0])]) +
+                SUM_W'(rel_beta[p][trellis_next(STATE_W'(s), u[0])]) +
                 (trellis_parity(STATE_W'(s), u[0]) ? sum_t'(0) : SUM_W'($signed(lp_s4[p])));
           end
         end
