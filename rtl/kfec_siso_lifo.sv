@@ -165,8 +165,12 @@ module kfec_siso_lifo
   end
 
   // WINDOW RAM
-  assign ram_wr_addr = push_k_q[LIFO_ADDR_W-1:0];
-  assign ram_rd_addr = {pop_half_q, pop_index_q};
+  // The RAM's read multiplexer selects by address bit 0 in its first level, so both
+  // addresses are bit-reversed. The window half, which holds for a whole window, then
+  // drives the wide first level, and the pair index, which counts down on every read,
+  // switches only the narrow last levels.
+  assign ram_wr_addr = {<<{push_k_q[LIFO_ADDR_W-1:0]}};
+  assign ram_rd_addr = {<<{{pop_half_q, pop_index_q}}};
 
   kfec_ram_2p #(
       .DEPTH(LIFO_DEPTH),
