@@ -132,7 +132,7 @@ LLR buffer           the loader's, the turbo decoder's or the Viterbi decoder's 
 
 The decoder select of the receive path sits on the LLR buffer's clock. The register bank, the scheduler with its completion writer, and the statistics wake on their own accesses and work, inside ``kfec_csr`` and ``kfec_queue_sched``. A kill lasts until the job's completion entry is issued, so waking every unit on any kill costs a few hundred cycles per abort and saves a per-tag match in each unit.
 
-Arrays at or below the wrapper's macro threshold are flops, and each word, or a small group of words, has its own ``kfec_clock_gate`` opened only in the cycle that writes it, with the write mask selecting bits inside the word. The group size balances the gate's own clock pin against the flops it clocks, so every array of the design has one gate per word. The window LIFOs (two engines of 32 entries of 124 bits) then clock one entry per cycle instead of all 32. The read multiplexer of a flop array selects by the lowest address bit in its first level, so the LIFO stores its entries at bit-reversed addresses. The window half, which holds for a window, then drives the first level, and the pair index, which counts down on every read, switches only the last levels.
+Arrays at or below the wrapper's macro threshold are flops, and each word, or a small group of words, has its own ``kfec_clock_gate`` opened only in the cycle that writes it, with the write mask selecting bits inside the word. The group size balances the gate's own clock pin against the flops it clocks, so every array of the design has one gate per word. The window LIFOs (two engines of 32 entries of 124 bits) then clock one entry per cycle instead of all 32. The read multiplexer of a flop array selects by the lowest address bit in its first level, so the LIFO stores its entries at bit-reversed addresses. The window half, which holds for a window, then drives the first level, and the pair index, which counts down on every read, switches only the last levels. The backward unit takes each entry straight from the array's read register, and the start vector of a window straight from the NII memory's read port, in the cycle after both reads.
 
 Every SRAM macro sits on its unit's gated clock. The macros have no retention pin, so their low-power state is memory enable low with the clock stopped. The RAM wrappers hold the enable low in every cycle without an access, and the gate stops the clock when the unit has no work.
 

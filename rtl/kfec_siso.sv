@@ -68,8 +68,6 @@ module kfec_siso
   logic                                         llr_siso_busy;
 
   // NII
-  logic                                         nii_read_s1;
-  kfec_nii_vec_t                                nii_data_s2;
   logic                                         nii_wr_en_q;
   logic             [NII_ADDR_W-1:0]            nii_wr_addr_q;
   kfec_nii_vec_t                                nii_wr_data_q;
@@ -139,31 +137,17 @@ module kfec_siso
   );
 
   // WINDOW START VECTOR
-  // The NII read is issued with the window's first LIFO read, so its data is registered
+  // The NII read is issued with the window's first LIFO read, so its data arrives
   // together with the first popped entry.
   assign siso_mem_nii_rd_en_o = lifo_siso_issue_first && !lifo_siso_issue_last
       && ctrl_siso_nii_valid_i && !siso_clear;
   assign siso_mem_nii_rd_addr_o = {lifo_siso_issue_window, ctrl_siso_code_i};
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      nii_read_s1 <= 1'b0;
-    end else begin
-      nii_read_s1 <= siso_mem_nii_rd_en_o;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (nii_read_s1) begin
-      nii_data_s2 <= mem_siso_nii_rd_data_i;
-    end
-  end
-
   always_comb begin
     if (lifo_bwd_pop_last) begin
       siso_bwd_beta_start = ctrl_siso_beta_last_i;
     end else if (ctrl_siso_nii_valid_i) begin
-      siso_bwd_beta_start = nii_expand(nii_data_s2);
+      siso_bwd_beta_start = nii_expand(mem_siso_nii_rd_data_i);
     end else begin
       siso_bwd_beta_start = '0;
     end

@@ -35,43 +35,37 @@ module kfec_siso_lifo
   } lifo_window_t;
 
   // PUSH SIDE
-  logic             [     PAIR_W-1:0] push_k_q;  // pair index in the segment
-  logic             [     PAIR_W-1:0] push_last_k;
-  logic                               push_en;
-  logic                               push_open_q;  // the window being pushed holds pairs
-  logic                               push_window_end;
-  logic                               push_segment_end;
-  lifo_window_t                       push_window;
+  logic         [     PAIR_W-1:0] push_k_q;  // pair index in the segment
+  logic         [     PAIR_W-1:0] push_last_k;
+  logic                           push_en;
+  logic                           push_open_q;  // the window being pushed holds pairs
+  logic                           push_window_end;
+  logic                           push_segment_end;
+  lifo_window_t                   push_window;
 
   // POP SIDE
-  logic                               pop_active_q;
-  logic                               pop_first_q;
-  logic                               pop_half_q;
-  logic             [       NW_W-1:0] pop_number_q;  // window index in the segment
-  logic                               pop_last_q;
-  logic             [      WIN_W-1:0] pop_index_q;
-  logic                               pop_ending;
-  logic                               pop_free;
-  logic                               pop_load;
-  lifo_window_t                       pop_load_window;
-  logic                               pend_valid_q;
-  lifo_window_t                       pend_window_q;
+  logic                           pop_active_q;
+  logic                           pop_first_q;
+  logic                           pop_half_q;
+  logic         [       NW_W-1:0] pop_number_q;  // window index in the segment
+  logic                           pop_last_q;
+  logic         [      WIN_W-1:0] pop_index_q;
+  logic                           pop_ending;
+  logic                           pop_free;
+  logic                           pop_load;
+  lifo_window_t                   pop_load_window;
+  logic                           pend_valid_q;
+  lifo_window_t                   pend_window_q;
 
   // READ PIPELINE
-  logic             [LIFO_ADDR_W-1:0] ram_rd_addr;
-  logic             [     LIFO_W-1:0] ram_rd_data;
-  logic             [LIFO_ADDR_W-1:0] ram_wr_addr;
-  logic                               read_valid_s1;
-  logic                               read_first_s1;
-  logic                               read_end_s1;
-  logic             [       NW_W-1:0] read_window_s1;
-  logic                               read_last_s1;
-  logic                               read_valid_s2;
-  logic                               read_first_s2;
-  logic                               read_end_s2;
-  logic             [       NW_W-1:0] read_window_s2;
-  logic                               read_last_s2;
-  kfec_siso_entry_t                   read_entry_s2;
+  logic         [LIFO_ADDR_W-1:0] ram_rd_addr;
+  logic         [     LIFO_W-1:0] ram_rd_data;
+  logic         [LIFO_ADDR_W-1:0] ram_wr_addr;
+  logic                           read_valid_s1;
+  logic                           read_first_s1;
+  logic                           read_end_s1;
+  logic         [       NW_W-1:0] read_window_s1;
+  logic                           read_last_s1;
 
   // PUSH COUNTER
   assign push_en = fwd_lifo_push_valid_i && !siso_lifo_clear_i;
@@ -190,13 +184,10 @@ module kfec_siso_lifo
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_valid_s1 <= 1'b0;
-      read_valid_s2 <= 1'b0;
     end else if (siso_lifo_clear_i) begin
       read_valid_s1 <= 1'b0;
-      read_valid_s2 <= 1'b0;
     end else begin
       read_valid_s1 <= pop_active_q;
-      read_valid_s2 <= read_valid_s1;
     end
   end
 
@@ -209,27 +200,16 @@ module kfec_siso_lifo
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (read_valid_s1) begin
-      read_first_s2  <= read_first_s1;
-      read_end_s2    <= read_end_s1;
-      read_window_s2 <= read_window_s1;
-      read_last_s2   <= read_last_s1;
-      read_entry_s2  <= ram_rd_data;
-    end
-  end
-
   // OUTPUTS
-  assign lifo_siso_issue_first_o = pop_active_q && pop_first_q;
+  assign lifo_siso_issue_first_o  = pop_active_q && pop_first_q;
   assign lifo_siso_issue_window_o = pop_number_q;
-  assign lifo_siso_issue_last_o = pop_last_q;
-  assign lifo_bwd_pop_valid_o = read_valid_s2;
-  assign lifo_bwd_pop_entry_o = read_entry_s2;
-  assign lifo_bwd_pop_first_o = read_first_s2;
-  assign lifo_bwd_pop_end_o = read_end_s2;
-  assign lifo_bwd_pop_window_o = read_window_s2;
-  assign lifo_bwd_pop_last_o = read_last_s2;
-  assign lifo_siso_busy_o         = push_open_q || pop_active_q || pend_valid_q || read_valid_s1
-      || read_valid_s2;
+  assign lifo_siso_issue_last_o   = pop_last_q;
+  assign lifo_bwd_pop_valid_o     = read_valid_s1;
+  assign lifo_bwd_pop_entry_o     = ram_rd_data;
+  assign lifo_bwd_pop_first_o     = read_first_s1;
+  assign lifo_bwd_pop_end_o       = read_end_s1;
+  assign lifo_bwd_pop_window_o    = read_window_s1;
+  assign lifo_bwd_pop_last_o      = read_last_s1;
+  assign lifo_siso_busy_o         = push_open_q || pop_active_q || pend_valid_q || read_valid_s1;
 
 endmodule
