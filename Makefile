@@ -59,7 +59,7 @@ FLOW_ENV = KFEC_ROOT=$(CURDIR) KFEC_TOP=$(TOP) KFEC_TOP_PARAMS="$(subst =, ,$(su
 	KFEC_INCLUDE_DIRS="$$(sed -n 's/^+incdir+//p' $(SYNTH_WORK)/elab/files.f | tr '\n' ' ')" \
 	KFEC_MACROS="$$(tr '\n' ' ' < $(SYNTH_WORK)/elab/macros.txt)"
 
-.PHONY: all lint test elab formal synth sta-report pnr layout gate gate-build power coverage mutants mutants-equivalence float clean
+.PHONY: all lint test elab formal synth sta-report pnr layout gate gate-build power power-build coverage mutants mutants-equivalence float clean
 
 all: lint test elab
 
@@ -268,68 +268,79 @@ gate-build:
 	|| { echo "gate build: FAILED, see $(GATE_WORK)/build.log"; exit 1; }
 
 # POWER
-# OpenSTA's power report at the typical corner on the netlist of make synth. Both
-# figures take their activity from the RTL of tb_top under Verilator, over windows
-# of POWER_CYCLES cycles: busy in the steady state of fig_throughput, idle in
-# power_idle with one queue enabled and empty. KFEC_POWER_TESTS has tb_top run the
-# test class of dv/power, which adds power_idle, and dv/power counts the enabled
-# cycles of every clock gate in the window. Each gate output is annotated with two
-# toggles per enabled cycle, and power_report.py fails unless OpenSTA carries exactly
-# that on every gated net and its clock pins. The busy run also gives the block
-# interval and the split of busy power by unit. A second busy run, busy_logmap, decodes
-# the same blocks in log-MAP mode with the reset table over the same window, and gets
-# the same checks, its own block interval and its own split. dv/power counts the busy
-# cycles of each engine by the mode it holds, and power_report.py fails unless each
-# busy run shows its own mode only.
+# OpenSTA's power report at the typical corner on the netlist of make synth, with the
+# activity of every pin taken from a zero-delay simulation of that netlist in Verilator.
+# tb_top runs on the netlist as in make gate, with the test class of dv/power, and writes
+# SAIF over a window of POWER_CYCLES cycles: busy in the steady state of fig_throughput
+# (back-to-back K = 6,144 blocks at eight fixed iterations) in max-log mode, busy_logmap
+# the same blocks in log-MAP mode with the reset table, and idle in power_idle with one
+# queue enabled and empty. POWER_RUNS narrows the runs, and JOBS of them run at a time.
+# OpenSTA propagates no activity: a pin that the SAIF leaves without activity fails the
+# run unless it matches dv/power/constant_pins.txt, and the report must give the count of
+# annotated pins. A counter bound to each clock-gate cell counts its enabled cycles in
+# the window, and power_report.py fails unless OpenSTA carries two toggles per enabled
+# cycle on every gated net and its clock pins, and unless each busy run held its own
+# decoding mode. Each busy run gives its block interval, energy per block, busy power by
+# unit and the energy per trellis step of each engine part.
 POWER_WORK ?= $(BUILD_DIR)/power
 POWER_CYCLES ?= 100000
 POWER_BUSY_START ?= 150000
 # Blocks of the busy run, enough that decoding goes on past the end of its window
 POWER_BUSY_BLOCKS ?= 12
 POWER_IDLE_START ?= 150000
-POWER_ENV = KFEC_ROOT=$(CURDIR) KFEC_TOP=$(TOP) KFEC_NETLIST=$(GATE_NETLIST)
+POWER_RUNS ?= busy busy_logmap idle
+POWER_TIMEOUT ?= 7200
+POWER_RUN_busy = +test=fig_throughput +blocks=$(POWER_BUSY_BLOCKS) +dump_start=$(POWER_BUSY_START)
+POWER_RUN_busy_logmap = $(POWER_RUN_busy) +logmap=1
+POWER_RUN_idle = +test=power_idle +dump_start=$(POWER_IDLE_START)
 POWER_LIBS = $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_typ_1p20V_25C.lib \
 	$(foreach macro,$(shell cat $(SYNTH_WORK)/elab/macros.txt 2>/dev/null),\
 	$(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/$(macro)_typ_1p20V_25C.lib)
+POWER_ENV = KFEC_ROOT=$(CURDIR) KFEC_TOP=$(TOP) KFEC_NETLIST=$(GATE_NETLIST) KFEC_POWER_LIBS="$(POWER_LIBS)" \
+	KFEC_SCOPE=tb_top/dut
 
-power:
-	@test -f $(GATE_NETLIST) || { echo "no netlist at $(GATE_NETLIST), run make synth first"; exit 1; }
-	@test -f $(SYNTH_WORK)/elab/macros.txt || { echo "no macro list in $(SYNTH_WORK)/elab"; exit 1; }
-	mkdir -p $(POWER_WORK)
-	rm -f $(POWER_WORK)/*.saif $(POWER_WORK)/*.annotated $(POWER_WORK)/power_* $(POWER_WORK)/*_instances.txt
-	syn/filelist.sh dv/power/tb.f > $(POWER_WORK)/files.f
-	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
-	  --x-assign unique --x-initial unique --trace-saif --trace-underscore -j $(JOBS) +define+KFEC_POWER_TESTS \
-	  --top-module tb_top -f $(POWER_WORK)/files.f --Mdir $(POWER_WORK)/sim -o sim \
-	  > $(POWER_WORK)/build.log 2>&1 || { echo "power build FAILED, see $(POWER_WORK)/build.log"; exit 1; }
-	$(POWER_WORK)/sim/sim +test=fig_throughput +seed=301 +blocks=$(POWER_BUSY_BLOCKS) +dump=$(POWER_WORK)/busy.saif \
-	  +dump_start=$(POWER_BUSY_START) +dump_cycles=$(POWER_CYCLES) +verilator+rand+reset+2 \
-	  +verilator+seed+301 > $(POWER_WORK)/power_busy_sim.log 2>&1
-	$(POWER_WORK)/sim/sim +test=power_idle +seed=301 +dump=$(POWER_WORK)/idle.saif \
-	  +dump_start=$(POWER_IDLE_START) +dump_cycles=$(POWER_CYCLES) +verilator+rand+reset+2 \
-	  +verilator+seed+301 > $(POWER_WORK)/power_idle_sim.log 2>&1
-	$(POWER_WORK)/sim/sim +test=fig_throughput +logmap=1 +seed=301 +blocks=$(POWER_BUSY_BLOCKS) \
-	  +dump=$(POWER_WORK)/busy_logmap.saif +dump_start=$(POWER_BUSY_START) +dump_cycles=$(POWER_CYCLES) \
-	  +verilator+rand+reset+2 +verilator+seed+301 > $(POWER_WORK)/power_busy_logmap_sim.log 2>&1
-	for run in busy idle busy_logmap; do \
-	  grep -q '^activity of $(POWER_CYCLES) cycles' $(POWER_WORK)/power_$${run}_sim.log \
-	    || { echo "no $$run activity window, see $(POWER_WORK)/power_$${run}_sim.log"; exit 1; }; \
-	  grep -E '^(window|block interval)' $(POWER_WORK)/power_$${run}_sim.log | sed "s/^/$$run /"; \
-	  python3 dv/power/saif_flatten.py $(POWER_WORK)/$$run.saif tb_top/dut $(GATE_NETLIST) \
-	    $(POWER_WORK)/power_$${run}_sim.log $(POWER_WORK)/$${run}_pins.saif $(POWER_LIBS) || exit 1; \
-	  $(POWER_ENV) KFEC_POWER_LIBS="$(POWER_LIBS)" KFEC_ACTIVITY=$(POWER_WORK)/$${run}_pins.saif \
-	    KFEC_ANNOTATED=$(POWER_WORK)/$${run}_pins.annotated KFEC_INSTANCE_POWER=$(POWER_WORK)/$${run}_instances.txt \
-	    KFEC_SCOPE=tb_top/dut sta -no_init -exit syn/power.tcl > $(POWER_WORK)/power_$$run.rpt 2>&1 \
-	    || { echo "OpenSTA FAILED, see $(POWER_WORK)/power_$$run.rpt"; exit 1; }; \
-	done
+POWER_SIM = $(POWER_WORK)/sim/sim
+POWER_SOURCES = $(wildcard $(GATE_NETLIST) dv/tb_gate/gate_netlist.py dv/power/*.sv dv/power/tb.f dv/power/trace.vlt dv/tb_top/* dv/tb_gate/*.sv dv/models/* dv/ref/*)
+
+power: $(POWER_SIM)
+	@test -f $(GATE_NETLIST) || { echo "power: FAILED, no netlist at $(GATE_NETLIST), run make synth first"; exit 1; }
+	@mkdir -p $(POWER_WORK)
+	@rm -f $(POWER_WORK)/*.saif $(POWER_WORK)/*.pins $(POWER_WORK)/*.nets $(POWER_WORK)/power_*
+	@export POWER_WORK=$(POWER_WORK) POWER_SIM=$(POWER_SIM) POWER_CYCLES=$(POWER_CYCLES) \
+	  POWER_TIMEOUT=$(POWER_TIMEOUT) $(POWER_ENV); \
+	printf '%s\n' $(foreach run,$(POWER_RUNS),"$(run) $(or $(POWER_RUN_$(run)),+test=none)") \
+	  | xargs -P $(JOBS) -L 1 dv/power/power_run.sh
 	@echo "make power on RTL commit $$(git rev-parse --short HEAD), netlist $(GATE_NETLIST)"
-	python3 syn/power_units.py $(GATE_NETLIST) $(POWER_WORK)/busy_instances.txt $(POWER_WORK)/power_busy.rpt \
-	  $(POWER_WORK)/power_busy_sim.log $(POWER_LIBS)
-	python3 syn/power_units.py --label=log-MAP $(GATE_NETLIST) $(POWER_WORK)/busy_logmap_instances.txt \
-	  $(POWER_WORK)/power_busy_logmap.rpt $(POWER_WORK)/power_busy_logmap_sim.log $(POWER_LIBS)
-	python3 syn/power_report.py $(POWER_WORK)/power_busy.rpt $(POWER_WORK)/power_idle.rpt \
-	  $(POWER_WORK)/power_busy_logmap.rpt $(POWER_WORK)/power_busy_sim.log $(POWER_WORK)/power_idle_sim.log \
-	  $(POWER_WORK)/power_busy_logmap_sim.log
+	@for run in $(filter busy%,$(POWER_RUNS)); do \
+	  python3 syn/power_units.py --label=$$run $(GATE_NETLIST) $(POWER_WORK)/$${run}_instances.txt \
+	    $(POWER_WORK)/power_$$run.rpt $(POWER_WORK)/power_$${run}_sim.log $(POWER_LIBS) || exit 1; \
+	done
+	python3 syn/power_report.py --constant=dv/power/constant_pins.txt $(POWER_WORK) $(POWER_RUNS)
+
+# The netlist build of make gate-build, with SAIF tracing and the counters of dv/power.
+# It is made again only when the netlist or a testbench source changes.
+power-build: $(POWER_SIM)
+
+$(POWER_SIM): $(POWER_SOURCES)
+	@test -f $(GATE_NETLIST) || { echo "power: FAILED, no netlist at $(GATE_NETLIST), run make synth first"; exit 1; }
+	@test -f $(SYNTH_WORK)/elab/macros.txt || { echo "power: FAILED, no macro list in $(SYNTH_WORK)/elab"; exit 1; }
+	@mkdir -p $(POWER_WORK)
+	@start=$$SECONDS; \
+	python3 dv/tb_gate/gate_netlist.py $(GATE_NETLIST) $(CELL_MODELS)/sg13g2_stdcell.v \
+	  dv/tb_gate/kfec_gate_cells.sv $(POWER_WORK)/netlist.v $(POWER_WORK)/cells.v > $(POWER_WORK)/build.log 2>&1 \
+	&& sed -n 's/^module \(sg13g2_lgcp_1__[0-9]*\).*/bind \1 kfec_power_gate_count u_power_gate_count (.clk_i(CLK), .enable_latched_i(enable));/p' \
+	  $(POWER_WORK)/cells.v > $(POWER_WORK)/gate_binds.sv \
+	&& { printf '%s\n' dv/power/trace.vlt rtl/kfec_pkg.sv $(POWER_WORK)/netlist.v $(CELL_MODELS)/sg13g2_udp.v \
+	       $(POWER_WORK)/cells.v dv/tb_gate/kfec_tb_cover.sv; \
+	     grep -v -e '^-f rtl/' -e 'kfec_tb_cover.sv$$' dv/tb_top/tb.f; \
+	     cat dv/power/tb.f; echo $(POWER_WORK)/gate_binds.sv; } > $(POWER_WORK)/tb_top.f \
+	&& syn/filelist.sh $(POWER_WORK)/tb_top.f > $(POWER_WORK)/files.f \
+	&& timeout --kill-after=10 $(GATE_BUILD_TIMEOUT) $(VERILATOR) --binary --timing --assert -Wno-fatal \
+	  -Wno-lint -Wno-style --timescale 1ns/1ps --x-assign unique --x-initial unique -j $(JOBS) \
+	  --trace-saif --trace-underscore +define+KFEC_POWER_TESTS -MAKEFLAGS "$(GATE_OPT)" \
+	  --top-module tb_top -f $(POWER_WORK)/files.f --Mdir $(POWER_WORK)/sim -o sim >> $(POWER_WORK)/build.log 2>&1 \
+	&& echo "power build: done in $$((SECONDS - start)) s" \
+	|| { echo "power build: FAILED, see $(POWER_WORK)/build.log"; rm -f $@; exit 1; }
 
 # Line and branch coverage of the RTL over every test, with the test plan's cover points.
 # The data and verdicts of make test COVERAGE=1 are taken when its whole run was made from

@@ -6,34 +6,18 @@ link_design $::env(KFEC_TOP)
 read_sdc $::env(KFEC_ROOT)/syn/constraint.sdc
 puts "clock period [get_property [get_clocks clk_i] period] ns"
 
-set activity $::env(KFEC_ACTIVITY)
-if {[file extension $activity] eq ".saif"} {
-  read_saif -scope $::env(KFEC_SCOPE) $activity
-} else {
-  read_vcd -scope $::env(KFEC_SCOPE) $activity
-}
-
-report_activity_annotation
+read_saif -scope $::env(KFEC_SCOPE) $::env(KFEC_ACTIVITY)
+report_activity_annotation -report_unannotated
 
 # GATED CLOCKS
 # OpenSTA holds the toggle rate of a pin under one per slew. Before the clock tree is
 # built, one gate drives every clock pin of its unit, with a slew of tens to hundreds of
 # ns, so the rate annotated on the gated net was cut to a few percent of the clock. The
 # gated nets get the slew of the ideal clock at clk_i instead, as a clock tree gives them.
-set gates [get_cells -hierarchical -filter "ref_name == sg13g2_lgcp_1"]
+set gates [get_cells -hierarchical -filter "ref_name =~ sg13g2_*lgcp*"]
 foreach cell $gates {
   set net [get_nets -of_objects [get_pins -of_objects $cell -filter "lib_pin_name == GCLK"]]
   set_assigned_transition -rise -fall 0.0 [get_pins -of_objects $net]
-}
-
-# TIE CELLS
-# OpenSTA gives an output without activity the default input activity, even a tie.
-foreach cell [get_cells -hierarchical -filter "ref_name =~ sg13g2_tie*"] {
-  foreach pin [get_pins -of_objects $cell -filter "direction == output"] {
-    set high [expr {[get_property $pin lib_pin_name] eq "L_HI"}]
-    set_power_activity -pins $pin -activity 0 -duty $high
-    puts "tie [get_full_name $pin] activity [get_property $pin activity]"
-  }
 }
 
 # ACTIVITY OF THE GATED NETS
@@ -68,41 +52,39 @@ foreach cell $gates {
 }
 
 # UNUSED ACTIVITY
-# Annotated pins that OpenSTA runs below their simulated rate, with the toggles lost.
-# It holds a pin under one toggle per slew, and it never visits the outputs of the SRAM
-# macros, whose libraries model no flop, so their read data and the logic it feeds
-# count as idle.
-if {[info exists ::env(KFEC_ANNOTATED)]} {
-  set file [open $::env(KFEC_ANNOTATED)]
-  set window [expr {[lindex [split [gets $file]] 1] * 1e-12}]
-  set limited {}
-  set lost 0.0
-  set missing 0
-  set on_macros 0
-  while {[gets $file line] >= 0} {
-    lassign [split $line] name toggles
-    set pin [get_pins -quiet $name]
-    if {$pin eq ""} {
-      incr missing
-      continue
-    }
-    set density [lindex [get_property $pin activity] 0]
-    set expected [expr {$toggles / $window}]
-    if {$density < 0.99 * $expected} {
-      if {[string match RM_IHPSG13_* [get_property [get_cells -of_objects $pin] ref_name]]} {
-        incr on_macros
-      }
-      lappend limited [list $name $expected $density]
-      set lost [expr {$lost + $expected - $density}]
-    }
+# Output pins that OpenSTA runs below their simulated rate, with the toggles lost. It
+# holds a pin under one toggle per slew, and it takes no activity on the outputs of the
+# SRAM macros, whose libraries model no flop, so the nets those drive lose their
+# switching power. Their loads keep the activity annotated on their own pins.
+set file [open $::env(KFEC_PINS)]
+set window [lindex [split [gets $file]] 1]
+set limited {}
+set lost 0.0
+set missing 0
+set on_macros 0
+while {[gets $file line] >= 0} {
+  lassign [split $line] name toggles
+  set pin [get_pins -quiet $name]
+  if {$pin eq ""} {
+    incr missing
+    continue
   }
-  close $file
-  puts "unused activity: [llength $limited] annotated pins below their simulated rate\
-    ($on_macros on SRAM macro outputs), [format %.4g $lost] toggles per second lost, $missing not found"
-  foreach entry [lrange [lsort -real -decreasing -index 1 $limited] 0 9] {
-    lassign $entry name expected density
-    puts "unused activity: $name [format %.4g $expected] simulated, [format %.4g $density] used"
+  set density [lindex [get_property $pin activity] 0]
+  set expected [expr {$toggles / $window}]
+  if {$density < 0.99 * $expected} {
+    if {[string match RM_IHPSG13_* [get_property [get_cells -of_objects $pin] ref_name]]} {
+      incr on_macros
+    }
+    lappend limited [list $name $expected $density]
+    set lost [expr {$lost + $expected - $density}]
   }
+}
+close $file
+puts "unused activity: [llength $limited] output pins below their simulated rate\
+  ($on_macros on SRAM macro outputs), [format %.4g $lost] toggles per second lost, $missing not found"
+foreach entry [lrange [lsort -real -decreasing -index 1 $limited] 0 9] {
+  lassign $entry name expected density
+  puts "unused activity: $name [format %.4g $expected] simulated, [format %.4g $density] used"
 }
 
 report_power -digits 6

@@ -1,14 +1,14 @@
 #!/usr/bin/env python3
+import argparse
+import fnmatch
 import re
 import sys
 from pathlib import Path
 
 TARGET_RATIO = 0.05
-GATE_COUNTER = "u_power_gate_count"
-GATE_INSTANCE = "u_cell"  # the library cell inside kfec_clock_gate
-ENGINES = 2
-SCOPE = "tb_top.dut."
 TOLERANCE = 1e-3
+# Mode register of each engine, whose top bit is the log-MAP enable of the block
+MODE_NET = re.compile(r"^u_rx_path\.u_turbo_dec\.g_siso\[(\d)\]\.u_siso\.logmap_q\[(\d+)\]$")
 
 
 def fail(message):
@@ -22,45 +22,88 @@ def read(path):
     return path.read_text()
 
 
-def simulation(path):
-    """Window length, enabled cycles of each clock gate and block interval of one run"""
+def simulation(path, gates):
+    """Window length, enabled cycles of each clock-gate cell and block interval of one run"""
     text = read(path)
     window = re.search(r"^activity of (\d+) cycles", text, re.MULTILINE)
     if window is None:
         fail(f"{path} has no activity window")
     counts = {}
-    for name, count in re.findall(r"^gate enabled cycles (\S+) (\d+)$", text, re.MULTILINE):
-        if not name.startswith(SCOPE) or not name.endswith("." + GATE_COUNTER):
-            fail(f"{path}: gate count {name} is outside {SCOPE}")
-        counts[name[len(SCOPE):-len(GATE_COUNTER) - 1]] = int(count)
+    for line in read(gates).splitlines():
+        cell, count = line.split()
+        counts[cell] = int(count)
     if not counts:
-        fail(f"{path} has no enabled-cycle count of any clock gate")
+        fail(f"{gates} has no enabled-cycle count of any clock gate")
+
+    # The counters' own final values, by names that the simulator may shorten, must be
+    # the same counts.
+    printed = sorted(int(count) for count in re.findall(r"^gate enabled cycles \S+ (\d+)$", text, re.MULTILINE))
+    traced = sorted(counts.values())
+    if len(printed) != len(traced) or any(abs(a - b) > 1 for a, b in zip(printed, traced)):
+        fail(f"the enabled-cycle counts of {path} differ from those traced in {gates}")
     interval = re.search(r"^block interval: (\d+) intervals in the window, mean (\S+) worst (\d+)", text,
                          re.MULTILINE)
     return int(window.group(1)), counts, interval
 
 
-def total_power(path):
-    text = read(path)
+# ANNOTATION
+# Every pin must carry activity from the SAIF, apart from the constant pins of the list.
+def constant_patterns(path):
+    patterns = []
+    for line in read(path).splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        pattern, _, reason = line.partition(" ")
+        if not reason.strip():
+            fail(f"{path}: pattern {pattern} has no reason")
+        patterns.append(pattern)
+    if not patterns:
+        fail(f"{path} lists no pattern")
+    return patterns
+
+
+def check_annotation(name, text, patterns):
     annotated = re.search(r"^Annotated (\d+) pin activities", text, re.MULTILINE)
+    counted = re.search(r"^unannotated\s+(\d+)$", text, re.MULTILINE)
+    listing = re.search(r"^Unannotated pins:\n((?:[ \t]+\S+\n)*)", text, re.MULTILINE)
     if annotated is None or int(annotated.group(1)) == 0:
-        fail(f"{path} shows no pin activity read from simulation")
-    unannotated = re.search(r"^unannotated\s+(\d+)", text, re.MULTILINE)
-    if unannotated is None:
-        fail(f"{path} has no count of unannotated pins")
-    print(f"{path.name}: {annotated.group(1)} pins annotated from simulation, {unannotated.group(1)} not")
+        fail(f"{name} reports no pin activity read from the SAIF")
+    if counted is None or listing is None:
+        fail(f"{name} has no count or no list of unannotated pins")
+    pins = listing.group(1).split()
+    if len(pins) != int(counted.group(1)):
+        fail(f"{name} counts {counted.group(1)} unannotated pins but lists {len(pins)}")
+    matched = {pattern: 0 for pattern in patterns}
+    unlisted = []
+    for pin in pins:
+        pattern = next((pattern for pattern in patterns if fnmatch.fnmatchcase(pin, pattern)), None)
+        if pattern is None:
+            unlisted.append(pin)
+        else:
+            matched[pattern] += 1
+    print(f"{name}: {annotated.group(1)} pins annotated from the SAIF, {len(pins)} not, "
+          f"{len(pins) - len(unlisted)} of them constant pins of the list")
+    for pattern, count in matched.items():
+        print(f"{name}:   {count:>7} unannotated pins match {pattern}")
+    for pin in unlisted[:20]:
+        print(f"{name}: unannotated pin {pin} is not a listed constant pin")
+    if unlisted:
+        fail(f"{len(unlisted)} pins of {name} have no activity from the SAIF and are not listed as constant")
     limited = re.search(r"^unused activity: .*", text, re.MULTILINE)
     if limited is None:
-        fail(f"{path} has no count of annotated pins below their simulated rate")
-    print(f"{path.name}: {limited.group(0)}")
+        fail(f"{name} has no count of output pins below their simulated rate")
+    print(f"{name}: {limited.group(0)}")
+
+
+def total_power(name, text):
     period = re.search(r"^clock period (\S+) ns", text, re.MULTILINE)
     match = re.search(r"^Total\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)", text, re.MULTILINE)
     if period is None or match is None:
-        fail(f"{path} has no clock period or no Total line")
+        fail(f"{name} has no clock period or no Total line")
     try:
-        return text, float(period.group(1)) * 1e-9, float(match.group(4))
+        return float(period.group(1)) * 1e-9, float(match.group(4))
     except ValueError:
-        fail(f"unparsed clock period or Total line in {path}")
+        fail(f"unparsed clock period or Total line in {name}")
 
 
 # GATED CLOCKS
@@ -70,10 +113,9 @@ def check_gates(name, text, period, cycles, counts):
     gates = {}
     pattern = (r"^gated clock (\S+) net (\S+) activity (\S+) (\S+) (\S+)\s+loads (\d+) differing (\d+)$")
     for cell, net, density, duty, origin, loads, differing in re.findall(pattern, text, re.MULTILINE):
-        if not cell.endswith("." + GATE_INSTANCE):
-            fail(f"{name}: gated clock cell {cell} is not inside a clock-gate wrapper")
-        gates[cell[:-len(GATE_INSTANCE) - 1]] = (net, float(density), float(duty), origin, int(loads),
-                                                 int(differing))
+        gates[cell] = (net, float(density), float(duty), origin, int(loads), int(differing))
+    if not gates:
+        fail(f"{name} lists no gated clock")
     errors = []
     for gate in sorted(set(counts) - set(gates)):
         errors.append(f"{gate} has {counts[gate]} enabled cycles but no gated net in the report")
@@ -85,14 +127,14 @@ def check_gates(name, text, period, cycles, counts):
         duty_expected = counts[gate] / (2 * cycles)  # high for half of each enabled cycle
         if origin != "saif":
             errors.append(f"{net} has {origin} activity, not annotated")
-        if abs(density - density_expected) > TOLERANCE * density_expected + 1.0:
+        if abs(density - density_expected) > TOLERANCE * density_expected + 2 / (cycles * period):
             errors.append(f"{net} toggles {density:.6g} per second, its {counts[gate]} enabled cycles "
                           f"give {density_expected:.6g}")
         if abs(duty - duty_expected) > TOLERANCE + 0.0005:
             errors.append(f"{net} has duty {duty:.3f}, its enabled cycles give {duty_expected:.3f}")
         if loads == 0 or differing != 0:
             errors.append(f"{net} has {differing} of {loads} loads with another activity")
-    for error in errors:
+    for error in errors[:20]:
         print(f"{name}: {error}")
     if errors:
         fail(f"{len(errors)} gated clock nets of {name} do not match their enabled cycles")
@@ -102,71 +144,74 @@ def check_gates(name, text, period, cycles, counts):
 
 
 # DECODING MODE
-# Busy cycles of each engine in the window by the mode its datapath held. A busy run must
-# show its own mode only, and log-MAP the reset table only.
+# The log-MAP enable flop of the engines, from the named nets of the SAIF: never high in a
+# max-log run, high through the whole window of a log-MAP run. Synthesis may merge the two
+# engines' copies, which always hold the same value.
 def check_mode(name, path, logmap):
-    text = read(path)
-    pattern = (r"^engine busy cycles (\S+) max-log (\d+) log-MAP reset table (\d+) "
-               r"log-MAP other table (\d+)$")
-    engines = re.findall(pattern, text, re.MULTILINE)
-    if len(engines) != ENGINES:
-        fail(f"{path} has busy-cycle counts of {len(engines)} decoder engines, expected {ENGINES}")
-    for engine, maxlog, reset_table, other_table in engines:
-        maxlog, reset_table, other_table = int(maxlog), int(reset_table), int(other_table)
-        if logmap:
-            wanted, unwanted = reset_table, maxlog + other_table
-        else:
-            wanted, unwanted = maxlog, reset_table + other_table
-        if wanted == 0 or unwanted != 0:
-            fail(f"{name}: engine {engine} was busy for {maxlog} cycles in max-log mode, {reset_table} in "
-                 f"log-MAP mode with the reset table and {other_table} with another table")
-    print(f"{name}: both engines busy in {'log-MAP mode with the reset table' if logmap else 'max-log mode'} "
-          f"only")
-
-
-def energy(log, period, power, interval):
-    if power <= 0:
-        fail(f"busy power of {log} is {power} W")
-    if interval is None:
-        fail(f"{log} has no steady-state block interval inside its window")
-    return int(interval.group(1)), float(interval.group(2)), int(interval.group(3))
+    lines = read(path).splitlines()
+    window = int(lines[0].split()[2])  # in the SAIF time unit
+    bits = {}
+    for line in lines[1:]:
+        net, high, toggles = line.split()
+        match = MODE_NET.match(net)
+        if match:
+            engine, bit = match.group(1), int(match.group(2))
+            if bit >= bits.get(engine, (-1,))[0]:
+                bits[engine] = (bit, net, int(high), int(toggles))
+    nets = {net: (high, toggles) for _, net, high, toggles in bits.values()}
+    if not nets:
+        return False
+    for net, (high, toggles) in nets.items():
+        if (logmap and (high < window or toggles > 1)) or (not logmap and high != 0):
+            fail(f"{name}: {net} high for {high} of the window of {window} ({toggles} toggles) in a "
+                 f"{'log-MAP' if logmap else 'max-log'} run")
+    print(f"{name}: log-MAP enable {'high through' if logmap else 'low in'} the window in {', '.join(sorted(nets))}")
+    return True
 
 
 def main():
-    if len(sys.argv) != 7:
-        fail("usage: power_report.py <busy report> <idle report> <log-MAP busy report> <busy simulation log> "
-             "<idle simulation log> <log-MAP busy simulation log>")
-    busy_report, idle_report, logmap_report, busy_log, idle_log, logmap_log = (
-        Path(argument) for argument in sys.argv[1:])
-    runs = {}
-    for run, report, log in (("busy", busy_report, busy_log), ("idle", idle_report, idle_log),
-                             ("busy_logmap", logmap_report, logmap_log)):
-        text, period, power = total_power(report)
-        cycles, counts, interval = simulation(log)
-        check_gates(report.name, text, period, cycles, counts)
-        runs[run] = (period, power, interval)
-    check_mode(busy_log.name, busy_log, False)
-    check_mode(logmap_log.name, logmap_log, True)
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--constant", required=True)
+    parser.add_argument("work")
+    parser.add_argument("runs", nargs="+")
+    args = parser.parse_args()
+    work = Path(args.work)
+    patterns = constant_patterns(Path(args.constant))
 
-    period, busy, interval = runs["busy"]
-    idle = runs["idle"][1]
-    blocks, mean, worst = energy(busy_log, period, busy, interval)
-    logmap_period, logmap, logmap_interval = runs["busy_logmap"]
-    logmap_blocks, logmap_mean, logmap_worst = energy(logmap_log, logmap_period, logmap, logmap_interval)
-    ratio = idle / busy
-    print(f"busy power {busy * 1e3:.3f} mW")
-    print(f"idle power {idle * 1e3:.3f} mW")
-    print(f"block interval {mean:.1f} cycles, mean of {blocks} in the busy window (worst {worst})")
-    print(f"energy per block {busy * mean * period * 1e6:.2f} uJ (busy power x mean block interval x "
-          f"{period * 1e9:g} ns)")
-    print(f"log-MAP busy power {logmap * 1e3:.3f} mW")
-    print(f"log-MAP block interval {logmap_mean:.1f} cycles, mean of {logmap_blocks} in the log-MAP busy "
-          f"window (worst {logmap_worst})")
-    print(f"log-MAP energy per block {logmap * logmap_mean * logmap_period * 1e6:.2f} uJ (log-MAP busy power "
-          f"x its mean block interval x {logmap_period * 1e9:g} ns)")
-    print(f"idle / busy {ratio * 100:.2f} %, target under {TARGET_RATIO * 100:.0f} %")
-    if ratio >= TARGET_RATIO:
-        fail("idle power target missed")
+    results = {}
+    for run in args.runs:
+        report = work / f"power_{run}.rpt"
+        text = read(report)
+        check_annotation(report.name, text, patterns)
+        driven = len(read(work / f"{run}.pins").splitlines()) - 1
+        named = len(read(work / f"{run}.nets").splitlines()) - 1
+        print(f"{report.name}: the SAIF holds {driven} cell and macro output pins, one per driven net, and "
+              f"{named} named nets of the netlist")
+        period, power = total_power(report.name, text)
+        cycles, counts, interval = simulation(work / f"power_{run}_sim.log", work / f"{run}.gates")
+        check_gates(report.name, text, period, cycles, counts)
+        if run.startswith("busy"):
+            logmap = run == "busy_logmap"
+            if not check_mode(run, work / f"{run}.nets", logmap):
+                if logmap or "busy_logmap" in args.runs:
+                    fail(f"{run}: no log-MAP enable flop of the engines among the named nets")
+                print(f"{run}: no log-MAP enable in the netlist, a design without the mode")
+            if power <= 0 or interval is None:
+                fail(f"{run}: busy power {power} W, or no steady-state block interval in its window")
+        results[run] = (period, power, interval)
+
+    for run, (period, power, interval) in results.items():
+        print(f"{run} power {power * 1e3:.3f} mW")
+        if interval is not None and run.startswith("busy"):
+            blocks, mean, worst = int(interval.group(1)), float(interval.group(2)), int(interval.group(3))
+            print(f"{run} block interval {mean:.1f} cycles, mean of {blocks} in the window (worst {worst})")
+            print(f"{run} energy per block {power * mean * period * 1e6:.2f} uJ (power x mean block interval x "
+                  f"{period * 1e9:g} ns)")
+    if "idle" in results and "busy" in results:
+        ratio = results["idle"][1] / results["busy"][1]
+        print(f"idle / busy {ratio * 100:.2f} %, target under {TARGET_RATIO * 100:.0f} %")
+        if ratio >= TARGET_RATIO:
+            fail("idle power target missed")
 
 
 if __name__ == "__main__":

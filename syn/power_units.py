@@ -26,6 +26,14 @@ UNITS = [
     ("power controller", r"u_power_ctrl\."),
 ]
 REST = "rest"
+# Parts of each engine by the prefix below the engine, clock gates included. Whatever
+# sits at the engine's own level is its NII compression and store and its control.
+ENGINE = re.compile(r"u_rx_path\.u_turbo_dec\.g_siso\[(\d+)\]\.u_siso\.(?:(u_fwd|u_bwd|u_llr|u_lifo)\.)?")
+ENGINE_PARTS = {"u_fwd": "forward", "u_bwd": "backward", "u_llr": "output", "u_lifo": "LIFO", None: "NII and control"}
+ENGINES = 2
+# Trellis steps of one engine per K = 6,144 block at eight iterations: 16 half-iterations
+# of K/2 steps
+STEPS = 16 * 6144 // 2
 UNIT_PATTERN = [(name, re.compile(pattern)) for name, pattern in UNITS]
 ANONYMOUS = re.compile(r"_\d+_$")
 MODULES_SHOWN = 15
@@ -156,12 +164,20 @@ def main():
     power = Counter()
     cells = Counter()
     modules = Counter()
+    parts = Counter()
+    part_cells = Counter()
+    engines = set()
     for name, value in powers.items():
         owner = units.get(name)
         unit = unit_of(owner) if owner is not None else REST
         power[unit] += value
         cells[unit] += 1
         modules[module_of(owner) if owner is not None else REST] += value
+        engine = ENGINE.match(owner) if owner is not None else None
+        if engine:
+            engines.add(engine.group(1))
+            parts[ENGINE_PARTS[engine.group(2)]] += value
+            part_cells[ENGINE_PARTS[engine.group(2)]] += 1
     summed = sum(power.values())
     if abs(summed - total) > 1e-3 * total:
         fail(f"instance powers add up to {summed * 1e3:.3f} mW, the report's total is {total * 1e3:.3f} mW")
@@ -174,6 +190,19 @@ def main():
         print(f"{unit:<26} {cells[unit]:>8} {power[unit] * 1e3:>9.3f} {100 * power[unit] / summed:>6.1f}% "
               f"{power[unit] * block * 1e6:>9.3f}")
     print(f"{'total':<26} {len(powers):>8} {summed * 1e3:>9.3f} {'':>7} {summed * block * 1e6:>9.3f}")
+    # ENGINE PARTS
+    if len(engines) != ENGINES:
+        fail(f"cells of {len(engines)} decoder engines found, expected {ENGINES}")
+    engine_total = sum(parts.values())
+    print(f"{label} power of the engine parts, both engines, with their clock gates, and energy per trellis "
+          f"step of one engine ({STEPS} steps per block)")
+    print(f"{'part':<26} {'cells':>8} {'mW':>9} {'mW/engine':>10} {'pJ/step':>8}")
+    for part in ENGINE_PARTS.values():
+        print(f"{part:<26} {part_cells[part]:>8} {parts[part] * 1e3:>9.3f} {parts[part] / ENGINES * 1e3:>10.3f} "
+              f"{parts[part] / ENGINES * block / STEPS * 1e12:>8.2f}")
+    print(f"{'engines':<26} {sum(part_cells.values()):>8} {engine_total * 1e3:>9.3f} "
+          f"{engine_total / ENGINES * 1e3:>10.3f} {engine_total / ENGINES * block / STEPS * 1e12:>8.2f}")
+
     print(f"{label} power of the {MODULES_SHOWN} largest modules, generate copies added together")
     for module, value in modules.most_common(MODULES_SHOWN):
         print(f"{value * 1e3:>9.3f} mW {100 * value / summed:>5.1f}% {module}")

@@ -5,7 +5,8 @@ module kfec_power_gate_count (
   longint unsigned enabled_cycles = 0;
 
   // The gate passes a rising and a falling edge in every cycle whose rising edge finds
-  // the latched enable high. The window flag is set on the falling edge before.
+  // the latched enable high. The window flag is set on the falling edge before. The
+  // power build binds this module to every copy of the clock-gate cell model.
   always @(posedge clk_i) begin
     if (tb_top.u_power_dump.window_open && enable_latched_i) enabled_cycles <= enabled_cycles + 1;
   end
@@ -14,8 +15,3 @@ module kfec_power_gate_count (
     $display("gate enabled cycles %m %0d", enabled_cycles);
   end
 endmodule
-
-bind kfec_clock_gate kfec_power_gate_count u_power_gate_count (
-    .clk_i           (clk_i),
-    .enable_latched_i(gate_enable_latched)
-);
