@@ -8,6 +8,9 @@ endclass
 
 // HARD-DECISION COPY TESTS
 class kfec_tb_hd_tests extends kfec_tb_loader_tests;
+  localparam int unsigned SECOND_JOB_DELAY_MIN = 3200;  // cycles after the first block's claim
+  localparam int unsigned SECOND_JOB_DELAY_MAX = 3900;
+
   function new(kfec_tb_env env, longint unsigned seed);
     super.new(env, seed);
   endfunction
@@ -17,9 +20,12 @@ class kfec_tb_hd_tests extends kfec_tb_loader_tests;
   // early termination. Once the first job's code block is in the decoder, the memory takes
   // W beats slowly, so its hard-bit output backs up into the decode output's reads. The
   // second job runs half-iteration 1 meanwhile, and its CRC check reads the other copy of
-  // the same RAMs, waiting whenever an output read takes the port.
+  // the same RAMs, waiting whenever an output read takes the port. The second job is
+  // submitted a random time after the first block reaches the decoder, so that its CRC check
+  // falls where the output reads at the pace of the held-back writes. Submitted at once, its
+  // check runs while the output still reads every other cycle, in the check's idle cycles.
   task automatic test_dec_hd_port_share();
-    int unsigned rounds = long_run ? 6 : 2;
+    int unsigned rounds = long_run ? 12 : 6;
     int unsigned waits_before = kfec_tb_hd_probe::crc_waits;
     env.setup(1, 3, 3);
     env.start_service();
@@ -42,8 +48,7 @@ class kfec_tb_hd_tests extends kfec_tb_loader_tests;
       checked_job = clean_job(checked, LLR_NOISELESS);
       kfec_tb_log::check(checked_job.model.block_half_iters[0] == 1,
                          "the model of the K = 40 job does not stop at half-iteration 1");
-      env.submit(0, env.decode_job(held, LLR_CHANNEL, 31, 1.5), 0);
-      env.submit(0, checked_job);
+      env.submit(0, env.decode_job(held, LLR_CHANNEL, 31, 1.5));
 
       // WRITE BACK-PRESSURE
       // Applied once the first block is in the decoder, so that its HARQ write-back is not
@@ -55,6 +60,8 @@ class kfec_tb_hd_tests extends kfec_tb_loader_tests;
         env.cycles(1);
       end
       env.axi.cfg.w_ready_pct = 4;
+      env.cycles(rng.range(SECOND_JOB_DELAY_MIN, SECOND_JOB_DELAY_MAX));
+      env.submit(0, checked_job);
       env.wait_done();
       env.axi.cfg.w_ready_pct = 100;
       kfec_tb_log::check(
