@@ -226,7 +226,7 @@ module kfec_desc_fetch
   logic                            copy_en;
   kfec_logmap_t                    logmap_q;
 
-  assign beat_turbo_decode = kfec_opcode_e'(dma_fetch_rd_beat_i.data[1:0]) == OP_TURBO_DEC;
+  assign beat_turbo_decode = kfec_opcode_e'(dma_fetch_rd_beat_i.data[OPCODE_W-1:0]) == OP_TURBO_DEC;
   assign beat_logmap = dma_fetch_rd_beat_i.data[FLAGS_LSB+FLAG_LOGMAP];
   assign beat_table = dma_fetch_rd_beat_i.data[FLAGS_LSB+FLAG_TABLE_LSB+:LOGMAP_SEL_W];
   assign copy_en = beat_handshake && beat_q == '0;
@@ -244,7 +244,7 @@ module kfec_desc_fetch
   always_comb begin
     job.tag = disp_q[disp_head_index].tag;
     job.queue_id = disp_q[disp_head_index].queue_id;
-    job.opcode = kfec_opcode_e'(desc.opcode[1:0]);
+    job.opcode = kfec_opcode_e'(desc.opcode[OPCODE_W-1:0]);
     job.combine = desc.flags[FLAG_COMBINE];
     job.et_mode = kfec_et_mode_e'(desc.flags[FLAG_ET_LSB+:2]);
     job.logmap = logmap_q;
@@ -269,6 +269,7 @@ module kfec_desc_fetch
     job.input_addr = desc.input_addr;
     job.output_addr = desc.output_addr;
     job.harq_addr = desc.harq_addr;
+    job.ldpc = '0;
   end
 
   // Encode opcodes have bit 0 set.

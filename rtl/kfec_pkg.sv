@@ -119,12 +119,16 @@ package kfec_pkg;
   localparam int unsigned WR_CLIENT_CQE = 3;
 
   // ENUMERATIONS
-  typedef enum logic [1:0] {
-    OP_TURBO_DEC = 2'd0,
-    OP_TURBO_ENC = 2'd1,
-    OP_CC_DEC    = 2'd2,
-    OP_CC_ENC    = 2'd3
+  // Encode opcodes have bit 0 set.
+  typedef enum logic [2:0] {
+    OP_TURBO_DEC = 3'd0,
+    OP_TURBO_ENC = 3'd1,
+    OP_CC_DEC    = 3'd2,
+    OP_CC_ENC    = 3'd3,
+    OP_LDPC_DEC  = 3'd4
   } kfec_opcode_e;
+
+  localparam int unsigned OPCODE_W = $bits(kfec_opcode_e);
 
   typedef enum logic [2:0] {
     STATUS_OK         = 3'd0,
@@ -175,7 +179,7 @@ package kfec_pkg;
     logic [15:0] f2_minus;     // bytes 30-31
     logic [15:0] f1_minus;     // bytes 28-29
     logic [15:0] f2_plus;      // bytes 26-27
-    logic [15:0] f1_plus;      // bytes 24-25
+    logic [15:0] f1_plus;      // bytes 24-25; bytes 24-31 are the code-table address of opcode 4
     logic [15:0] k_minus;      // bytes 22-23
     logic [15:0] k_plus;       // bytes 20-21
     logic [7:0]  reserved_19;
@@ -225,6 +229,83 @@ package kfec_pkg;
     logic               enable;
     kfec_logmap_table_t correction;
   } kfec_logmap_t;
+
+  // LDPC CODES
+  // The parity-check matrix is mb x nb circulants of size Z. Row r of block row i has its one
+  // in column (r + shift) mod Z of the circulant's block column.
+  localparam int unsigned LDPC_Z_MIN = 8;
+  localparam int unsigned LDPC_Z_MAX = 96;
+  localparam int unsigned LDPC_NB_MAX = 24;
+  localparam int unsigned LDPC_MB_MIN = 4;
+  localparam int unsigned LDPC_MB_MAX = 12;
+  localparam int unsigned LDPC_KB_MAX = 20;
+  localparam int unsigned LDPC_CIRC_MAX = 96;
+  localparam int unsigned LDPC_WEIGHT_MIN = 2;  // circulants per block row
+  localparam int unsigned LDPC_WEIGHT_MAX = 20;
+  localparam int unsigned LDPC_N_MAX = LDPC_NB_MAX * LDPC_Z_MAX;
+  localparam int unsigned LDPC_K_MAX = LDPC_KB_MAX * LDPC_Z_MAX;
+  localparam int unsigned LDPC_NUM_TABLES = 2;  // table buffers, ping-pong by job
+  localparam int unsigned LDPC_LANES = LDPC_Z_MAX;
+
+  localparam int unsigned LDPC_Z_W = 7;
+  localparam int unsigned LDPC_NB_W = 5;
+  localparam int unsigned LDPC_MB_W = 4;
+  localparam int unsigned LDPC_CIRC_W = 7;  // circulant count and index
+  localparam int unsigned LDPC_WEIGHT_W = 5;
+  localparam int unsigned LDPC_N_W = 12;
+  localparam int unsigned LDPC_TABLE_W = $clog2(LDPC_NUM_TABLES);
+
+  // Soft values of the decoder: posterior (APP) and check-message magnitude
+  localparam int unsigned LDPC_APP_W = 8;
+  localparam int unsigned LDPC_MAG_W = 5;
+
+  // Codeword position p = column Z + r sits in LLR buffer bank r mod 8 at offset
+  // column ceil(Z/8) + (r >> 3). Banks 0 to 3 are the systematic banks, banks 4 to 7 the
+  // parity-1 field of the parity banks.
+  localparam int unsigned LDPC_LLR_BANKS = 8;
+
+  // Code table in memory: a 16-byte header, then one 16-bit entry per circulant in
+  // processing order, block row by block row.
+  localparam int unsigned LDPC_HDR_BYTES = 16;
+  localparam int unsigned LDPC_ENTRY_BYTES = 2;
+  localparam int unsigned LDPC_TABLE_BYTES_MAX = LDPC_HDR_BYTES + LDPC_ENTRY_BYTES * LDPC_CIRC_MAX;
+
+  typedef struct packed {
+    logic [3:0][15:0] k0;           // bytes 8-15, k0 of redundancy version i at bytes 8+2i
+    logic [31:0]      reserved_4;
+    logic [7:0]       circulants;   // byte 3
+    logic [7:0]       mb;           // byte 2
+    logic [7:0]       nb;           // byte 1
+    logic [7:0]       z;            // byte 0
+  } kfec_ldpc_hdr_mem_t;
+
+  typedef struct packed {
+    logic       last;        // bit 15, last circulant of its block row
+    logic [1:0] reserved_13;
+    logic [4:0] column;      // bits 12:8
+    logic       reserved_7;
+    logic [6:0] shift;       // bits 6:0
+  } kfec_ldpc_entry_mem_t;
+
+  typedef struct packed {
+    logic                   last;
+    logic [LDPC_NB_W-1:0]   column;
+    logic [LDPC_Z_W-1:0]    shift;
+  } kfec_ldpc_entry_t;
+
+  typedef struct packed {
+    logic [LDPC_Z_W-1:0]    z;
+    logic [LDPC_NB_W-1:0]   nb;
+    logic [LDPC_MB_W-1:0]   mb;
+    logic [LDPC_CIRC_W-1:0] circulants;
+  } kfec_ldpc_code_t;
+
+  // LDPC part of a job, from the checked header
+  typedef struct packed {
+    logic [LDPC_TABLE_W-1:0] table_index;
+    kfec_ldpc_code_t         code;
+    logic [LDPC_N_W-1:0]     k0;           // of the job's redundancy version
+  } kfec_ldpc_job_t;
 
   // COMPLETION ENTRY, 16 BYTES IN MEMORY
   typedef struct packed {
@@ -280,6 +361,7 @@ package kfec_pkg;
     logic [ADDR_W-1:0]    input_addr;
     logic [ADDR_W-1:0]    output_addr;
     logic [ADDR_W-1:0]    harq_addr;
+    kfec_ldpc_job_t       ldpc;         // LDPC decode only; k_plus holds kb Z
   } kfec_job_t;
 
   // FETCH OUTCOME, ONE PER DISPATCHED JOB
@@ -305,6 +387,7 @@ package kfec_pkg;
     logic [TAG_W-1:0]  tag;
     logic              half;
     logic              conv;      // convolutional block, for the Viterbi decoder
+    logic              ldpc;      // LDPC block, for the LDPC decoder
     logic [K_W-1:0]    k;
     logic [K_W-1:0]    f1;
     logic [K_W-1:0]    f2;
@@ -317,6 +400,8 @@ package kfec_pkg;
     logic [C_W-1:0]    cb_index;
     logic              first;
     logic              last;
+    kfec_ldpc_code_t   ldpc_code;
+    logic [LDPC_TABLE_W-1:0] ldpc_table;
   } kfec_cb_t;
 
   // DECODED BLOCK, DECODER TO OUTPUT, WITH THE HARD-DECISION COPY IT HOLDS
