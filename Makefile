@@ -358,10 +358,16 @@ mutants-equivalence:
 	exit $$failed
 
 # The floating-point 1 % frame error points that the channel figures are placed against,
-# max-log and log-MAP, from the NumPy decoder of dv/perf
+# max-log and log-MAP, from the NumPy decoder of dv/perf. The LDPC points are those of the
+# rate-1/2 Z = 96 test code, at its 1 % point taken as 2.135 dB, + 0.25 dB and + 1 dB.
 float:
 	python3 dv/perf/float_turbo.py --seed 2024 threshold
 	python3 dv/perf/float_turbo.py --seed 2024 --log-map threshold
+	python3 dv/tests/cases/ldpc_codes.py --check
+	python3 dv/perf/float_ldpc.py --seed 2024 self-check
+	python3 dv/perf/float_ldpc.py --seed 2024 threshold
+	python3 dv/perf/float_ldpc.py --seed 2024 point --ebn0 2.385 --model float fixed --stop off
+	python3 dv/perf/float_ldpc.py --seed 2024 point --ebn0 3.135 --model float fixed --stop crc syndrome
 
 clean:
 	rm -rf build/lint build/test build/elab build/mutants
