@@ -46,7 +46,7 @@ ID    read client                 write client
 3     TB gather                   completion entries
 ====  ==========================  =========================
 
-Write data is sent in the order of the write addresses. Partial beats use ``wstrb``, so the block writes only the bytes of the buffers that it owns. The manager may hold ``rready`` and ``bready`` low for a while. A response of SLVERR or DECERR fails the job that issued the burst (see `Errors`_).
+The descriptor fetch also reads the code tables of LDPC jobs. Write data is sent in the order of the write addresses. Partial beats use ``wstrb``, so the block writes only the bytes of the buffers that it owns. The manager may hold ``rready`` and ``bready`` low for a while. A response of SLVERR or DECERR fails the job that issued the burst (see `Errors`_).
 
 AXI4-Lite register port
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -135,7 +135,7 @@ offset   name                  access  counts
 0x44     ``STAT_CBS``          RW      code blocks, the sum of the entries' ``cb_count``
 0x48     ``STAT_CRC_FAIL``     RW      entries with status CRC_FAIL
 0x4C     ``STAT_ERRORS``       RW      entries with status DESC_ERROR or BUS_ERROR
-0x50     ``STAT_HALF_ITERS``   RW      half-iterations, the sum of the entries' ``half_iters``
+0x50     ``STAT_HALF_ITERS``   RW      half-iterations (iterations of LDPC jobs), the sum of the entries' ``half_iters``
 0x7C     ``STAT_CLEAR``        WO      [0] write 1 to clear the five counters of the queue; reads zero
 =======  ====================  ======  ================================================================
 
@@ -181,10 +181,12 @@ A descriptor is 64 bytes, little-endian, aligned to 64 bytes.
 ======  =====  =====================  ===================================================================
 byte    bits   field                  meaning
 ======  =====  =====================  ===================================================================
-0       8      ``opcode``             0 turbo decode, 1 turbo encode, 2 convolutional decode, 3 convolutional encode
-1       8      ``flags``              [0] combine (HARQ), [2:1] early termination: 0 off, 1 CRC, 2 unchanged decisions,
-                                      [3] log-MAP mode, [5:4] its table register (turbo decode)
-2       8      ``max_iter``           1 to 8 iterations (turbo decode)
+0       8      ``opcode``             0 turbo decode, 1 turbo encode, 2 convolutional decode, 3 convolutional encode,
+                                      4 LDPC decode
+1       8      ``flags``              [0] combine (HARQ), [2:1] early termination: 0 off, 1 CRC, 2 unchanged decisions
+                                      (turbo) or zero syndrome (LDPC), [3] log-MAP mode, [5:4] its table register
+                                      (turbo decode)
+2       8      ``max_iter``           1 to 8 iterations (turbo and LDPC decode)
 4-7     32     ``sw_tag``             returned in the completion entry
 8-11    32     ``tb_size``            A, TB payload bits
 12-14   24     ``tb_crc_poly``        TB CRC polynomial ``g[L-1:0]``
@@ -198,6 +200,7 @@ byte    bits   field                  meaning
 26-27   16     ``f2_plus``            QPP f2 for K+
 28-29   16     ``f1_minus``           QPP f1 for K-
 30-31   16     ``f2_minus``           QPP f2 for K-
+24-31   64     ``ldpc_table_addr``    code-table address, 8-byte aligned (LDPC decode, in place of the four QPP fields)
 32-33   16     ``e0``                 E of blocks before ``e_switch``
 34-35   16     ``e1``                 E of blocks from ``e_switch`` on
 36      8      ``e_switch``           index of the first block that uses ``e1``
@@ -205,10 +208,62 @@ byte    bits   field                  meaning
 38      8      ``cols``               channel-interleaver columns, 1 to 32
 40-47   64     ``input_addr``         LLR bytes (decode) or TB payload (encode)
 48-55   64     ``output_addr``        hard bits (decode) or coded bits (encode)
-56-63   64     ``harq_addr``          HARQ buffer (turbo decode)
+56-63   64     ``harq_addr``          HARQ buffer (turbo and LDPC decode)
 ======  =====  =====================  ===================================================================
 
-Bytes 3, 19 and 39 and ``flags[7:6]`` are reserved and ignored. Every opcode but turbo decode ignores ``flags[5:3]``, and no value of these bits fails a descriptor. The checks that a descriptor must pass are in the specification.
+Bytes 3, 19 and 39 and ``flags[7:6]`` are reserved and ignored. Every opcode but turbo decode ignores ``flags[5:3]``, and no value of these bits fails a descriptor. An LDPC decode job does not read ``k_plus`` and ``k_minus``. The checks that a descriptor must pass are in the specification.
+
+LDPC code table
+---------------
+
+An LDPC decode job names its code in a table in system memory, at the 8-byte aligned address of bytes 24 to 31 of its descriptor. The table is little-endian and holds a 16-byte header followed by one 16-bit entry per circulant:
+
+==========  =====  ==================  ==================================================================
+byte        bits   field               meaning
+==========  =====  ==================  ==================================================================
+0           8      ``z``               circulant size Z
+1           8      ``nb``              block columns
+2           8      ``mb``              block rows
+3           8      ``circulants``      entries in the table
+4-7         32     reserved            ignored
+8+2i        16     ``k0[i]``           circular-buffer start of redundancy version i (i = 0 to 3)
+16+2j       16     entry ``j``         circulant ``j`` (``j < circulants``), fields below
+==========  =====  ==================  ==================================================================
+
+======  ==========  ==========================================================
+bits    field       meaning
+======  ==========  ==========================================================
+6:0     ``shift``   cyclic shift of the identity
+7                   reserved, ignored
+12:8    ``column``  block column
+14:13               reserved, ignored
+15      ``last``    last circulant of its block row
+======  ==========  ==========================================================
+
+The entries are in processing order, block row after block row, and a block row ends at an entry with ``last`` set. The specification defines the code that a table describes and the order in which its block rows and circulants are processed. A table takes at most 208 bytes.
+
+Reading and checking
+~~~~~~~~~~~~~~~~~~~~
+
+The descriptor fetch reads the table of a job after its descriptor and before any other transfer of the job. It reads the header first, then exactly the beats that hold the ``2 circulants`` bytes of entries, in bursts of at most 16 beats, and never a beat past the last entry. A descriptor that fails its own checks, including a table address that is not a multiple of 8, completes with DESC_ERROR and its table is not read. A header that fails a check completes the job before the entries are read.
+
+The table must pass these checks, and a job whose table fails one completes with DESC_ERROR and moves no data:
+
+* ``z``, ``nb``, ``mb``, ``nb - mb`` and ``circulants`` are within the limits of the specification's LDPC codes;
+* every entry has ``column < nb`` and ``shift < z``;
+* exactly ``mb`` entries have ``last`` set, and the last entry is one of them;
+* every block row has 2 to 20 entries and no block column twice;
+* every block column from 0 to ``nb - 1`` appears in at least one block row;
+* every ``k0[i]`` is below ``N = nb z``, for all four redundancy versions.
+
+The segmentation checks of the descriptor use ``kb z`` from the header, with ``kb = nb - mb``. A response of SLVERR or DECERR on a header or entry read completes the job with BUS_ERROR. It is recorded like a descriptor-fetch error (``ERR_INFO`` kind 1), and the completion entry carries a zero ``sw_tag``.
+
+A job reads its table once and decodes with the copy that it read. A write to the table's memory between submission and completion may or may not be seen, and the job then decodes with the table as read, or completes with DESC_ERROR if that fails a check. Software may change or reuse the memory once the job has completed. Any number of jobs may name the same table.
+
+Table buffers
+~~~~~~~~~~~~~
+
+The block holds the tables of at most two LDPC jobs at a time. A job takes a table buffer after its header has passed the checks and before its entries are read. It gives the buffer back when its last code block has been decoded, or when it completes or is dropped for any reason (a check failed, a bus error, an abort), whichever comes first. While both buffers are held, the descriptor fetch waits after the next LDPC job's header, and the descriptors of every queue behind that job wait with it. Each held buffer is given back without software action, because the jobs that hold it are already past the fetch, so the wait always ends.
 
 Completion entry
 ----------------
@@ -220,13 +275,13 @@ byte    bits   field                  meaning
 4-5     16     ``sq_index``           SQ index of the descriptor
 6       8      ``status``             0 OK, 1 CRC_FAIL, 2 DESC_ERROR, 3 BUS_ERROR, 4 ABORTED
 7       8      ``flags``              [0] phase, [1] TB CRC checked, [2] TB CRC passed
-8-9     16     ``half_iters``         half-iterations used, summed over the code blocks
+8-9     16     ``half_iters``         half-iterations used (turbo) or iterations used (LDPC), summed over the code blocks
 10      8      ``cb_crc_fail``        code blocks whose CRC24B failed
 11      8      ``cb_count``           code blocks processed
 12-15   32     reserved               zero
 ======  =====  =====================  ===================================================================
 
-A job aborted before its descriptor is read still has it read, so its ABORTED entry carries its ``sw_tag``. For ABORTED and for a BUS_ERROR of a job whose descriptor was read, ``cb_count`` and ``half_iters`` count only the code blocks that the decoder or encoder finished before the job was dropped, so they depend on timing. For DESC_ERROR and for a descriptor-fetch BUS_ERROR only ``sw_tag`` (zero when the descriptor could not be read), ``sq_index``, ``status`` and the phase are meaningful, and the other fields are zero.
+A job aborted before its descriptor is read still has it read, so its ABORTED entry carries its ``sw_tag``. For ABORTED and for a BUS_ERROR of a job whose descriptor was read, ``cb_count`` and ``half_iters`` count only the code blocks that the decoder or encoder finished before the job was dropped, so they depend on timing. For DESC_ERROR and for a BUS_ERROR of the descriptor or code-table read only ``sw_tag`` (zero for a BUS_ERROR), ``sq_index``, ``status`` and the phase are meaningful, and the other fields are zero. The ``half_iters`` of an LDPC job counts full iterations, one to ``max_iter`` per code block, and ``STAT_HALF_ITERS`` adds it like a turbo job's half-iterations.
 
 Errors
 ------
@@ -257,7 +312,7 @@ In STOPPED every unit clock is gated and the register port accepts nothing. When
 
 ``qacceptn_o`` leaves reset high and ``qdeny_o`` low, so ``qreqn_i`` must be high when ``rst_ni`` is released (the Q-channel's RUN reset state).
 
-Each unit (register bank, scheduler, statistics, descriptor fetch, DMA read engine, DMA write engine, loader, turbo decoder, Viterbi decoder, decode output, transmit path, LLR buffer) runs on its own gated clock, enabled by a request from upstream or by its own busy flag, and every SRAM macro has its memory enable low in every cycle without an access. None of this changes what is seen at the ports.
+Each unit (register bank, scheduler, statistics, descriptor fetch, DMA read engine, DMA write engine, loader, turbo decoder, Viterbi decoder, LDPC decoder, decode output, transmit path, LLR buffer) runs on its own gated clock, enabled by a request from upstream or by its own busy flag, and every SRAM macro has its memory enable low in every cycle without an access. None of this changes what is seen at the ports.
 
 Interrupts
 ----------
@@ -283,4 +338,7 @@ statistics write or clear and an update in one cycle           written value (ze
 doorbell accepted in the cycle the Q-channel request is seen   the descriptor counts as pending work and the request is denied
 ``LOGMAP`` write and the read of a descriptor that selects it  the job has the new table if the write's ``s_axil_bvalid_o`` was first high in the copy cycle or earlier (see `Log-MAP correction tables`_)
 ``qreqn_i`` falls with a HARQ write-back burst outstanding      denied, the burst finishes normally
+third LDPC job while two jobs hold table buffers               the fetch reads its header and waits before its entries until a buffer is given back, and every later descriptor waits behind it (see `Table buffers`_)
+write to a code table that a queued job names                  the job uses the table as read, with or without the write, and completes DESC_ERROR if that fails a check
+two jobs that name the same code table                         each reads and keeps its own copy
 =============================================================  ===============================================================

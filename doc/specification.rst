@@ -30,7 +30,7 @@ Segmentation
 
 Software computes the segmentation and writes it into the descriptor. The TB has ``A`` payload bits ``a[0..A-1]``. The TB CRC of length ``L_tb`` with the job's polynomial is computed over them and appended, giving ``B = A + L_tb`` bits ``b``.
 
-There are ``C`` code blocks (1 to 16). The first ``C-`` blocks have size ``K-`` and the remaining ``C+ = C - C-`` have size ``K+``. ``L_cb`` is 24 when ``C > 1`` and 0 otherwise. Block 0 begins with ``F`` filler bits. Block ``r`` then takes the next ``K_r - L_cb - (F if r = 0)`` bits of ``b`` and, when ``C > 1``, appends the CRC24B parity of exactly those bits. The descriptor check guarantees that the sizes add up (see `Descriptor validation`_).
+There are ``C`` code blocks (1 to 16). The first ``C-`` blocks have size ``K-`` and the remaining ``C+ = C - C-`` have size ``K+``. An LDPC decode job has ``C- = 0`` and takes ``K+ = kb Z`` from its code table (see `LDPC decoder`_). ``L_cb`` is 24 when ``C > 1`` and 0 otherwise. Block 0 begins with ``F`` filler bits. Block ``r`` then takes the next ``K_r - L_cb - (F if r = 0)`` bits of ``b`` and, when ``C > 1``, appends the CRC24B parity of exactly those bits. The descriptor check guarantees that the sizes add up (see `Descriptor validation`_).
 
 A filler bit has value 0 in the encoder. It is NULL for rate matching in streams 0 and 1 (see below).
 
@@ -112,11 +112,11 @@ The input of a decode job holds one LLR byte per channel position, block after b
 
 Each code block is recovered into a soft buffer in decoder order: ``Ls[k]``, ``Lp1[k]``, ``Lp2[k]`` for ``k < K`` and twelve tail values ``T[0..11]``, where ``T[0..3]`` belong to ``d0[K..K+3]``, ``T[4..7]`` to ``d1[K..K+3]`` and ``T[8..11]`` to ``d2[K..K+3]``. A convolutional block uses ``Ls``, ``Lp1``, ``Lp2`` for ``d0``, ``d1``, ``d2`` and has no tail.
 
-1. The buffer starts at zero for new data. For a combine job it starts from the job's HARQ region (turbo only), each byte read as signed 8-bit and saturated to [-32, +31].
+1. The buffer starts at zero for new data. For a combine job it starts from the job's HARQ region (turbo and LDPC decode), each byte read as signed 8-bit and saturated to [-32, +31].
 2. Filler positions ``k < F`` of block 0 are then forced to ``Ls = +31`` and ``Lp1 = 0`` (a known zero).
 3. For ``e = 0 .. E-1`` in order, the selected circular-buffer position is mapped back to its stream and ``d`` index, and the LLR ``L`` of channel position ``n(e)`` is added: ``x = sat(x + L, -32, 31)``. A position selected twice is added twice, each time with saturation.
 
-The HARQ region of block ``r`` starts at ``harq_addr + sum(pad8(3 K_r' + 12) for r' < r)``. It holds ``3K + 12`` bytes: ``Ls[k], Lp1[k], Lp2[k]`` for each ``k``, then ``T[0..11]``, each as a sign-extended byte, followed by zero bytes up to a multiple of eight. A turbo decode job always writes its combined buffer back to the HARQ region, new data or combine. After an abort or a bus error during write-back, the region is undefined.
+The HARQ region of block ``r`` starts at ``harq_addr + sum(pad8(3 K_r' + 12) for r' < r)``. It holds ``3K + 12`` bytes: ``Ls[k], Lp1[k], Lp2[k]`` for each ``k``, then ``T[0..11]``, each as a sign-extended byte, followed by zero bytes up to a multiple of eight. A turbo or LDPC decode job always writes its combined buffer back to the HARQ region, new data or combine. After an abort or a bus error during write-back, the region is undefined. The soft buffer and HARQ region of an LDPC block are given with its decoder below.
 
 Turbo decoder
 -------------
@@ -251,12 +251,80 @@ The decoder of a convolutional block uses 64 states, ``s = sum over i = 1..6 of 
 
 The traceback starts at the state with the largest metric at the end of pass 3 (the lowest index on a tie), runs back through pass 3, and then through pass 2, whose decisions give ``c[0..K-1]`` (the newest bit of the state after step ``k`` is ``c[k]``).
 
+LDPC decoder
+------------
+
+An LDPC decode job (opcode 4) decodes a quasi-cyclic LDPC code that software defines per job in a code table in system memory. The table's layout and the checks that it must pass are in the interface specification. TB CRC, segmentation, channel interleaver, CRC checks and output are those of a turbo decode job, with ``K+ = kb Z`` and ``C- = 0``.
+
+Codes
+~~~~~
+
+The parity-check matrix has ``mb`` block rows and ``nb`` block columns of ``Z x Z`` circulants, and ``kb = nb - mb``. Each table entry names a block column ``c`` and a shift ``s`` in its block row ``i``. Check row ``r`` (0 to ``Z - 1``) of block row ``i`` then has a one at codeword position ``c Z + (r + s) mod Z``. Circulants without an entry are zero. Codeword position ``p = c Z + r`` is row ``r`` of block column ``c``.
+
+The code is systematic. The first ``K = kb Z`` positions carry the code block in segmentation order (filler, TB bits, CB CRC), and the codeword has ``N = nb Z`` positions. A code must stay within these limits:
+
+====================================  ==============================
+quantity                              range
+====================================  ==============================
+``Z``                                 8 to 96
+``nb``                                at most 24
+``mb``                                4 to 12
+``kb``                                1 to 20
+circulants in the table               at most 96
+circulants in one block row           2 to 20, no block column twice
+====================================  ==============================
+
+So ``K <= 1,920`` and ``N <= 2,304``. The block does not check that the parity columns form an invertible matrix. A table whose parity part is singular is decoded like any other, and the job completes, as with a QPP pair that is not a permutation.
+
+Rate recovery
+~~~~~~~~~~~~~
+
+The circular buffer of an LDPC block is its codeword, ``w[p]`` for ``p < N``, so ``K_w = N``. There is no sub-block interleaver and no dummy bit. The filler positions ``p < F`` of block 0 are NULL and no other position is. Bit selection is the walk of `Circular buffer and bit selection`_ with ``k0`` taken from the table entry of the job's ``rv``, and the channel interleaver is unchanged.
+
+The soft buffer of an LDPC block is ``L[p]`` for ``p < N``, recovered by steps 1 to 3 of `Rate recovery and HARQ combining`_. Step 2 forces the filler positions of block 0 to ``L[p] = +31``. Step 3 adds the LLR of channel position ``n(e)`` to ``L[p]`` of the ``e``-th selected position ``p``, with saturation to [-32, +31]. The HARQ region of block ``r`` starts at ``harq_addr + r pad8(N)`` and holds ``L[0..N-1]`` in codeword order, one sign-extended byte each, followed by zero bytes up to a multiple of eight.
+
+Layered decoding
+~~~~~~~~~~~~~~~~
+
+The decoder keeps an APP value ``P[p]`` for every codeword position, an integer in [-127, +127] that starts at ``L[p]``. It also keeps a check message ``R[i][r][k]`` for every edge, that is for check row ``r`` of block row ``i`` and the ``k``-th entry of that block row, an integer in [-31, +31] that starts at 0. ``sat(x)`` below is ``sat(x, -127, 127)``.
+
+An iteration processes the block rows (layers) ``i = 0 .. mb-1`` in table order. Let the entries of block row ``i`` be ``(c_k, s_k)``, ``k = 0 .. d-1``, in table order. For every check row ``r``::
+
+    p_k  = c_k Z + (r + s_k) mod Z
+    v_k  = P[p_k]
+    Q_k  = sat(v_k - R[i][r][k])
+    m_k  = |Q_k|
+    min1 = min over k of m_k
+    j    = the smallest k with m_k = min1
+    min2 = min over k != j of m_k
+    S    = xor over k of (Q_k < 0)
+    a_k  = scaled(min2) if k = j, otherwise scaled(min1)
+    R[i][r][k] = (S xor (Q_k < 0)) ? -a_k : +a_k
+    P[p_k]     = sat(Q_k + R[i][r][k])
+
+    scaled(m) = min((3 m + 2) >> 2, 31)
+
+The message subtracted is the one that the same edge got in the previous iteration, or 0 in the first. ``scaled`` is the factor 0.75, rounded half up and saturated to five bits. The check rows of one block row touch disjoint positions, because no block column appears twice in a block row, so their order does not matter. Each block row reads ``P`` as every earlier block row has left it. The result is defined by this sequential order, and hardware that overlaps block rows must give it exactly.
+
+After iteration ``t`` the decision copy ``t`` holds ``d_t[p] = 1`` when ``P[p] < 0``, for ``p < K`` in natural order.
+
+LDPC early termination
+~~~~~~~~~~~~~~~~~~~~~~
+
+The mode comes from the descriptor, and every mode stops after ``max_iter`` iterations at the latest:
+
+* off: exactly ``max_iter`` iterations; the output is copy ``max_iter``;
+* CRC: after iteration ``t`` the selected CRC (CRC24B of the block when ``C > 1``, the 24-bit TB CRC when ``C = 1``) is computed over ``d_t[F .. K-1]``. The first passing copy is the output and the iterations used are ``t``. If none passes, the output is copy ``max_iter``;
+* zero syndrome (the value that selects unchanged decisions for turbo): the decoder stops after iteration ``t`` when, in that iteration, every check row of every block row read an even number of negative ``v_k``, and no write of ``P[p_k]`` changed the sign (``< 0`` or not) of the ``v_k`` that it replaced. The output is copy ``t`` and the iterations used are ``t``.
+
+In the two stopping modes ``max_iter`` iterations are used when no iteration meets the condition. The CRC of copy ``t`` may be checked while iteration ``t + 1`` runs, and that iteration is abandoned when the check passes. Only the count and the output copy are visible.
+
 Decode output
 -------------
 
-For each turbo code block, the bits ``d[F .. K-1-L_cb]`` of the output copy are the next bits of ``b``. When ``C > 1`` the CRC24B over ``d[F .. K-1]`` is checked and a failure is counted. For a convolutional block, ``d[0..K-1]`` is ``b``. After the last block the TB CRC over ``b`` is checked when ``L_tb > 0``. The payload ``b[0..A-1]`` is written to the output address, ``ceil(A/8)`` bytes. The TB CRC bits are checked, never written.
+For each turbo or LDPC code block, the bits ``d[F .. K-1-L_cb]`` of the output copy are the next bits of ``b``. When ``C > 1`` the CRC24B over ``d[F .. K-1]`` is checked and a failure is counted. For a convolutional block, ``d[0..K-1]`` is ``b``. After the last block the TB CRC over ``b`` is checked when ``L_tb > 0``. The payload ``b[0..A-1]`` is written to the output address, ``ceil(A/8)`` bytes. The TB CRC bits are checked, never written.
 
-The job completes with CRC_FAIL when a CB CRC or the TB CRC fails and with OK otherwise. The completion reports whether the TB CRC was checked and passed, the number of CB CRC failures, the number of code blocks and the sum of the half-iterations used over the code blocks (zero for other opcodes).
+The job completes with CRC_FAIL when a CB CRC or the TB CRC fails and with OK otherwise. The completion reports whether the TB CRC was checked and passed, the number of CB CRC failures, the number of code blocks and a sum over the code blocks of the half-iterations used by a turbo decode job or of the iterations used by an LDPC decode job (zero for other opcodes).
 
 Descriptor validation
 ---------------------
@@ -265,7 +333,7 @@ A descriptor that fails any check below completes with DESC_ERROR, and the job m
 
 Every opcode:
 
-* the opcode is 0 to 3, ``A >= 1``, ``L_tb <= 24``, ``1 <= cols <= 32``;
+* the opcode is 0 to 4, ``A >= 1``, ``L_tb <= 24``, ``1 <= cols <= 32``;
 * every ``E`` that a block uses (``e0`` when ``e_switch > 0``, ``e1`` when ``e_switch < C``) is in 1 to ``E_MAX`` (24,576).
 
 Turbo decode and encode:
@@ -280,6 +348,18 @@ Turbo decode only:
 
 * ``1 <= max_iter <= 8`` and the early-termination mode is 0 to 2;
 * CRC early termination only when ``C > 1`` or ``L_tb = 24``.
+
+LDPC decode:
+
+* the code-table address is a multiple of 8, and the table passes the checks of the interface specification, which include the limits of `Codes`_;
+* ``1 <= C <= 16``, ``C- = 0``, ``F <= 63``, ``rv <= 3``;
+* ``A + L_tb + C L_cb + F = C kb Z``;
+* ``C > 1`` only when ``A + L_tb > kb Z``;
+* ``kb Z > F + L_cb``;
+* ``1 <= max_iter <= 8`` and the early-termination mode is 0 to 2;
+* CRC early termination only when ``C > 1`` or ``L_tb = 24``.
+
+``K+`` and ``K-`` are not read, and the bytes of the QPP fields hold the table address.
 
 Convolutional decode and encode:
 

@@ -125,13 +125,15 @@
 #define KFEC_OP_TURBO_ENCODE        1u
 #define KFEC_OP_CONV_DECODE         2u
 #define KFEC_OP_CONV_ENCODE         3u
+#define KFEC_OP_LDPC_DECODE         4u
 
 #define KFEC_DESC_FLAG_COMBINE      0x01u
 #define KFEC_DESC_ET_SHIFT          1u
 #define KFEC_DESC_ET_MASK           0x06u
 #define KFEC_ET_OFF                 0u
 #define KFEC_ET_CRC                 1u
-#define KFEC_ET_UNCHANGED           2u
+#define KFEC_ET_UNCHANGED           2u  /* turbo decode */
+#define KFEC_ET_SYNDROME            2u  /* LDPC decode */
 #define KFEC_DESC_FLAG_LOGMAP       0x08u  /* turbo decode only */
 #define KFEC_DESC_TABLE_SHIFT       4u     /* turbo decode only */
 #define KFEC_DESC_TABLE_MASK        0x30u
@@ -157,10 +159,15 @@ struct kfec_desc {
   uint8_t reserved_19;
   uint16_t k_plus;
   uint16_t k_minus;
-  uint16_t f1_plus;
-  uint16_t f2_plus;
-  uint16_t f1_minus;
-  uint16_t f2_minus;
+  union {
+    struct {
+      uint16_t f1_plus;
+      uint16_t f2_plus;
+      uint16_t f1_minus;
+      uint16_t f2_minus;
+    };
+    uint64_t ldpc_table_addr;  /* LDPC decode, 8-byte aligned */
+  };
   uint16_t e0;
   uint16_t e1;
   uint8_t e_switch;
@@ -177,12 +184,66 @@ _Static_assert(offsetof(struct kfec_desc, sw_tag) == 4, "descriptor sw_tag offse
 _Static_assert(offsetof(struct kfec_desc, tb_crc) == 12, "descriptor tb_crc offset");
 _Static_assert(offsetof(struct kfec_desc, c) == 16, "descriptor c offset");
 _Static_assert(offsetof(struct kfec_desc, k_plus) == 20, "descriptor k_plus offset");
+_Static_assert(offsetof(struct kfec_desc, f1_plus) == 24, "descriptor f1_plus offset");
+_Static_assert(offsetof(struct kfec_desc, ldpc_table_addr) == 24, "descriptor code-table offset");
 _Static_assert(offsetof(struct kfec_desc, e0) == 32, "descriptor e0 offset");
 _Static_assert(offsetof(struct kfec_desc, e_switch) == 36, "descriptor e_switch offset");
 _Static_assert(offsetof(struct kfec_desc, cols) == 38, "descriptor cols offset");
 _Static_assert(offsetof(struct kfec_desc, input_addr) == 40, "descriptor input_addr offset");
 _Static_assert(offsetof(struct kfec_desc, output_addr) == 48, "descriptor output_addr offset");
 _Static_assert(offsetof(struct kfec_desc, harq_addr) == 56, "descriptor harq_addr offset");
+
+/* LDPC CODE TABLE */
+#define KFEC_LDPC_Z_MIN             8u
+#define KFEC_LDPC_Z_MAX             96u
+#define KFEC_LDPC_NB_MAX            24u
+#define KFEC_LDPC_MB_MIN            4u
+#define KFEC_LDPC_MB_MAX            12u
+#define KFEC_LDPC_KB_MIN            1u
+#define KFEC_LDPC_KB_MAX            20u
+#define KFEC_LDPC_CIRCULANTS_MAX    96u
+#define KFEC_LDPC_ROW_WEIGHT_MIN    2u   /* circulants per block row */
+#define KFEC_LDPC_ROW_WEIGHT_MAX    20u
+#define KFEC_LDPC_K_MAX             (KFEC_LDPC_KB_MAX * KFEC_LDPC_Z_MAX)
+#define KFEC_LDPC_N_MAX             (KFEC_LDPC_NB_MAX * KFEC_LDPC_Z_MAX)
+#define KFEC_LDPC_RVS               4u
+
+#define KFEC_LDPC_TABLE_ALIGN       8u
+#define KFEC_LDPC_HDR_Z             0u   /* byte offsets in the table */
+#define KFEC_LDPC_HDR_NB            1u
+#define KFEC_LDPC_HDR_MB            2u
+#define KFEC_LDPC_HDR_CIRCULANTS    3u
+#define KFEC_LDPC_HDR_K0(rv)        (8u + 2u * (rv))
+#define KFEC_LDPC_HDR_BYTES         16u
+#define KFEC_LDPC_ENTRY_BYTES       2u
+#define KFEC_LDPC_ENTRY(j)          (KFEC_LDPC_HDR_BYTES + KFEC_LDPC_ENTRY_BYTES * (j))
+#define KFEC_LDPC_TABLE_BYTES(count) KFEC_LDPC_ENTRY(count)
+#define KFEC_LDPC_TABLE_BYTES_MAX   KFEC_LDPC_TABLE_BYTES(KFEC_LDPC_CIRCULANTS_MAX)
+
+#define KFEC_LDPC_ENTRY_SHIFT_SHIFT  0u
+#define KFEC_LDPC_ENTRY_SHIFT_MASK   0x007Fu
+#define KFEC_LDPC_ENTRY_COLUMN_SHIFT 8u
+#define KFEC_LDPC_ENTRY_COLUMN_MASK  0x1F00u
+#define KFEC_LDPC_ENTRY_LAST         0x8000u  /* last circulant of its block row */
+#define KFEC_LDPC_ENTRY_VALUE(column, shift, last) \
+  ((uint16_t)((((uint32_t)(shift) << KFEC_LDPC_ENTRY_SHIFT_SHIFT) & KFEC_LDPC_ENTRY_SHIFT_MASK) | \
+              (((uint32_t)(column) << KFEC_LDPC_ENTRY_COLUMN_SHIFT) & KFEC_LDPC_ENTRY_COLUMN_MASK) | \
+              ((last) ? KFEC_LDPC_ENTRY_LAST : 0u)))
+
+/* Little-endian header, followed by circulants 16-bit entries in processing order */
+struct kfec_ldpc_table_header {
+  uint8_t z;
+  uint8_t nb;
+  uint8_t mb;
+  uint8_t circulants;
+  uint32_t reserved_4;
+  uint16_t k0[KFEC_LDPC_RVS];
+};
+
+_Static_assert(sizeof(struct kfec_ldpc_table_header) == KFEC_LDPC_HDR_BYTES, "code-table header is 16 bytes");
+_Static_assert(offsetof(struct kfec_ldpc_table_header, circulants) == KFEC_LDPC_HDR_CIRCULANTS,
+               "code-table circulant count offset");
+_Static_assert(offsetof(struct kfec_ldpc_table_header, k0) == KFEC_LDPC_HDR_K0(0), "code-table k0 offset");
 
 /* COMPLETION ENTRY */
 #define KFEC_STATUS_OK              0u
@@ -200,7 +261,7 @@ struct kfec_cqe {
   uint16_t sq_index;
   uint8_t status;
   uint8_t flags;
-  uint16_t half_iters;
+  uint16_t half_iters;  /* iterations for LDPC decode */
   uint8_t cb_crc_fail;
   uint8_t cb_count;
   uint32_t reserved_12;
