@@ -92,6 +92,19 @@ class Code:
         return bytes(image)
 
 
+def code_of_image(name, image):
+    z, nb, mb, count = image[0:4]
+    k0 = [int.from_bytes(image[8 + 2 * v:10 + 2 * v], "little") for v in range(REDUNDANCY_VERSIONS)]
+    rows, row = [], []
+    for j in range(count):
+        entry = int.from_bytes(image[HEADER_BYTES + 2 * j:HEADER_BYTES + 2 * j + 2], "little")
+        row.append(((entry & ENTRY_COLUMN_MASK) >> ENTRY_COLUMN_SHIFT, entry & ENTRY_SHIFT_MASK))
+        if entry & ENTRY_LAST:
+            rows.append(row)
+            row = []
+    return Code(name, z, nb, mb, rows, k0)
+
+
 def read_code(path):
     path = pathlib.Path(path)
     fields = {}
@@ -171,8 +184,8 @@ def four_cycles(code):
     return cycles
 
 
+# Rows of H restricted to the given block columns, as integers over their bits
 def expanded_rows(code, columns):
-    """Rows of H restricted to the given block columns, as integers over their bits."""
     position = {column: index for index, column in enumerate(columns)}
     rows = []
     for row in code.rows:
@@ -217,9 +230,9 @@ def code_errors(code):
 
 
 # CONSTRUCTION
+# The first parity column has weight 3 with shifts s, 0, s at the top, middle and bottom
+# block rows, and the others form a staircase of identity circulants.
 def dual_diagonal(mb, kb, z, rng):
-    """Parity part: the first parity column has weight 3 with shifts s, 0, s at the top,
-    middle and bottom block rows, the others form a staircase of identity circulants."""
     middle = (mb - 1) // 2
     s = int(rng.integers(1, z))
     entries = [(0, kb, s), (middle, kb, 0), (mb - 1, kb, s)]
@@ -228,8 +241,8 @@ def dual_diagonal(mb, kb, z, rng):
     return entries
 
 
+# Shifts of (row, column) that close a four-cycle with the entries already placed in column
 def forbidden_shifts(shifts, z, row, column, placed_rows):
-    """Shifts of (row, column) that close a four-cycle with the placed entries of column."""
     forbidden = set()
     for other in placed_rows:
         s_other = shifts[other][column]
@@ -365,6 +378,13 @@ def main():
                 return 1
             if code_errors(read_code(path)):
                 print(f"{path} fails its checks when read back")
+                return 1
+            image = code.memory_image()
+            again = code_of_image(code.name, image)
+            fields = ("z", "nb", "mb", "k0", "rows")
+            if (len(image) != HEADER_BYTES + ENTRY_BYTES * code.circulants
+                    or any(getattr(again, f) != getattr(code, f) for f in fields)):
+                print(f"{code.name}: memory image does not read back as the table")
                 return 1
         print(f"{len(codes)} tables in {out} match the generator")
         return 0
