@@ -31,12 +31,12 @@ class Graph:
     def __init__(self, code):
         self.code = code
         self.z, self.k, self.n = code.z, code.k, code.n
-        rows = np.arange(code.z)
+        check_rows = np.arange(code.z)[None, :]
         self.layers = []
         for row in code.rows:
-            columns = np.array([column for column, _ in row])
-            shifts = np.array([shift for _, shift in row])
-            self.layers.append(columns[:, None] * code.z + (rows[None, :] + shifts[:, None]) % code.z)
+            columns = np.array([column for column, _ in row])[:, None]
+            shifts = np.array([shift for _, shift in row])[:, None]
+            self.layers.append(columns * code.z + (check_rows + shifts) % code.z)
         self.parity_generator = parity_generator(code)
 
     # Codewords (blocks, N) of the information bits (blocks, K)
