@@ -27,6 +27,7 @@ LINT_TOPS ?= \
 	kfec_common:kfec_reset_sync \
 	kfec_tx:kfec_tx_path \
 	kfec_turbo_dec:kfec_turbo_dec \
+	kfec_ldpc_dec:kfec_ldpc_dec \
 	kfec_dma:kfec_dma_rd \
 	kfec_dma:kfec_dma_wr \
 	kfec_dma:kfec_desc_fetch \

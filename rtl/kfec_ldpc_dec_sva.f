@@ -1,0 +1,3 @@
+-f rtl/kfec_common_sva.f
+rtl/kfec_ldpc_sched_checker.sv
+rtl/kfec_ldpc_dec_checker.sv
