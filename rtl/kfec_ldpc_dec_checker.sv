@@ -123,6 +123,12 @@ module kfec_ldpc_dec_checker
     dec_out_valid_o |-> dec_out_block_o.half_iters <= HALF_ITER_W'(block_max_iter_q))
   else $error("decoded block reports %0d iterations", dec_out_block_o.half_iters);
 
+  a_out_iterations_min :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    dec_out_valid_o && !killed_q && !job_kill_i[block_tag_q]
+      |-> dec_out_block_o.half_iters >= HALF_ITER_W'(1))
+  else $error("decoded block handed off before its first iteration");
+
   a_hd_read_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     out_dec_hd_rd_en_i |-> ##HD_LATENCY dec_out_hd_rd_valid_o)
@@ -322,6 +328,29 @@ module kfec_ldpc_dec_checker
     ))
     else $error("table buffer %0d outlives its tag", i);
   end
+
+  // ITERATION BOUND
+  // Every read waits at most for the write-back of the layer before, so an iteration
+  // ends well within this bound whatever the table order.
+  localparam int unsigned ITERATION_CYCLES_MAX = 1024;
+  localparam int unsigned CYCLE_W = $clog2(ITERATION_CYCLES_MAX + 2);
+
+  logic [CYCLE_W-1:0] run_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_cycles_q <= '0;
+    end else if (ctrl_sched_start || !sched_ctrl_busy) begin
+      run_cycles_q <= '0;
+    end else if (run_cycles_q != '1) begin
+      run_cycles_q <= run_cycles_q + CYCLE_W'(1);
+    end
+  end
+
+  a_iteration_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    run_cycles_q <= CYCLE_W'(ITERATION_CYCLES_MAX))
+  else $error("iteration runs past %0d cycles", ITERATION_CYCLES_MAX);
 
   // IDLE
   a_idle_quiet :

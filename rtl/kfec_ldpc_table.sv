@@ -36,6 +36,7 @@ module kfec_ldpc_table
   logic [LDPC_NUM_TABLES-1:0]            owned_q;
   logic [LDPC_NUM_TABLES-1:0][TAG_W-1:0] tag_q;
   logic                                  alloc;
+  logic                                  accept_en_q;  // no claim in reset or the cycle it ends
   logic [   LDPC_TABLE_W-1:0]            alloc_index;
 
   // OWNERSHIP
@@ -51,7 +52,15 @@ module kfec_ldpc_table
     end
   end
 
-  assign ldpc_fetch_alloc_ready_o = !(&owned_q);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accept_en_q <= 1'b0;
+    end else begin
+      accept_en_q <= 1'b1;
+    end
+  end
+
+  assign ldpc_fetch_alloc_ready_o = accept_en_q && !(&owned_q);
   assign ldpc_fetch_alloc_index_o = alloc_index;
   assign alloc = fetch_ldpc_alloc_valid_i && ldpc_fetch_alloc_ready_o;
 
