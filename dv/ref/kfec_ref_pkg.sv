@@ -18,6 +18,10 @@ package kfec_ref_pkg;
   `include "kfec_ref_rate_match.svh"
   `include "kfec_ref_viterbi.svh"
   `include "kfec_ref_channel.svh"
+  `include "kfec_ref_ldpc_code.svh"
+  `include "kfec_ref_ldpc_enc.svh"
+  `include "kfec_ref_ldpc_dec.svh"
+  `include "kfec_ref_ldpc_rate.svh"
   `include "kfec_ref_job.svh"
   `include "kfec_ref_stats.svh"
 

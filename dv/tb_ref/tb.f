@@ -1,2 +1,3 @@
 -f dv/ref/ref.f
++incdir+dv/tb_ref
 dv/tb_ref/tb_ref.sv

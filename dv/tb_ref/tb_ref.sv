@@ -2362,6 +2362,8 @@ module tb_ref;
     end
   endtask
 
+  `include "tb_ref_ldpc.svh"
+
   // MAIN
   initial begin
     string part;
@@ -2423,6 +2425,9 @@ module tb_ref;
     end
     if (part == "all" || part == "metric_bound") test_metric_bound();
     if (part == "all" || part == "logmap_python") test_logmap_python();
+    if (part == "all" || part == "ldpc_codes") test_ldpc_codes();
+    if (part == "all" || part == "ldpc_decode") test_ldpc_decode();
+    if (part == "all" || part == "ldpc_rate") test_ldpc_rate();
 
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED: %0d checks, part %s, seed %0d", checks, part, seed);
