@@ -1,0 +1,719 @@
+// ENVIRONMENT AND TESTS
+class tb_env;
+  localparam int unsigned THROUGHPUT_BUDGET = 2400;  // cycles per block, copy included
+  localparam int unsigned KILL_LIMIT = 3000;  // cycles from a kill to the block's hand-out
+
+  virtual tb_ldpc_if vif;
+  tb_settings settings;
+  tb_scoreboard scoreboard;
+  tb_tables tables;
+  tb_loader loader;
+  tb_monitor monitor;
+  tb_stimulus stimulus;
+  string test_name;
+  string out_dir;
+  int unsigned blocks_plusarg;
+  mailbox #(tb_job) jobs;
+  int unsigned free_tags[$];
+  int unsigned retired;
+  int unsigned jobs_fetched;
+  bit fetch_idle = 1'b1;
+  bit auto_retire = 1'b1;  // retire each job after its last block, as the scheduler does
+  tb_code test_codes[$];
+
+  function new(virtual tb_ldpc_if vif);
+    kfec_tb_rng seeds;
+    this.vif = vif;
+    settings = new();
+    if (!$value$plusargs("seed=%d", settings.seed)) settings.seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "test_codes";
+    if (!$value$plusargs("blocks=%d", blocks_plusarg)) blocks_plusarg = 0;
+    if (!$value$plusargs("out_dir=%s", out_dir)) out_dir = "build/test/tb_ldpc";
+    void'($value$plusargs("out_stall=%d", settings.out_stall_percent));
+    void'($value$plusargs("read_gap=%d", settings.read_gap_percent));
+    void'($value$plusargs("release_delay=%d", settings.release_delay_max));
+    void'($value$plusargs("record_gap=%d", settings.record_gap_max));
+    void'($value$plusargs("write_gap=%d", settings.write_gap_percent));
+    seeds = new(settings.seed);
+    scoreboard = new();
+    scoreboard.seed = settings.seed;
+    scoreboard.test_name = test_name;
+    tables = new(vif, settings, seeds.fork_seed());
+    loader = new(vif, settings, scoreboard, tables, seeds.fork_seed());
+    monitor = new(vif, settings, scoreboard, tables, seeds.fork_seed());
+    stimulus = new(seeds.fork_seed());
+    jobs = new();
+    kfec_tb_log::verbose = $test$plusargs("verbose");
+  endfunction
+
+  // RESET
+  task drive_idle();
+    loader.reset();
+    monitor.reset();
+    tables.reset();
+    vif.job_kill <= '0;
+    vif.job_retire <= '0;
+  endtask
+
+  task reset();
+    drive_idle();
+    free_tags.delete();
+    for (int unsigned t = 0; t < NUM_TAGS; t++) free_tags.push_back(t);
+    // A falling edge away from the clock, so the asynchronous reset acts from random state.
+    vif.rst_ni = 1'b1;
+    #1;
+    vif.rst_ni = 1'b0;
+    repeat (5) @(posedge vif.clk_i);
+    vif.rst_ni <= 1'b1;
+    repeat (2) @(posedge vif.clk_i);
+  endtask
+
+  // TAGS
+  // A tag is taken by a job at its fetch and given back at its retire.
+  task take_tag(output bit [TAG_W-1:0] tag);
+    int unsigned pick;
+    while (free_tags.size() == 0) @(posedge vif.clk_i);
+    pick = stimulus.rng.range(0, free_tags.size() - 1);
+    tag = TAG_W'(free_tags[pick]);
+    free_tags.delete(pick);
+  endtask
+
+  task retire(bit [TAG_W-1:0] tag);
+    vif.job_retire <= NUM_TAGS'(1) << tag;
+    @(posedge vif.clk_i);
+    vif.job_retire <= '0;
+    tables.release_tag(tag, "retire");
+    free_tags.push_back(tag);
+    retired++;
+  endtask
+
+  task kill_on(bit [TAG_W-1:0] tag);
+    vif.job_kill <= vif.job_kill | (NUM_TAGS'(1) << tag);
+    @(posedge vif.clk_i);
+    tables.release_tag(tag, "kill");
+  endtask
+
+  task kill_off(bit [TAG_W-1:0] tag);
+    vif.job_kill <= vif.job_kill & ~(NUM_TAGS'(1) << tag);
+    @(posedge vif.clk_i);
+  endtask
+
+  // FETCH AND RETIRE
+  task fetch_run();
+    tb_job job;
+    forever begin
+      bit [TAG_W-1:0] tag;
+      int unsigned index;
+      jobs.get(job);
+      fetch_idle = 1'b0;
+      take_tag(tag);
+      tables.alloc(tag, index);
+      job.bind_buffer(tag, index);
+      tables.write(index, job.code.code);
+      foreach (job.blocks[i]) void'(loader.blocks.try_put(job.blocks[i]));
+      jobs_fetched++;
+      fetch_idle = (jobs.num() == 0);
+    end
+  endtask
+
+  task retire_run();
+    tb_block blk;
+    forever begin
+      scoreboard.finished.get(blk);
+      if (!auto_retire) continue;
+      repeat (stimulus.rng.range(1, settings.retire_delay_max)) @(posedge vif.clk_i);
+      retire(blk.tag);
+    end
+  endtask
+
+  // Waits until every block queued so far has been checked, with a progress watchdog.
+  task drain(int unsigned count);
+    scoreboard.last_progress = vif.cycle;
+    while (scoreboard.received < count || loader.sent < count) begin
+      @(posedge vif.clk_i);
+      if (vif.cycle - scoreboard.last_progress > settings.progress_limit) begin
+        kfec_tb_log::fatal($sformatf(
+                           "watchdog: no decoded block for %0d cycles, %0d of %0d handed out, %0d sent, %0d jobs fetched",
+                           settings.progress_limit, monitor.handed_out, count, loader.sent,
+                           jobs_fetched));
+      end
+    end
+    while (monitor.held.size() > 0) @(posedge vif.clk_i);
+    repeat (settings.retire_delay_max + 10) @(posedge vif.clk_i);
+  endtask
+
+  int unsigned queued_blocks;
+
+  function void queue_job(tb_job job);
+    foreach (job.blocks[i]) begin
+      kfec_tb_log::debug($sformatf("queue %s: model %0d iterations", job.blocks[i].describe(),
+                                   job.blocks[i].model.iterations));
+    end
+    queued_blocks += job.blocks.size();
+    void'(jobs.try_put(job));
+  endfunction
+
+  // One job of one block
+  function tb_job single(tb_block blk);
+    tb_job job = new(blk.code);
+    job.add(blk);
+    return job;
+  endfunction
+
+  function kfec_et_mode_e random_mode();
+    int unsigned pick = stimulus.rng.range(0, 2);
+    if (pick == 0) return ET_OFF;
+    if (pick == 1) return ET_HARD;
+    return ET_CRC;
+  endfunction
+
+  // Noisy block of a random mode and iteration limit, Eb/N0 around the waterfall
+  function tb_block random_block(tb_code entry, int unsigned filler, string label,
+                                 kfec_crc_sel_e crc_sel = CRC_SEL_TB);
+    kfec_et_mode_e mode = random_mode();
+    int unsigned max_iter = stimulus.rng.range(1, 8);
+    real ebn0 = 0.5 + 0.25 * real'(stimulus.rng.range(0, 16));
+    bit random_values = (entry.enc == null) || stimulus.rng.chance(10);
+    if (entry.enc == null && mode == ET_CRC) crc_sel = CRC_SEL_CB;
+    return stimulus.make(entry, filler, crc_sel, mode, max_iter, ebn0, label, stimulus.rng.chance(10),
+                         random_values);
+  endfunction
+
+  // A job of one to three blocks, filler in the first, CB CRCs when more than one
+  function tb_job random_job(tb_code entry, string label, int unsigned blocks = 0);
+    tb_job job = new(entry);
+    int unsigned k = entry.code.k();
+    if (blocks == 0) blocks = stimulus.rng.range(1, 3);
+    for (int unsigned b = 0; b < blocks; b++) begin
+      int unsigned filler = 0;
+      if (b == 0 && stimulus.rng.chance(40) && k > 30) begin
+        filler = stimulus.rng.range(1, (k - 25 < 63) ? k - 25 : 63);
+      end
+      job.add(random_block(entry, filler, label, (blocks > 1) ? CRC_SEL_CB : CRC_SEL_TB));
+    end
+    return job;
+  endfunction
+
+  // Draws blocks from ebn0_db upwards until the model's iteration count is in range.
+  function tb_block search(tb_code entry, kfec_crc_sel_e crc_sel, kfec_et_mode_e mode,
+                           int unsigned max_iter, real ebn0_db, int want_low, int want_high,
+                           string label);
+    tb_block blk;
+    for (int attempt = 0; attempt < 80; attempt++) begin
+      blk = stimulus.make(entry, 0, crc_sel, mode, max_iter, ebn0_db + 0.1 * (attempt % 25), label);
+      if (blk.model.iterations >= want_low && blk.model.iterations <= want_high) return blk;
+    end
+    kfec_tb_log::info($sformatf("%s: no block with %0d to %0d iterations found, using the last",
+                                label, want_low, want_high));
+    return blk;
+  endfunction
+
+  // COMMITTED TEST CODES
+  function void load_test_codes();
+    string list_path = $sformatf("%s/ldpc_codes_%0d.txt", out_dir, settings.seed);
+    string line;
+    int fd;
+    void'($system({"mkdir -p ", out_dir}));
+    void'($system($sformatf("ls dv/tests/cases/ldpc/*.txt > %s 2> /dev/null", list_path)));
+    fd = $fopen(list_path, "r");
+    if (fd == 0) kfec_tb_log::fatal({"cannot read ", list_path});
+    while ($fgets(line, fd) > 0) begin
+      kfec_ref_strings_t words = kfec_ref_ldpc_code::words(line);
+      kfec_ref_ldpc_code code = new();
+      string error;
+      if (words.size() != 1) continue;
+      if (!code.read_file(words[0], error)) kfec_tb_log::fatal(error);
+      if (code.check() != "") kfec_tb_log::fatal({words[0], ": ", code.check()});
+      test_codes.push_back(stimulus.add_code(code, 1'b1));
+    end
+    $fclose(fd);
+    if (test_codes.size() == 0) kfec_tb_log::fatal("no test codes in dv/tests/cases/ldpc");
+  endfunction
+
+  // The committed code of a shape, else a dual-diagonal one drawn here
+  function tb_code code_of_shape(int unsigned z, int unsigned nb, int unsigned mb);
+    foreach (test_codes[i]) begin
+      kfec_ref_ldpc_code code = test_codes[i].code;
+      if (code.z == z && code.nb == nb && code.mb == mb && test_codes[i].enc != null) begin
+        return test_codes[i];
+      end
+    end
+    kfec_tb_log::info($sformatf("no committed code with Z=%0d nb=%0d mb=%0d, drawing one", z, nb, mb));
+    stimulus.seed_model();
+    return stimulus.add_code(kfec_ref_ldpc_code::random_dual_diagonal(z, nb, mb), 1'b1);
+  endfunction
+
+  // TESTS
+  // Every committed code, its own order and shuffled, noisy and random LLRs
+  task test_test_codes();
+    foreach (test_codes[i]) begin
+      tb_code shuffled;
+      kfec_tb_log::info($sformatf("code %s", test_codes[i].code.describe()));
+      queue_job(random_job(test_codes[i], "test code", 3));
+      stimulus.seed_model();
+      shuffled = stimulus.add_code(test_codes[i].code.shuffled(), 1'b1);
+      queue_job(random_job(shuffled, "test code shuffled", 1));
+      queue_job(single(stimulus.make(test_codes[i], 0, CRC_SEL_NONE, ET_OFF, 8, 0.0,
+                                     "random LLRs", 1'b0, 1'b1)));
+    end
+    drain(queued_blocks);
+    kfec_tb_log::info($sformatf("%0d committed codes, %0d blocks compared", test_codes.size(),
+                                scoreboard.compared_blocks));
+  endtask
+
+  // Random valid tables at random Z, nb, mb and row weights
+  task test_random_tables();
+    int unsigned count = (blocks_plusarg > 0) ? blocks_plusarg : 30;
+    int unsigned shapes = 0;
+    for (int unsigned n = 0; n < count; n++) begin
+      tb_code entry = stimulus.random_code(n % 2 == 0);
+      kfec_tb_log::debug($sformatf("random table %s", entry.code.describe()));
+      queue_job(random_job(entry, (n % 2 == 0) ? "random dual-diagonal" : "random any", 0));
+      shapes++;
+    end
+    drain(queued_blocks);
+    kfec_tb_log::info($sformatf("%0d random tables, %0d blocks compared", shapes,
+                                scoreboard.compared_blocks));
+  endtask
+
+  // Table orders: every layer reading a column the layer before writes, and none
+  task test_orders();
+    tb_code overlap[$];
+    tb_code apart[$];
+    for (int n = 0; n < 4; n++) begin
+      tb_code entry;
+      int unsigned z = (n == 0) ? 96 : (n == 1) ? 8 : stimulus.rng.range(8, 96);
+      stimulus.seed_model();
+      entry = stimulus.add_code(kfec_ref_ldpc_code::random_dual_diagonal(
+          z, stimulus.rng.range(4, 12) + 12, 12 - 2 * (n % 4)), 1'b1);
+      entry.code.name = "every layer overlaps";
+      kfec_tb_log::check(entry.code.overlapping_layers() == entry.code.mb, $sformatf(
+                         "%s: %0d of %0d layers overlap", entry.code.describe(),
+                         entry.code.overlapping_layers(), entry.code.mb));
+      overlap.push_back(entry);
+      stimulus.seed_model();
+      entry = stimulus.add_code(kfec_ref_ldpc_code::no_overlap(z, stimulus.rng.range(1, 10)), 1'b1);
+      kfec_tb_log::check(entry.code.overlapping_layers() == 0, $sformatf(
+                         "%s: %0d layers overlap", entry.code.describe(),
+                         entry.code.overlapping_layers()));
+      apart.push_back(entry);
+    end
+    foreach (overlap[i]) begin
+      queue_job(random_job(overlap[i], "every layer overlaps", 2));
+      queue_job(random_job(apart[i], "no layer overlaps", 2));
+    end
+    drain(queued_blocks);
+    kfec_tb_log::info($sformatf("table orders: %0d blocks compared", scoreboard.compared_blocks));
+  endtask
+
+  // Early termination off, by CRC (TB and CB) and by zero syndrome, stops at each count
+  task test_et_modes();
+    tb_code entry = code_of_shape(48, 24, 12);
+    tb_code high = code_of_shape(96, 24, 4);
+    tb_block list[$];
+    list.push_back(stimulus.make(entry, 0, CRC_SEL_TB, ET_CRC, 8, 0.0, "CRC noiseless", 1'b1));
+    list.push_back(stimulus.make(entry, 0, CRC_SEL_NONE, ET_HARD, 8, 0.0, "syndrome noiseless", 1'b1));
+    list.push_back(stimulus.make(entry, 0, CRC_SEL_CB, ET_OFF, 3, 0.0, "off with CRC bits", 1'b1));
+    list.push_back(stimulus.make(entry, 0, CRC_SEL_TB, ET_HARD, 8, 0.0, "syndrome with CRC bits", 1'b1));
+    for (int t = 2; t <= 7; t++) begin
+      list.push_back(search(entry, (t % 2 == 0) ? CRC_SEL_TB : CRC_SEL_CB, ET_CRC, 8, 0.6, t, t,
+                            $sformatf("CRC stop at %0d", t)));
+      list.push_back(search(entry, CRC_SEL_NONE, ET_HARD, 8, 0.6, t, t,
+                            $sformatf("syndrome stop at %0d", t)));
+    end
+    list.push_back(search(entry, CRC_SEL_CB, ET_CRC, 4, -1.0, 4, 4, "CRC never passes"));
+    list.push_back(search(entry, CRC_SEL_NONE, ET_HARD, 3, -1.0, 3, 3, "syndrome never holds"));
+    list.push_back(search(high, CRC_SEL_TB, ET_CRC, 3, 2.0, 3, 3, "CRC at the last iteration"));
+    list.push_back(stimulus.make(entry, 0, CRC_SEL_NONE, ET_CRC, 2, 0.0, "CRC mode without a CRC", 1'b1));
+    foreach (list[i]) queue_job(single(list[i]));
+    drain(queued_blocks);
+    foreach (list[i]) begin
+      kfec_tb_log::info($sformatf("  %s: %0d iterations, et_crc_pass %0d", list[i].describe(),
+                                  list[i].model.iterations, list[i].model.et_crc_pass));
+    end
+  endtask
+
+  // Every iteration limit, with and without a CRC stop
+  task test_max_iter();
+    tb_code entry = code_of_shape(96, 24, 12);
+    for (int unsigned m = 1; m <= 8; m++) begin
+      queue_job(single(stimulus.make(entry, 0, CRC_SEL_TB, ET_OFF, m, 1.0, "off")));
+      queue_job(single(search(entry, CRC_SEL_TB, ET_CRC, m, 0.8, m, m, "CRC mode at the limit")));
+      queue_job(single(stimulus.make(entry, 0, CRC_SEL_NONE, ET_HARD, m, 0.4, "syndrome")));
+    end
+    drain(queued_blocks);
+  endtask
+
+  // The smallest and the largest Z
+  task test_z_limits();
+    int unsigned zs[2] = '{8, 96};
+    foreach (zs[i]) begin
+      for (int n = 0; n < 4; n++) begin
+        tb_code entry = stimulus.random_code(n % 2 == 0, zs[i]);
+        queue_job(random_job(entry, $sformatf("Z=%0d", zs[i]), 2));
+      end
+    end
+    drain(queued_blocks);
+  endtask
+
+  // K = 1,920 at rate 5/6 in CRC mode, copies held back by the output
+  task test_hold_crc();
+    tb_code entry = code_of_shape(96, 24, 4);
+    int unsigned count = (blocks_plusarg > 0) ? blocks_plusarg : 24;
+    settings.release_delay_max = 4000;
+    settings.out_stall_percent = 60;
+    settings.read_gap_percent = 30;
+    settings.record_gap_max = 0;
+    kfec_tb_log::check(entry.code.k() == 1920, $sformatf("K=%0d", entry.code.k()));
+    for (int unsigned n = 0; n < count; n++) begin
+      tb_job job = new(entry);
+      int unsigned blocks = (n % 3 == 0) ? 2 : 1;
+      for (int unsigned b = 0; b < blocks; b++) begin
+        job.add(search(entry, (blocks > 1) ? CRC_SEL_CB : CRC_SEL_TB, ET_CRC, 8, 2.6, 2, 6,
+                       "CRC stop, output held"));
+      end
+      queue_job(job);
+    end
+    drain(queued_blocks);
+    kfec_tb_log::info($sformatf("held copies read again before release: %0d", monitor.rereads));
+  endtask
+
+  // Two tables used alternately, then three jobs with different tables back to back
+  task test_tables_alternate();
+    tb_code a = stimulus.random_code(1'b1);
+    tb_code b = stimulus.random_code(1'b1);
+    tb_code three[3];
+    settings.record_gap_max = 0;
+    for (int n = 0; n < 8; n++) queue_job(random_job((n % 2 == 0) ? a : b, "alternate", 1));
+    foreach (three[i]) three[i] = stimulus.random_code(i != 1);
+    foreach (three[i]) queue_job(random_job(three[i], "three back to back", 2));
+    drain(queued_blocks);
+    kfec_tb_log::check(tables.grants == 11, $sformatf("%0d table grants for 11 jobs", tables.grants));
+  endtask
+
+  // Table lifetime: a buffer freed by the fetch's free, by kill, by retire and by its last
+  // block, each reused with another table that must decode right.
+  task wait_ready(string what);
+    int unsigned waited = 0;
+    while (!vif.ldpc_fetch_alloc_ready) begin
+      @(posedge vif.clk_i);
+      if (++waited > 200) begin
+        kfec_tb_log::error($sformatf("no free table buffer %0d cycles after %s", waited, what));
+        return;
+      end
+    end
+  endtask
+
+  task hold_both(output bit [TAG_W-1:0] tag_a, output bit [TAG_W-1:0] tag_b,
+                 output int unsigned index_a, output int unsigned index_b, input string what);
+    tb_code filler_code = stimulus.random_code(1'b0);
+    take_tag(tag_a);
+    take_tag(tag_b);
+    tables.alloc(tag_a, index_a);
+    tables.write(index_a, filler_code.code);
+    tables.alloc(tag_b, index_b);
+    tables.write(index_b, filler_code.code);
+    kfec_tb_log::check(index_a != index_b, $sformatf("%s: both grants gave buffer %0d", what,
+                                                     index_a));
+    repeat (4) @(posedge vif.clk_i);
+    kfec_tb_log::check(!vif.ldpc_fetch_alloc_ready, $sformatf(
+                       "%s: alloc ready with both buffers held", what));
+  endtask
+
+  task reuse_check(string what);
+    tb_code entry = stimulus.random_code(1'b1);
+    queue_job(random_job(entry, {"reused after ", what}, 2));
+    drain(queued_blocks);
+  endtask
+
+  task test_table_lifetime();
+    bit [TAG_W-1:0] tag_a;
+    bit [TAG_W-1:0] tag_b;
+    int unsigned index_a;
+    int unsigned index_b;
+    tb_job job;
+    tb_code entry;
+
+    // FREE BY THE FETCH
+    hold_both(tag_a, tag_b, index_a, index_b, "fetch free");
+    tables.free(index_a);
+    wait_ready("a fetch free");
+    retire(tag_a);
+    reuse_check("a fetch free");
+    tables.free(index_b);
+    wait_ready("a second fetch free");
+    retire(tag_b);
+
+    // FREE BY KILL, NO BLOCK EVER SENT
+    hold_both(tag_a, tag_b, index_a, index_b, "kill");
+    kill_on(tag_b);
+    wait_ready("a kill");
+    kill_off(tag_b);
+    retire(tag_b);
+    reuse_check("a kill");
+
+    // FREE BY RETIRE, NO BLOCK EVER SENT
+    take_tag(tag_b);
+    tables.alloc(tag_b, index_b);
+    tables.write(index_b, stimulus.random_code(1'b0).code);
+    repeat (4) @(posedge vif.clk_i);
+    kfec_tb_log::check(!vif.ldpc_fetch_alloc_ready, "retire: alloc ready with both buffers held");
+    retire(tag_a);
+    wait_ready("a retire");
+    reuse_check("a retire");
+    retire(tag_b);
+    wait_ready("a second retire");
+
+    // FREE BY THE LAST BLOCK
+    // One buffer held by a job without blocks, so that only the last block can free the other.
+    take_tag(tag_a);
+    tables.alloc(tag_a, index_a);
+    tables.write(index_a, stimulus.random_code(1'b0).code);
+    entry = stimulus.random_code(1'b1);
+    job = random_job(entry, "frees its buffer", 2);
+    auto_retire = 1'b0;
+    queue_job(job);
+    while (job.blocks[1].out_cycle == 0) @(posedge vif.clk_i);
+    wait_ready("the last block");
+    drain(queued_blocks);
+    auto_retire = 1'b1;
+    retire(job.tag);
+    reuse_check("the last block");
+
+    // FREE BY KILL WHILE THE BLOCK DECODES, BUFFER REWRITTEN UNDER IT
+    entry = code_of_shape(96, 24, 12);
+    job = single(stimulus.make(entry, 0, CRC_SEL_NONE, ET_OFF, 8, 1.0, "killed, its buffer reused"));
+    job.blocks[0].killed = 1'b1;
+    queue_job(job);
+    while (loader.sent < queued_blocks) @(posedge vif.clk_i);
+    repeat (stimulus.rng.range(30, 400)) @(posedge vif.clk_i);
+    job.blocks[0].kill_cycle = vif.cycle;
+    kill_on(job.tag);
+    wait_ready("a kill in mid-block");
+    queue_job(random_job(stimulus.random_code(1'b1), "fetched while a killed block ends", 2));
+    while (job.blocks[0].out_cycle == 0) @(posedge vif.clk_i);
+    kill_off(job.tag);
+    drain(queued_blocks);
+    retire(tag_a);
+    wait_ready("the end of the lifetime test");
+    foreach (tables.frees_seen[why]) kfec_tb_log::info($sformatf("frees by %s: %0d", why,
+                                                                tables.frees_seen[why]));
+  endtask
+
+  // Kill in mid-block and at acceptance, blocks behind each
+  task test_kill();
+    tb_code entry = code_of_shape(96, 24, 12);
+    tb_job victim;
+    tb_job early;
+    victim = single(stimulus.make(entry, 0, CRC_SEL_NONE, ET_OFF, 8, 1.0, "killed in mid-block"));
+    victim.blocks[0].killed = 1'b1;
+    queue_job(victim);
+    queue_job(random_job(stimulus.random_code(1'b1), "behind the killed block", 2));
+    while (loader.sent < 1) @(posedge vif.clk_i);
+    repeat (stimulus.rng.range(200, 1200)) @(posedge vif.clk_i);
+    victim.blocks[0].kill_cycle = vif.cycle;
+    kill_on(victim.tag);
+    while (victim.blocks[0].out_cycle == 0) @(posedge vif.clk_i);
+    kill_off(victim.tag);
+    kfec_tb_log::check(victim.blocks[0].out_cycle - victim.blocks[0].kill_cycle <= KILL_LIMIT,
+                       $sformatf("killed block handed out %0d cycles after the kill",
+                                 victim.blocks[0].out_cycle - victim.blocks[0].kill_cycle));
+    drain(queued_blocks);
+
+    early = single(stimulus.make(entry, 0, CRC_SEL_TB, ET_CRC, 8, 1.0, "killed at acceptance"));
+    early.blocks[0].killed = 1'b1;
+    queue_job(early);
+    queue_job(random_job(entry, "after the early kill", 1));
+    while (loader.sent < queued_blocks - 1) @(posedge vif.clk_i);
+    early.blocks[0].kill_cycle = vif.cycle;
+    kill_on(early.tag);
+    while (early.blocks[0].out_cycle == 0) @(posedge vif.clk_i);
+    kill_off(early.tag);
+    drain(queued_blocks);
+    kfec_tb_log::info($sformatf("kill: %0d killed and handed out, %0d compared",
+                                scoreboard.killed_blocks, scoreboard.compared_blocks));
+  endtask
+
+  // Reset with a decoded block waiting and in mid-block, then accesses from the first cycle
+  task test_reset();
+    tb_code entry = code_of_shape(96, 24, 12);
+    for (int round = 0; round < 2; round++) begin
+      tb_job lost = single(stimulus.make(entry, 0, CRC_SEL_NONE, ET_OFF, 8, 1.0, "lost in reset"));
+      tb_block first;
+      tb_code first_code = stimulus.random_code(1'b1);
+      bit [TAG_W-1:0] tag;
+      int unsigned index;
+      queue_job(lost);
+      while (loader.sent < queued_blocks) @(posedge vif.clk_i);
+      if (round == 0) begin
+        monitor.hold_ready_low = 1'b1;
+        while (!vif.dec_out_valid) @(posedge vif.clk_i);
+        repeat (stimulus.rng.range(1, 100)) @(posedge vif.clk_i);
+      end else begin
+        repeat (stimulus.rng.range(100, 1500)) @(posedge vif.clk_i);
+        kfec_tb_log::check(vif.dec_busy, "decoder not busy in mid-block");
+      end
+      while (monitor.held.size() > 0 || !fetch_idle) @(posedge vif.clk_i);
+
+      // RESET
+      tables.checking = 1'b0;
+      vif.rst_ni <= 1'b0;
+      drive_idle();
+      repeat (4) @(posedge vif.clk_i);
+      scoreboard.expected.delete();
+      monitor.clear();
+      tables.clear();
+      loader.sent = 0;
+      scoreboard.received = 0;
+      queued_blocks = 0;
+      free_tags.delete();
+      for (int unsigned t = 0; t < NUM_TAGS; t++) free_tags.push_back(t);
+
+      // FIRST CYCLE AFTER RESET: AN ALLOC REQUEST AND LLR WRITES
+      first = stimulus.make(first_code, 0, CRC_SEL_TB, ET_HARD, 8, 2.0, "from the first cycle after reset");
+      first.half = round[0];
+      vif.rst_ni <= 1'b1;
+      tables.checking = 1'b1;
+      fork
+        begin
+          take_tag(tag);
+          tables.alloc(tag, index);
+        end
+        loader.load(first);
+      join
+      kfec_tb_log::check(vif.llr_ldr_rsp.free == 2'b11, $sformatf(
+                         "LLR halves after reset: free %b", vif.llr_ldr_rsp.free));
+      kfec_tb_log::check(!vif.dec_busy, "decoder busy after reset");
+      begin
+        tb_job job = new(first_code);
+        job.add(first);
+        job.bind_buffer(tag, index);
+        tables.write(index, first_code.code);
+        loader.send(first);
+        queued_blocks = 1;
+      end
+      queue_job(random_job(stimulus.random_code(1'b1), "after reset", 2));
+      drain(queued_blocks);
+    end
+    kfec_tb_log::check(vif.reset_violations == 0, $sformatf(
+                       "%0d cycles in reset with a ready or a valid high", vif.reset_violations));
+  endtask
+
+  // Decoder time of N = 2,304, rate 1/2, Z = 96, eight fixed iterations, from the record
+  // handshake to the output valid
+  task test_throughput();
+    tb_code entry = code_of_shape(96, 24, 12);
+    tb_block list[$];
+    longint unsigned longest = 0;
+    longint unsigned total = 0;
+    int unsigned count = (blocks_plusarg > 0) ? blocks_plusarg : 6;
+    settings.one_at_a_time = 1'b1;
+    settings.out_stall_percent = 0;
+    settings.read_gap_percent = 0;
+    settings.release_delay_max = 0;
+    settings.record_gap_max = 0;
+    for (int unsigned n = 0; n < count; n++) begin
+      tb_block blk = stimulus.make(entry, 0, CRC_SEL_TB, ET_OFF, 8, 1.0 + 0.2 * n, "throughput",
+                                   1'b0, n % 3 == 2);
+      list.push_back(blk);
+      queue_job(single(blk));
+    end
+    drain(queued_blocks);
+    foreach (list[i]) begin
+      longint unsigned cycles = list[i].valid_cycle - list[i].accept_cycle;
+      total += cycles;
+      if (cycles > longest) longest = cycles;
+      kfec_tb_log::info($sformatf("block %0d: %0d cycles from record to output valid", i, cycles));
+    end
+    kfec_tb_log::info($sformatf(
+                      "FIGURE ldpc_decoder_cycles %0d (longest of %0d blocks, mean %0d), budget %0d",
+                      longest, list.size(), total / list.size(), THROUGHPUT_BUDGET));
+    kfec_tb_log::check(longest <= THROUGHPUT_BUDGET, $sformatf(
+                       "decoder takes %0d cycles per block, above the budget of %0d", longest,
+                       THROUGHPUT_BUDGET));
+  endtask
+
+  // Heavy backpressure, gaps and late releases
+  task test_stall();
+    int unsigned count = (blocks_plusarg > 0) ? blocks_plusarg : 16;
+    settings.out_stall_percent = 80;
+    settings.read_gap_percent = 50;
+    settings.release_delay_max = 3000;
+    settings.record_gap_max = 1000;
+    settings.write_gap_percent = 40;
+    settings.retire_delay_max = 400;
+    for (int unsigned n = 0; n < count; n++) begin
+      tb_code entry = (n % 2 == 0) ? test_codes[stimulus.rng.range(0, test_codes.size() - 1)] :
+          stimulus.random_code(n % 4 == 1);
+      queue_job(random_job(entry, "stalls", 0));
+    end
+    drain(queued_blocks);
+  endtask
+
+  task run();
+    int unsigned checked_before;
+    reset();
+    load_test_codes();
+    fork
+      loader.run();
+      monitor.run();
+      tables.watch();
+      fetch_run();
+      retire_run();
+    join_none
+    kfec_tb_log::info($sformatf("test %s, seed %0d", test_name, settings.seed));
+    case (test_name)
+      "test_codes": test_test_codes();
+      "random_tables": test_random_tables();
+      "orders": test_orders();
+      "et_modes": test_et_modes();
+      "max_iter": test_max_iter();
+      "z_limits": test_z_limits();
+      "hold_crc": test_hold_crc();
+      "tables_alternate": test_tables_alternate();
+      "table_lifetime": test_table_lifetime();
+      "kill": test_kill();
+      "reset": test_reset();
+      "throughput": test_throughput();
+      "stall": test_stall();
+      default: kfec_tb_log::fatal($sformatf("unknown test %s", test_name));
+    endcase
+    if (scoreboard.expected.size() != 0) begin
+      kfec_tb_log::error($sformatf("%0d blocks sent but never handed out",
+                                   scoreboard.expected.size()));
+    end
+    begin
+      string counts = "";
+      foreach (scoreboard.iterations_seen[t]) begin
+        counts = {counts, $sformatf(" %0d:%0d", t, scoreboard.iterations_seen[t])};
+      end
+      kfec_tb_log::info($sformatf("iterations used (count:blocks)%s; %0d CRC stops, %0d syndrome stops",
+                                  counts, scoreboard.crc_stops, scoreboard.syndrome_stops));
+    end
+    kfec_tb_log::info($sformatf(
+                      "%0d blocks compared (%0d decisions), %0d killed, %0d table grants, %0d retires, %0d checks, %0d errors",
+                      scoreboard.compared_blocks, scoreboard.compared_bits,
+                      scoreboard.killed_blocks, tables.grants, retired, kfec_tb_log::checks,
+                      kfec_tb_log::errors));
+    if (scoreboard.beyond_k_ones > 0) begin
+      kfec_tb_log::info($sformatf("%0d blocks had ones past K in their last word (not checked)",
+                                  scoreboard.beyond_k_ones));
+    end
+    kfec_tb_log::info($sformatf("LLR halves used: %0d and %0d blocks", loader.half_used[0],
+                                loader.half_used[1]));
+    if (scoreboard.compared_blocks > 2) begin
+      kfec_tb_log::check(loader.half_used[0] > 0 && loader.half_used[1] > 0,
+                         "back-to-back blocks did not use both LLR halves");
+    end
+    if (kfec_tb_log::errors != 0) begin
+      $display("TEST FAILED: %0d errors, %0d failure cases", kfec_tb_log::errors,
+               scoreboard.failed_blocks);
+      $fatal(1, "test failed");
+    end
+    if (kfec_tb_log::checks == 0 || scoreboard.compared_blocks == 0) begin
+      $display("TEST FAILED: nothing was compared");
+      $fatal(1, "test failed");
+    end
+    $display("TEST PASSED");
+  endtask
+endclass
