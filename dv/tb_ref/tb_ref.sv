@@ -2428,6 +2428,7 @@ module tb_ref;
     if (part == "all" || part == "ldpc_codes") test_ldpc_codes();
     if (part == "all" || part == "ldpc_decode") test_ldpc_decode();
     if (part == "all" || part == "ldpc_rate") test_ldpc_rate();
+    if (part == "all" || part == "ldpc_numpy") test_ldpc_numpy();
 
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED: %0d checks, part %s, seed %0d", checks, part, seed);

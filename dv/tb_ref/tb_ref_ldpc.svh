@@ -459,3 +459,198 @@
     end
     $display("LDPC rate recovery: walk, filler, saturation, combine, HARQ layout, bank places");
   endtask
+
+  // CROSS-CHECK WITH THE NUMPY LDPC DECODER
+  function automatic string ldpc_rows_text(kfec_ref_ldpc_code code);
+    string text = "";
+    foreach (code.column[j]) begin
+      text = {text, $sformatf("%0d:%0d", code.column[j], code.shift[j])};
+      if (j != code.count() - 1) text = {text, code.last[j] ? "/" : ","};
+    end
+    return text;
+  endfunction
+
+  // A block of the code: a noisy, noiseless or punctured codeword through rate recovery,
+  // or random channel values.
+  function automatic kfec_ref_ldpc_dec ldpc_random_block(kfec_ref_ldpc_code code,
+                                                        kfec_ref_ldpc_enc enc,
+                                                        kfec_ref_channel channel);
+    kfec_ref_ldpc_dec dec = new();
+    int unsigned k = code.k();
+    int unsigned n = code.n();
+    int unsigned filler = 0;
+    int et_mode = $urandom_range(2, 0);
+    int crc_sel = $urandom_range(2, 0);
+    bit [23:0] poly = (crc_sel == 2) ? KFEC_REF_CRC24A : KFEC_REF_CRC24B;
+    if ($urandom_range(3, 0) == 0 && k > 40) filler = $urandom_range((k - 25 < 63) ? k - 25 : 63, 1);
+    dec.set_block(code, filler, crc_sel, poly, et_mode, $urandom_range(8, 1));
+    if (enc != null && enc.ok && $urandom_range(9, 0) != 0) begin
+      bit info[];
+      bit word[];
+      kfec_ref_bits_t message;
+      kfec_ref_bits_t parity;
+      kfec_ref_bits_t f;
+      kfec_ref_bytes_t bytes;
+      kfec_ref_bytes_t harq;
+      int unsigned e_len = $urandom_range(n * 3 / 2, (n - filler) * 3 / 4);
+      int unsigned k0 = code.k0[$urandom_range(3, 0)];
+      int unsigned cols = $urandom_range(32, 1);
+      info = new[k];
+      foreach (info[i]) info[i] = (i < filler) ? 1'b0 : 1'($urandom());
+      for (int unsigned i = filler; i < k - 24; i++) message.push_back(info[i]);
+      parity = kfec_ref_crc::parity(message, 24, (crc_sel == 1) ? KFEC_REF_CRC24B : poly);
+      if (crc_sel != 0) for (int i = 0; i < 24; i++) info[k-24+i] = parity[i];
+      enc.encode(info, word);
+      f = kfec_ref_ldpc_rate::encode(word, k0, filler, e_len, cols);
+      channel.rate = real'(k - filler) / real'(e_len);
+      channel.set_ebn0(0.25 * real'($urandom_range(20, 0)));
+      bytes = channel.llr_bytes(f);
+      kfec_ref_ldpc_rate::recover(n, filler, bytes, k0, cols, 1'b0, harq, dec.lambda);
+    end else begin
+      foreach (dec.lambda[p]) dec.lambda[p] = int'($urandom_range(63, 0)) - 32;
+      for (int unsigned p = 0; p < filler; p++) dec.lambda[p] = 31;
+    end
+    dec.run();
+    return dec;
+  endfunction
+
+  task automatic test_ldpc_numpy();
+    kfec_ref_strings_t paths = ldpc_code_paths();
+    kfec_ref_ldpc_code codes[$];
+    kfec_ref_ldpc_enc encoders[$];
+    kfec_ref_ldpc_dec blocks[$];
+    kfec_ref_channel channel = new(seed + 4000);
+    string cases_path = $sformatf("%s/ldpc_cases_%0d.txt", out_dir, seed);
+    string answers_path = $sformatf("%s/ldpc_answers_%0d.txt", out_dir, seed);
+    int unsigned count = 300;
+    int unsigned answered = 0;
+    int unsigned codes_answered = 0;
+    int unsigned stops[int];
+    int unsigned crc_stops = 0;
+    int unsigned sign_only = 0;  // blocks where the checks held and a sign still changed
+    int fd;
+
+    void'($value$plusargs("blocks=%d", count));
+    expect_true(paths.size() > 0, "no test codes in dv/tests/cases/ldpc");
+    foreach (paths[i]) begin
+      kfec_ref_ldpc_enc enc;
+      codes.push_back(read_ldpc_code(paths[i]));
+      enc = new(codes[i]);
+      encoders.push_back(enc);
+    end
+    for (int n = 0; n < 24; n++) begin
+      kfec_ref_ldpc_code code = kfec_ref_ldpc_code::random_any(n % 3 != 2,
+                                                               (n % 4 == 0) ? 8 : (n % 4 == 1) ? 96 : 0);
+      kfec_ref_ldpc_enc enc = null;
+      if (n % 3 != 2) enc = new(code);
+      codes.push_back(code);
+      encoders.push_back(enc);
+    end
+    for (int unsigned b = 0; b < count; b++) begin
+      int unsigned pick = $urandom_range(codes.size() - 1, 0);
+      kfec_ref_ldpc_dec dec = ldpc_random_block(codes[pick], encoders[pick], channel);
+      blocks.push_back(dec);
+      stops[dec.iterations]++;
+      if (dec.et_crc_pass) crc_stops++;
+      for (int t = 0; t < dec.iterations; t++) begin
+        if (dec.trace_checks_held[t] && !dec.trace_signs_kept[t]) begin
+          sign_only++;
+          break;
+        end
+      end
+    end
+
+    // Blocks of the hand-worked code whose checks hold after an iteration in which a sign
+    // changed, so that the syndrome mode must go on. Random channel blocks almost never do.
+    begin
+      int unsigned found = 0;
+      kfec_ref_ldpc_code hand = hand_code();
+      for (int attempt = 0; attempt < 20000 && found < 8; attempt++) begin
+        kfec_ref_ldpc_dec dec = new();
+        int column_value[5];
+        dec.set_block(hand, 0, kfec_ref_ldpc_dec::CRC_SEL_NONE, 24'h0,
+                      kfec_ref_ldpc_dec::ET_SYNDROME, 8);
+        foreach (column_value[c]) column_value[c] = int'($urandom_range(63, 0)) - 32;
+        foreach (dec.lambda[p]) begin
+          dec.lambda[p] = column_value[p/8];
+          if (attempt % 2 == 1 && $urandom_range(3, 0) == 0) dec.lambda[p] = int'($urandom_range(63, 0)) - 32;
+        end
+        dec.run();
+        for (int t = 0; t < dec.iterations; t++) begin
+          if (dec.trace_checks_held[t] && !dec.trace_signs_kept[t]) begin
+            blocks.push_back(dec);
+            stops[dec.iterations]++;
+            sign_only++;
+            found++;
+            break;
+          end
+        end
+      end
+      expect_true(found == 8, $sformatf("%0d hand-code blocks whose checks held while a sign changed",
+                                        found));
+    end
+
+    fd = open_cases(cases_path);
+    if (fd == 0) return;
+    foreach (paths[i]) $fdisplay(fd, "code %0d %s", i, paths[i]);
+    foreach (blocks[b]) begin
+      kfec_ref_ldpc_dec dec = blocks[b];
+      $fdisplay(fd, "block %0d %0d %0d %0d %s %0d %0d %0d %06h %0d %s", b, dec.code.z, dec.code.nb,
+                dec.code.mb, ldpc_rows_text(dec.code), dec.filler, dec.et_mode, dec.crc_sel,
+                dec.crc_poly, dec.max_iter, ints_to_csv(dec.lambda));
+    end
+    $fclose(fd);
+    fd = run_numpy($sformatf("python3 dv/tb_ref/check_ldpc.py %s %s", cases_path, answers_path),
+                   answers_path, "NumPy LDPC decoder");
+    if (fd == 0) return;
+
+    begin
+      string line;
+      string word;
+      string bits;
+      string app;
+      string hex;
+      string verdict;
+      int unsigned id;
+      int unsigned iterations;
+      int unsigned passed;
+      while ($fgets(line, fd) > 0) begin
+        if ($sscanf(line, "%s %d %s %s", word, id, hex, verdict) == 4 && word == "code") begin
+          if (id >= paths.size()) continue;
+          codes_answered++;
+          expect_true(verdict == "ok", $sformatf("%s: the generator's checks refuse it", paths[id]));
+          expect_true(hex == bytes_to_hex(codes[id].to_bytes()), $sformatf(
+                      "%s: table image differs from the generator's", paths[id]));
+          continue;
+        end
+        if ($sscanf(line, "%s %d %d %d %s %s", word, id, iterations, passed, bits, app) != 6 ||
+            word != "block" || id >= blocks.size()) begin
+          continue;
+        end
+        answered++;
+        begin
+          kfec_ref_ldpc_dec dec = blocks[id];
+          string expected_bits = "";
+          foreach (dec.decisions[i]) expected_bits = {expected_bits, dec.decisions[i] ? "1" : "0"};
+          expect_true(iterations == dec.iterations && passed == dec.et_crc_pass, $sformatf(
+                      "LDPC block %0d %s: %0d iterations et_crc_pass %0d, NumPy %0d %0d", id,
+                      dec.code.describe(), dec.iterations, dec.et_crc_pass, iterations, passed));
+          expect_true(bits == expected_bits, $sformatf(
+                      "LDPC block %0d %s: decisions differ from NumPy", id, dec.code.describe()));
+          expect_true(app == ints_to_csv(dec.app), $sformatf(
+                      "LDPC block %0d %s: APP differs from NumPy", id, dec.code.describe()));
+        end
+      end
+      $fclose(fd);
+    end
+    expect_true(answered == blocks.size(), $sformatf("NumPy answered %0d of %0d blocks", answered,
+                                                     blocks.size()));
+    expect_true(codes_answered == paths.size(), $sformatf("NumPy answered %0d of %0d codes",
+                                                          codes_answered, paths.size()));
+    begin
+      string text = "";
+      foreach (stops[t]) text = {text, $sformatf(" %0d:%0d", t, stops[t])};
+      $display("LDPC NumPy cross-check: %0d blocks (iterations used%s, %0d CRC stops, %0d with an iteration whose checks held while a sign changed), %0d code images",
+               answered, text, crc_stops, sign_only, codes_answered);
+    end
+  endtask
