@@ -1,6 +1,7 @@
 -f rtl/kfec_turbo_dec.f
 -f rtl/kfec_turbo_dec_sva.f
 -f rtl/kfec_ldpc_dec.f
+-f rtl/kfec_ldpc_dec_sva.f
 -f dv/models/models.f
 +incdir+dv/tb_top
 +incdir+dv/tb_ldpc

@@ -132,12 +132,16 @@ module tb_ldpc;
     if (tb_if.rst_ni === 1'b0) begin
       if (tb_if.dec_ldr_cb_ready !== 1'b0 || tb_if.ldpc_fetch_alloc_ready !== 1'b0) begin
         if (tb_if.reset_violations == 0) begin
-          $display("[%0t] dec_ldr_cb_ready_o or ldpc_fetch_alloc_ready_o high in reset", $time);
+          $display("[%0t] in reset: dec_ldr_cb_ready_o %b, ldpc_fetch_alloc_ready_o %b", $time,
+                   tb_if.dec_ldr_cb_ready, tb_if.ldpc_fetch_alloc_ready);
         end
         tb_if.reset_violations++;
       end
       if (tb_if.dec_out_valid !== 1'b0 || tb_if.dec_out_hd_rd_valid !== 1'b0) begin
-        if (tb_if.reset_violations == 0) $display("[%0t] decoder output valid in reset", $time);
+        if (tb_if.reset_violations == 0) begin
+          $display("[%0t] in reset: dec_out_valid_o %b, dec_out_hd_rd_valid_o %b", $time,
+                   tb_if.dec_out_valid, tb_if.dec_out_hd_rd_valid);
+        end
         tb_if.reset_violations++;
       end
     end

@@ -33,11 +33,24 @@ class tb_scoreboard;
 
   // Distance of the output to every iteration's copy
   function void localise(tb_block blk, bit [HD_WORD_W-1:0] words[$]);
-    for (int t = 0; t < blk.model.trace_decision.size(); t++) begin
+    kfec_ref_ldpc_dec full = new();
+    string verdicts = "";
+
+    // Every copy up to max_iter, from a run without early termination
+    full.set_block(blk.code.code, blk.filler, int'(blk.crc_sel), blk.crc_poly, 0,
+                   int'(blk.max_iter));
+    full.lambda = blk.lambda;
+    full.run();
+    foreach (full.trace_crc_pass[t]) begin
+      verdicts = {verdicts, $sformatf(" %0d:%s%s", t + 1, full.trace_crc_pass[t] ? "pass" : "fail",
+                                      (full.trace_checks_held[t] && full.trace_signs_kept[t]) ?
+                                      "/syndrome" : "")};
+    end
+    kfec_tb_log::info({"  model CRC and syndrome per iteration:", verdicts});
+    for (int t = 0; t < full.trace_decision.size(); t++) begin
       int differ = 0;
-      if (blk.model.trace_decision[t].size() != blk.code.code.k()) continue;
-      for (int i = 0; i < int'(blk.code.code.k()); i++) begin
-        if (words[i/HD_WORD_W][i%HD_WORD_W] != blk.model.trace_decision[t][i]) differ++;
+      for (int i = 0; i < int'(blk.code.code.k()) && i / HD_WORD_W < words.size(); i++) begin
+        if (words[i/HD_WORD_W][i%HD_WORD_W] != full.trace_decision[t][i]) differ++;
       end
       kfec_tb_log::info($sformatf("  output vs model copy of iteration %0d: %0d bits differ",
                                   t + 1, differ));
@@ -104,6 +117,7 @@ class tb_scoreboard;
       kfec_tb_log::error($sformatf("%s: %0d iterations, et_crc_pass %0d, expected %0d %0d",
                                    blk.describe(), out.half_iters, out.et_crc_pass,
                                    blk.model.iterations, blk.model.et_crc_pass));
+      localise(blk, words);
     end else begin
       kfec_tb_log::checks++;
     end

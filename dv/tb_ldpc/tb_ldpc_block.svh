@@ -99,6 +99,24 @@ class tb_block;
         et_mode.name(), max_iter, cb_index, first ? " first" : "", last ? " last" : "", source);
   endfunction
 
+  // The same channel values in another mode, for a block whose count disagreed
+  function tb_block variant(kfec_et_mode_e et_mode, int unsigned max_iter, string label);
+    tb_block other = new();
+    other.label = label;
+    other.code = code;
+    other.filler = filler;
+    other.crc_sel = crc_sel;
+    other.crc_poly = crc_poly;
+    other.et_mode = et_mode;
+    other.max_iter = max_iter;
+    other.source = source;
+    other.codeword = codeword;
+    other.data = data;
+    other.lambda = lambda;
+    other.run_model();
+    return other;
+  endfunction
+
   function void run_model();
     model.set_block(code.code, filler, int'(crc_sel), crc_poly, int'(et_mode), int'(max_iter));
     foreach (lambda[p]) model.lambda[p] = lambda[p];
@@ -197,6 +215,13 @@ class tb_stimulus;
     kfec_ref_ldpc_code code = entry.code;
     int unsigned k = code.k();
     int unsigned n = code.n();
+
+    // A code block holds its CRC after the filler, K > F + 24, so a shorter block has none.
+    if (k <= filler + 24 && crc_sel != CRC_SEL_NONE) begin
+      crc_sel = CRC_SEL_NONE;
+      if (et_mode == ET_CRC) et_mode = ET_OFF;
+    end
+    if (filler >= k) filler = 0;
     blk.label = label;
     blk.code = entry;
     blk.filler = filler;

@@ -310,6 +310,7 @@ class tb_env;
   task test_et_modes();
     tb_code entry = code_of_shape(48, 24, 12);
     tb_code high = code_of_shape(96, 24, 4);
+    tb_code short_check = code_of_shape(27, 24, 4);
     tb_block list[$];
     list.push_back(stimulus.make(entry, 0, CRC_SEL_TB, ET_CRC, 8, 0.0, "CRC noiseless", 1'b1));
     list.push_back(stimulus.make(entry, 0, CRC_SEL_NONE, ET_HARD, 8, 0.0, "syndrome noiseless", 1'b1));
@@ -325,6 +326,22 @@ class tb_env;
     list.push_back(search(entry, CRC_SEL_NONE, ET_HARD, 3, -1.0, 3, 3, "syndrome never holds"));
     list.push_back(search(high, CRC_SEL_TB, ET_CRC, 3, 2.0, 3, 3, "CRC at the last iteration"));
     list.push_back(stimulus.make(entry, 0, CRC_SEL_NONE, ET_CRC, 2, 0.0, "CRC mode without a CRC", 1'b1));
+
+    // A check longer than an iteration: K = 1,920 and 540 at rate 5/6 with four layers
+    list.push_back(stimulus.make(high, 0, CRC_SEL_TB, ET_CRC, 8, 0.0, "CRC stop at 1, long check", 1'b1));
+    list.push_back(stimulus.make(high, 0, CRC_SEL_CB, ET_CRC, 2, 0.0, "CRC stop at 1 of 2, long check", 1'b1));
+    list.push_back(search(high, CRC_SEL_TB, ET_CRC, 8, 3.0, 2, 2, "CRC stop at 2, long check"));
+    list.push_back(stimulus.make(short_check, 0, CRC_SEL_CB, ET_CRC, 8, 0.0, "CRC stop at 1, Z = 27", 1'b1));
+    list.push_back(search(short_check, CRC_SEL_TB, ET_CRC, 8, 3.5, 1, 1, "CRC stop at 1, Z = 27, noisy"));
+    // Each CRC stop at 1 again with fixed iteration counts, so that a count that differs
+    // shows whether the decisions of the first iteration differ too.
+    for (int i = list.size() - 1; i >= 0; i--) begin
+      if (list[i].et_mode == ET_CRC && list[i].model.iterations == 1 &&
+          list[i].model.et_crc_pass) begin
+        list.push_back(list[i].variant(ET_OFF, 1, {list[i].label, ", one fixed iteration"}));
+        list.push_back(list[i].variant(ET_OFF, 2, {list[i].label, ", two fixed iterations"}));
+      end
+    end
     foreach (list[i]) queue_job(single(list[i]));
     drain(queued_blocks);
     foreach (list[i]) begin
@@ -580,10 +597,16 @@ class tb_env;
           tables.alloc(tag, index);
         end
         loader.load(first);
+        begin
+          @(posedge vif.clk_i);
+          kfec_tb_log::check(!vif.dec_busy && vif.ldpc_fetch_alloc_ready && !vif.dec_out_valid,
+                             $sformatf("first cycle after reset: busy %b, alloc ready %b, out valid %b",
+                                       vif.dec_busy, vif.ldpc_fetch_alloc_ready,
+                                       vif.dec_out_valid));
+        end
       join
       kfec_tb_log::check(vif.llr_ldr_rsp.free == 2'b11, $sformatf(
                          "LLR halves after reset: free %b", vif.llr_ldr_rsp.free));
-      kfec_tb_log::check(!vif.dec_busy, "decoder busy after reset");
       begin
         tb_job job = new(first_code);
         job.add(first);

@@ -483,6 +483,7 @@
     int crc_sel = $urandom_range(2, 0);
     bit [23:0] poly = (crc_sel == 2) ? KFEC_REF_CRC24A : KFEC_REF_CRC24B;
     if ($urandom_range(3, 0) == 0 && k > 40) filler = $urandom_range((k - 25 < 63) ? k - 25 : 63, 1);
+    if (k <= filler + 24) crc_sel = 0;
     dec.set_block(code, filler, crc_sel, poly, et_mode, $urandom_range(8, 1));
     if (enc != null && enc.ok && $urandom_range(9, 0) != 0) begin
       bit info[];
@@ -497,9 +498,11 @@
       int unsigned cols = $urandom_range(32, 1);
       info = new[k];
       foreach (info[i]) info[i] = (i < filler) ? 1'b0 : 1'($urandom());
-      for (int unsigned i = filler; i < k - 24; i++) message.push_back(info[i]);
-      parity = kfec_ref_crc::parity(message, 24, (crc_sel == 1) ? KFEC_REF_CRC24B : poly);
-      if (crc_sel != 0) for (int i = 0; i < 24; i++) info[k-24+i] = parity[i];
+      if (crc_sel != 0) begin
+        for (int unsigned i = filler; i < k - 24; i++) message.push_back(info[i]);
+        parity = kfec_ref_crc::parity(message, 24, (crc_sel == 1) ? KFEC_REF_CRC24B : poly);
+        for (int i = 0; i < 24; i++) info[k-24+i] = parity[i];
+      end
       enc.encode(info, word);
       f = kfec_ref_ldpc_rate::encode(word, k0, filler, e_len, cols);
       channel.rate = real'(k - filler) / real'(e_len);
