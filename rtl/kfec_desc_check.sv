@@ -32,6 +32,8 @@ module kfec_desc_check
   logic                 common_ok_s1;
   logic                 turbo_s1;
   logic                 turbo_ok_s1;
+  logic                 ldpc_s1;
+  logic                 ldpc_ok_s1;
   logic                 conv_ok_s1;
   logic [    SUM_W-1:0] lhs_s1;
   logic [PRODUCT_W-1:0] plus_product_s1;
@@ -39,6 +41,7 @@ module kfec_desc_check
 
   logic                 opcode_ok;
   logic                 turbo;
+  logic                 ldpc;
   logic                 decode;
   logic                 multi_block;
   logic                 k_plus_used;
@@ -50,12 +53,15 @@ module kfec_desc_check
   logic [          4:0] c_plus;
   logic                 common_ok;
   logic                 turbo_ok;
+  logic                 ldpc_ok;
   logic                 conv_ok;
   logic [          1:0] et_mode;
+  logic                 et_ok;
 
   always_comb begin
-    opcode_ok = desc_i.opcode < 8'd4;
-    turbo = !desc_i.opcode[1];
+    opcode_ok = desc_i.opcode <= 8'(OP_LDPC_DEC);
+    ldpc = desc_i.opcode == 8'(OP_LDPC_DEC);
+    turbo = !desc_i.opcode[1] && !ldpc;
     decode = !desc_i.opcode[0];
     multi_block = desc_i.c > 8'd1;
     et_mode = desc_i.flags[FLAG_ET_LSB+:2];
@@ -80,11 +86,14 @@ module kfec_desc_check
         && (!k_plus_used || turbo_k_ok(desc_i.k_plus, desc_i.f1_plus, desc_i.f2_plus)) &&
         (!k_minus_used || turbo_k_ok(desc_i.k_minus, desc_i.f1_minus, desc_i.f2_minus)) &&
         (!multi_block || a_ltb > SUM_W'(TB_SPLIT)) && k_first > 16'(desc_i.filler) + 16'(l_cb);
-    if (decode) begin
-      turbo_ok = turbo_ok && desc_i.max_iter != '0 && desc_i.max_iter <= 8'(ITER_MAX)
-          && et_mode != 2'd3
-          && (et_mode != ET_CRC || multi_block || desc_i.tb_crc_len == 8'(CRC_W));
-    end
+    et_ok = desc_i.max_iter != '0 && desc_i.max_iter <= 8'(ITER_MAX) && et_mode != 2'd3
+        && (et_mode != ET_CRC || multi_block || desc_i.tb_crc_len == 8'(CRC_W));
+    if (decode) turbo_ok = turbo_ok && et_ok;
+
+    // LDPC, the fields that need no code table
+    ldpc_ok = desc_i.c != '0 && desc_i.c <= 8'(C_MAX) && desc_i.c_minus == '0
+        && desc_i.filler <= 8'(F_MAX) && desc_i.rv <= 8'd3 && et_ok
+        && desc_i.f1_plus[2:0] == 3'd0;
 
     // convolutional
     conv_ok = desc_i.c == 8'd1 && desc_i.c_minus == '0 && desc_i.filler == '0
@@ -105,6 +114,8 @@ module kfec_desc_check
       common_ok_s1 <= common_ok;
       turbo_s1 <= turbo;
       turbo_ok_s1 <= turbo_ok;
+      ldpc_s1 <= ldpc;
+      ldpc_ok_s1 <= ldpc_ok;
       conv_ok_s1 <= conv_ok;
       lhs_s1 <= lhs;
       plus_product_s1 <= PRODUCT_W'(c_plus) * PRODUCT_W'(desc_i.k_plus);
@@ -128,7 +139,9 @@ module kfec_desc_check
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_s1) ok_s2 <= common_ok_s1 && (turbo_s1 ? turbo_ok_s1 && sum_ok : conv_ok_s1);
+    if (valid_s1) begin
+      ok_s2 <= common_ok_s1 && (turbo_s1 ? turbo_ok_s1 && sum_ok : ldpc_s1 ? ldpc_ok_s1 : conv_ok_s1);
+    end
   end
 
   assign done_o = valid_s2;

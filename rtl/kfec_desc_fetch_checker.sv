@@ -11,8 +11,9 @@ module kfec_desc_fetch_checker
     input logic                              fetch_dma_rd_req_valid_o,
     input logic                              dma_fetch_rd_req_ready_i,
     input kfec_dma_req_t                     fetch_dma_rd_req_o,
-    input logic                              dma_fetch_rd_beat_valid_i,
     input logic                              fetch_dma_rd_beat_ready_o,
+    input logic                              desc_beat_i,        // a descriptor beat taken
+    input logic                              table_req_i,        // the request is a table read
     input logic                              beat_last_i,
     input logic                              fetch_sched_result_valid_o,
     input kfec_fetch_result_t                fetch_sched_result_o,
@@ -24,7 +25,17 @@ module kfec_desc_fetch_checker
     input kfec_job_t                         fetch_rx_job_o,
 
     input kfec_logmap_table_t [NUM_LOGMAP_TABLES-1:0] csr_fetch_logmap_i,
-    input logic               [                  7:0] desc_flags_i         // of the job offered
+    input logic               [                  7:0] desc_flags_i,        // of the job offered
+
+    input logic                    fetch_ldpc_alloc_valid_o,
+    input logic                    ldpc_fetch_alloc_ready_i,
+    input logic [       TAG_W-1:0] fetch_ldpc_alloc_tag_o,
+    input logic [LDPC_TABLE_W-1:0] ldpc_fetch_alloc_index_i,
+    input logic                    fetch_ldpc_entry_wr_en_o,
+    input logic [LDPC_TABLE_W-1:0] fetch_ldpc_entry_wr_table_o,
+    input logic [ LDPC_CIRC_W-1:0] fetch_ldpc_entry_wr_index_o,
+    input logic                    fetch_ldpc_free_o,
+    input logic [LDPC_TABLE_W-1:0] fetch_ldpc_free_index_o
 );
 
   localparam int unsigned TRACK = 8;
@@ -39,7 +50,7 @@ module kfec_desc_fetch_checker
   assign dispatch_handshake = sched_fetch_valid_i && fetch_sched_ready_o;
   assign tx_handshake = fetch_tx_job_valid_o && tx_fetch_job_ready_i;
   assign rx_handshake = fetch_rx_job_valid_o && rx_fetch_job_ready_i;
-  assign beat_handshake = dma_fetch_rd_beat_valid_i && fetch_dma_rd_beat_ready_o;
+  assign beat_handshake = desc_beat_i;
 
   // CHECK ENABLE
   bit   checks_on;
@@ -118,8 +129,18 @@ module kfec_desc_fetch_checker
 
   a_request_shape :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    fetch_dma_rd_req_valid_o |-> fetch_dma_rd_req_o.len == DMA_LEN_W'(DESC_BYTES))
+    fetch_dma_rd_req_valid_o && !table_req_i |-> fetch_dma_rd_req_o.len == DMA_LEN_W'(DESC_BYTES))
   else $error("descriptor read of the wrong length");
+
+  // A code table is read as its header, then its entries, at most the specification's table.
+  a_table_request_shape :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    fetch_dma_rd_req_valid_o && table_req_i |-> fetch_dma_rd_req_o.len != '0
+    && fetch_dma_rd_req_o.len[0] == 1'b0
+    && fetch_dma_rd_req_o.len <= DMA_LEN_W'(LDPC_ENTRY_BYTES * LDPC_CIRC_MAX)
+    && fetch_dma_rd_req_o.addr[2:0] == '0)
+  else $error("code-table read of %0d bytes at %h", fetch_dma_rd_req_o.len,
+              fetch_dma_rd_req_o.addr);
 
   a_descriptor_beats :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
@@ -189,7 +210,7 @@ module kfec_desc_fetch_checker
 
   a_rx_opcode :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    fetch_rx_job_valid_o |-> fetch_rx_job_o.opcode inside {OP_TURBO_DEC, OP_CC_DEC}
+    fetch_rx_job_valid_o |-> fetch_rx_job_o.opcode inside {OP_TURBO_DEC, OP_CC_DEC, OP_LDPC_DEC}
     && fetch_rx_job_o.e_switch <= fetch_rx_job_o.c)
   else $error("RX job with an encode opcode");
 
@@ -231,6 +252,103 @@ module kfec_desc_fetch_checker
     fetch_tx_job_valid_o |-> fetch_tx_job_o.logmap == '0)
   else $error("TX job carries a log-MAP mode");
 
+  // LDPC TABLE BUFFERS
+  // The fetch holds at most one claimed buffer, from its claim to its free or to the hand-over
+  // of its job.
+  logic                    claim;
+  logic                    ldpc_handover;
+  logic                    claimed_q;
+  logic [LDPC_TABLE_W-1:0] claimed_index_q;
+  logic [       TAG_W-1:0] claimed_tag_q;
+  logic [ LDPC_CIRC_W:0]   writes_q;
+
+  assign claim = fetch_ldpc_alloc_valid_o && ldpc_fetch_alloc_ready_i;
+  assign ldpc_handover = rx_handshake && fetch_rx_job_o.opcode == OP_LDPC_DEC;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claimed_q <= 1'b0;
+      claimed_index_q <= '0;
+      claimed_tag_q <= '0;
+      writes_q <= '0;
+    end else begin
+      if (claim) begin
+        claimed_q <= 1'b1;
+        claimed_index_q <= ldpc_fetch_alloc_index_i;
+        claimed_tag_q <= fetch_ldpc_alloc_tag_o;
+        writes_q <= '0;
+      end else if (fetch_ldpc_free_o || ldpc_handover) begin
+        claimed_q <= 1'b0;
+      end
+      if (fetch_ldpc_entry_wr_en_o) writes_q <= writes_q + 1'b1;
+    end
+  end
+
+  a_alloc_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    fetch_ldpc_alloc_valid_o && !ldpc_fetch_alloc_ready_i |=> fetch_ldpc_alloc_valid_o
+                                                              && $stable(
+      fetch_ldpc_alloc_tag_o
+  ))
+  else $error("table buffer claim withdrawn or changed before it was granted");
+
+  a_alloc_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    fetch_ldpc_alloc_valid_o |-> !claimed_q && fetch_ldpc_alloc_tag_o == oldest_tag
+    && wptr_q != rptr_q)
+  else $error("table buffer claimed while one is held, or not for the oldest dispatch");
+
+  a_free_claimed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    fetch_ldpc_free_o |-> claimed_q && fetch_ldpc_free_index_o == claimed_index_q)
+  else $error("table buffer %0d freed without its claim", fetch_ldpc_free_index_o);
+
+  a_entry_claimed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    fetch_ldpc_entry_wr_en_o |-> claimed_q && fetch_ldpc_entry_wr_table_o == claimed_index_q
+    && LDPC_CIRC_W'(writes_q) == fetch_ldpc_entry_wr_index_o
+    && writes_q < (LDPC_CIRC_W + 1)'(LDPC_CIRC_MAX))
+  else $error("entry %0d written to table buffer %0d outside its claim", fetch_ldpc_entry_wr_index_o,
+              fetch_ldpc_entry_wr_table_o);
+
+  // A failed or dropped job frees its buffer with its result, and an LDPC job leaves with the
+  // buffer claimed for it, every entry written.
+  a_failed_table_freed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    fetch_sched_result_valid_o && fetch_sched_result_o.status != STATUS_OK && claimed_q
+    |-> fetch_ldpc_free_o)
+  else $error("table buffer %0d kept by a job that failed in fetch", claimed_index_q);
+
+  a_ldpc_job_table :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    fetch_rx_job_valid_o && fetch_rx_job_o.opcode == OP_LDPC_DEC |-> claimed_q
+    && fetch_rx_job_o.ldpc.table_index == claimed_index_q && claimed_tag_q == fetch_rx_job_o.tag
+    && writes_q == (LDPC_CIRC_W + 1)'(fetch_rx_job_o.ldpc.code.circulants))
+  else $error("LDPC job of tag %0d without its written table buffer", fetch_rx_job_o.tag);
+
+  a_ldpc_job_code :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    fetch_rx_job_valid_o && fetch_rx_job_o.opcode == OP_LDPC_DEC |->
+    fetch_rx_job_o.ldpc.code.z >= LDPC_Z_W'(LDPC_Z_MIN)
+    && fetch_rx_job_o.ldpc.code.z <= LDPC_Z_W'(LDPC_Z_MAX)
+    && fetch_rx_job_o.ldpc.code.mb >= LDPC_MB_W'(LDPC_MB_MIN)
+    && fetch_rx_job_o.ldpc.code.mb <= LDPC_MB_W'(LDPC_MB_MAX)
+    && fetch_rx_job_o.ldpc.code.nb <= LDPC_NB_W'(LDPC_NB_MAX)
+    && LDPC_NB_W'(fetch_rx_job_o.ldpc.code.mb) < fetch_rx_job_o.ldpc.code.nb
+    && fetch_rx_job_o.ldpc.code.circulants != '0
+    && fetch_rx_job_o.ldpc.code.circulants <= LDPC_CIRC_W'(LDPC_CIRC_MAX)
+    && fetch_rx_job_o.c_minus == '0
+    && fetch_rx_job_o.k_plus == K_W'(fetch_rx_job_o.ldpc.code.nb - LDPC_NB_W'(fetch_rx_job_o.ldpc.code.mb))
+                                * K_W'(fetch_rx_job_o.ldpc.code.z)
+    && 16'(fetch_rx_job_o.ldpc.k0) < 16'(fetch_rx_job_o.ldpc.code.nb) * 16'(fetch_rx_job_o.ldpc.code.z))
+  else $error("LDPC job of tag %0d outside the code-table rules", fetch_rx_job_o.tag);
+
+  a_other_job_no_table :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    fetch_tx_job_valid_o || (fetch_rx_job_valid_o && fetch_rx_job_o.opcode != OP_LDPC_DEC)
+    |-> !claimed_q && !fetch_ldpc_alloc_valid_o)
+  else $error("job other than LDPC offered with a table buffer claimed");
+
 endmodule
 
 bind kfec_desc_fetch kfec_desc_fetch_checker u_desc_fetch_checker (
@@ -243,8 +361,9 @@ bind kfec_desc_fetch kfec_desc_fetch_checker u_desc_fetch_checker (
     .fetch_dma_rd_req_valid_o  (fetch_dma_rd_req_valid_o),
     .dma_fetch_rd_req_ready_i  (dma_fetch_rd_req_ready_i),
     .fetch_dma_rd_req_o        (fetch_dma_rd_req_o),
-    .dma_fetch_rd_beat_valid_i (dma_fetch_rd_beat_valid_i),
     .fetch_dma_rd_beat_ready_o (fetch_dma_rd_beat_ready_o),
+    .desc_beat_i               (beat_handshake),
+    .table_req_i               (table_req_shown),
     .beat_last_i               (dma_fetch_rd_beat_i.last),
     .fetch_sched_result_valid_o(fetch_sched_result_valid_o),
     .fetch_sched_result_o      (fetch_sched_result_o),
@@ -255,5 +374,14 @@ bind kfec_desc_fetch kfec_desc_fetch_checker u_desc_fetch_checker (
     .rx_fetch_job_ready_i      (rx_fetch_job_ready_i),
     .fetch_rx_job_o            (fetch_rx_job_o),
     .csr_fetch_logmap_i        (csr_fetch_logmap_i),
-    .desc_flags_i              (desc.flags)
+    .desc_flags_i              (desc.flags),
+    .fetch_ldpc_alloc_valid_o   (fetch_ldpc_alloc_valid_o),
+    .ldpc_fetch_alloc_ready_i   (ldpc_fetch_alloc_ready_i),
+    .fetch_ldpc_alloc_tag_o     (fetch_ldpc_alloc_tag_o),
+    .ldpc_fetch_alloc_index_i   (ldpc_fetch_alloc_index_i),
+    .fetch_ldpc_entry_wr_en_o   (fetch_ldpc_entry_wr_en_o),
+    .fetch_ldpc_entry_wr_table_o(fetch_ldpc_entry_wr_table_o),
+    .fetch_ldpc_entry_wr_index_o(fetch_ldpc_entry_wr_index_o),
+    .fetch_ldpc_free_o          (fetch_ldpc_free_o),
+    .fetch_ldpc_free_index_o    (fetch_ldpc_free_index_o)
 );

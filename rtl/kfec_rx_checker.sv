@@ -139,7 +139,7 @@ module kfec_rx_checker
   // JOBS
   a_decode_only :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
-    fetch_rx_job_valid_i |-> fetch_rx_job_i.opcode inside {OP_TURBO_DEC, OP_CC_DEC})
+    fetch_rx_job_valid_i |-> fetch_rx_job_i.opcode inside {OP_TURBO_DEC, OP_CC_DEC, OP_LDPC_DEC})
   else $error("receive path offered opcode %0d", fetch_rx_job_i.opcode);
 
   // The descriptor check leaves a convolutional job one block without filler

@@ -323,6 +323,37 @@ module kfec_top
   kfec_job_t fetch_rx_job;
   logic      fetch_busy;
 
+  // LDPC CODE TABLES
+  // The receive path has no LDPC decoder yet, so a table buffer claim is granted at once with
+  // buffer 0, and the entry writes, frees and job releases are not taken.
+  logic                                     ldpc_fetch_alloc_ready;
+  logic                  [LDPC_TABLE_W-1:0] ldpc_fetch_alloc_index;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                     fetch_ldpc_alloc_valid;
+  logic                  [       TAG_W-1:0] fetch_ldpc_alloc_tag;
+  logic                                     fetch_ldpc_entry_wr_en;
+  logic                  [LDPC_TABLE_W-1:0] fetch_ldpc_entry_wr_table;
+  logic                  [ LDPC_CIRC_W-1:0] fetch_ldpc_entry_wr_index;
+  kfec_ldpc_entry_t                         fetch_ldpc_entry_wr;
+  logic                                     fetch_ldpc_free;
+  logic                  [LDPC_TABLE_W-1:0] fetch_ldpc_free_index;
+  logic                  [    NUM_TAGS-1:0] job_retire;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ldpc_fetch_alloc_ready = 1'b1;
+  assign ldpc_fetch_alloc_index = '0;
+
+  // JOB RELEASE
+  // The scheduler frees a tag in the cycle that the write response of its completion entry
+  // arrives, which is the only completion write the DMA reports done on its client. A job that
+  // a failed completion write of its queue drops is freed without this pulse.
+  always_comb begin
+    job_retire = '0;
+    if (dma_client_wr_done_valid[WR_CLIENT_CQE]) begin
+      job_retire[dma_client_wr_done[WR_CLIENT_CQE].tag] = 1'b1;
+    end
+  end
+
   kfec_desc_fetch u_desc_fetch (
       .clk_i                     (fetch_clk),
       .rst_ni                    (rst_n),
@@ -345,7 +376,17 @@ module kfec_top
       .fetch_rx_job_valid_o      (fetch_rx_job_valid),
       .rx_fetch_job_ready_i      (rx_fetch_job_ready),
       .fetch_rx_job_o            (fetch_rx_job),
-      .fetch_busy_o              (fetch_busy)
+      .fetch_busy_o              (fetch_busy),
+      .fetch_ldpc_alloc_valid_o   (fetch_ldpc_alloc_valid),
+      .ldpc_fetch_alloc_ready_i   (ldpc_fetch_alloc_ready),
+      .fetch_ldpc_alloc_tag_o     (fetch_ldpc_alloc_tag),
+      .ldpc_fetch_alloc_index_i   (ldpc_fetch_alloc_index),
+      .fetch_ldpc_entry_wr_en_o   (fetch_ldpc_entry_wr_en),
+      .fetch_ldpc_entry_wr_table_o(fetch_ldpc_entry_wr_table),
+      .fetch_ldpc_entry_wr_index_o(fetch_ldpc_entry_wr_index),
+      .fetch_ldpc_entry_wr_o      (fetch_ldpc_entry_wr),
+      .fetch_ldpc_free_o          (fetch_ldpc_free),
+      .fetch_ldpc_free_index_o    (fetch_ldpc_free_index)
   );
 
   // TRANSMIT PATH
