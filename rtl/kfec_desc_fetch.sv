@@ -35,16 +35,16 @@ module kfec_desc_fetch
     input kfec_logmap_table_t [NUM_LOGMAP_TABLES-1:0] csr_fetch_logmap_i,
 
     // LDPC CODE TABLES
-    output logic                    fetch_ldpc_alloc_valid_o,
-    input  logic                    ldpc_fetch_alloc_ready_i,
-    output logic [       TAG_W-1:0] fetch_ldpc_alloc_tag_o,
-    input  logic [LDPC_TABLE_W-1:0] ldpc_fetch_alloc_index_i,
-    output logic                    fetch_ldpc_entry_wr_en_o,
-    output logic [LDPC_TABLE_W-1:0] fetch_ldpc_entry_wr_table_o,
-    output logic [ LDPC_CIRC_W-1:0] fetch_ldpc_entry_wr_index_o,
-    output kfec_ldpc_entry_t        fetch_ldpc_entry_wr_o,
-    output logic                    fetch_ldpc_free_o,
-    output logic [LDPC_TABLE_W-1:0] fetch_ldpc_free_index_o
+    output logic                                fetch_ldpc_alloc_valid_o,
+    input  logic                                ldpc_fetch_alloc_ready_i,
+    output logic             [       TAG_W-1:0] fetch_ldpc_alloc_tag_o,
+    input  logic             [LDPC_TABLE_W-1:0] ldpc_fetch_alloc_index_i,
+    output logic                                fetch_ldpc_entry_wr_en_o,
+    output logic             [LDPC_TABLE_W-1:0] fetch_ldpc_entry_wr_table_o,
+    output logic             [ LDPC_CIRC_W-1:0] fetch_ldpc_entry_wr_index_o,
+    output kfec_ldpc_entry_t                    fetch_ldpc_entry_wr_o,
+    output logic                                fetch_ldpc_free_o,
+    output logic             [LDPC_TABLE_W-1:0] fetch_ldpc_free_index_o
 );
 
   localparam int unsigned DISP_DEPTH = 2;  // one descriptor read in flight behind the one held
@@ -70,7 +70,7 @@ module kfec_desc_fetch
     logic [QUEUE_W-1:0] queue_id;
     logic [ADDR_W-1:0]  desc_addr;
     logic               killed;
-    logic               read_err;  // an earlier read of this descriptor failed
+    logic               read_err;   // an earlier read of this descriptor failed
   } disp_entry_t;
 
   typedef logic [DISP_PTR_W-1:0] disp_ptr_t;
@@ -223,36 +223,35 @@ module kfec_desc_fetch
   logic                                        hdr_sent_q;
   logic                                        drop_q;  // look-ahead descriptor beats come first
   logic                                        hdr_beat_q;
-  logic              [LDPC_HDR_BYTES*8-1:0]    hdr_bits_q;
+  logic                 [LDPC_HDR_BYTES*8-1:0] hdr_bits_q;
   logic                                        hdr_start;
   logic                                        hdr_done;
   logic                                        hdr_ok;
   logic                                        claimed_q;
   logic                                        claim;
   logic                                        free_valid;
-  logic              [  LDPC_TABLE_W-1:0]      table_index_q;
-  logic              [   LDPC_CIRC_W-1:0]      entries_left_q;  // entries not yet taken
+  logic                 [    LDPC_TABLE_W-1:0] table_index_q;
+  logic                 [     LDPC_CIRC_W-1:0] entries_left_q;  // entries not yet taken
   logic                                        entries_last_q;  // last entry beat taken
   logic                                        entry_beat;
   logic                                        entries_ok;
   logic                                        entries_done;
-  kfec_ldpc_entry_mem_t [BEAT_ENTRIES-1:0]     slot_entry_q;  // beat being written
-  logic              [   BEAT_ENTRIES-1:0]     slot_used_q;
-  logic              [         SLOT_W-1:0]     slot_q;  // next entry of the beat to write
+  kfec_ldpc_entry_mem_t [    BEAT_ENTRIES-1:0] slot_entry_q;  // beat being written
+  logic                 [    BEAT_ENTRIES-1:0] slot_used_q;
+  logic                 [          SLOT_W-1:0] slot_q;  // next entry of the beat to write
   logic                                        slot_check_q;  // beat not yet checked
   logic                                        slot_last;
-  logic              [   BEAT_ENTRIES-1:0]     beat_used;
-  logic              [   LDPC_CIRC_W-1:0]      entry_index_q;
+  logic                 [    BEAT_ENTRIES-1:0] beat_used;
+  logic                 [     LDPC_CIRC_W-1:0] entry_index_q;
   kfec_ldpc_hdr_mem_t                          hdr;
   kfec_ldpc_code_t                             code;
-  logic              [           K_W-1:0]      code_k;
-  logic              [      LDPC_N_W-1:0]      code_k0;
-  logic              [        ADDR_W-1:0]      table_addr;
+  logic                 [             K_W-1:0] code_k;
+  logic                 [        LDPC_N_W-1:0] code_k0;
+  logic                 [          ADDR_W-1:0] table_addr;
 
   assign hdr = kfec_ldpc_hdr_mem_t'(hdr_bits_q);
   assign table_addr = {desc.f2_minus, desc.f1_minus, desc.f2_plus, desc.f1_plus};
-  assign hdr_start = table_beat && state_q == FETCH_HEADER && !drop_q
-      && dma_fetch_rd_beat_i.last;
+  assign hdr_start = table_beat && state_q == FETCH_HEADER && !drop_q && dma_fetch_rd_beat_i.last;
   assign rewind = table_req_handshake && state_q == FETCH_HEADER;
   assign drop_err = table_beat && drop_q && dma_fetch_rd_beat_i.last && dma_fetch_rd_beat_i.err;
   assign claim = fetch_ldpc_alloc_valid_o && ldpc_fetch_alloc_ready_i;
@@ -340,7 +339,7 @@ module kfec_desc_fetch
       if (state_q == FETCH_HEADER_CHECK && hdr_done && !decide) begin
         entries_left_q <= hdr.circulants[LDPC_CIRC_W-1:0];
         entries_last_q <= 1'b0;
-        entry_index_q <= '0;
+        entry_index_q  <= '0;
       end
       if (claim) begin
         claimed_q <= 1'b1;
@@ -381,11 +380,11 @@ module kfec_desc_fetch
   always_ff @(posedge clk_i) begin
     if (state_q == FETCH_CHECK && check_done) begin
       table_req_addr_q <= table_addr;
-      table_req_len_q <= DMA_LEN_W'(LDPC_HDR_BYTES);
+      table_req_len_q  <= DMA_LEN_W'(LDPC_HDR_BYTES);
     end
     if (claim) begin
       table_req_addr_q <= table_addr + ADDR_W'(LDPC_HDR_BYTES);
-      table_req_len_q <= DMA_LEN_W'({entries_left_q, 1'b0});
+      table_req_len_q  <= DMA_LEN_W'({entries_left_q, 1'b0});
     end
     if (table_beat && state_q == FETCH_HEADER && !drop_q) begin
       hdr_bits_q[hdr_beat_q*AXI_DATA_W+:AXI_DATA_W] <= dma_fetch_rd_beat_i.data;
@@ -548,11 +547,11 @@ module kfec_desc_fetch
     job.f1_minus = K_W'(desc.f1_minus);
     job.f2_minus = K_W'(desc.f2_minus);
     if (ldpc_job) begin
-      job.c_minus = '0;
-      job.k_plus = code_k;
-      job.k_minus = '0;
-      job.f1_plus = '0;
-      job.f2_plus = '0;
+      job.c_minus  = '0;
+      job.k_plus   = code_k;
+      job.k_minus  = '0;
+      job.f1_plus  = '0;
+      job.f2_plus  = '0;
       job.f1_minus = '0;
       job.f2_minus = '0;
     end

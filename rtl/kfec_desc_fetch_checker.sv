@@ -2,27 +2,27 @@
 module kfec_desc_fetch_checker
   import kfec_pkg::*;
 (
-    input logic                              clk_i,
-    input logic                              rst_ni,
-    input logic               [NUM_TAGS-1:0] job_kill_i,
-    input logic                              sched_fetch_valid_i,
-    input logic                              fetch_sched_ready_o,
-    input kfec_dispatch_t                    sched_fetch_dispatch_i,
-    input logic                              fetch_dma_rd_req_valid_o,
-    input logic                              dma_fetch_rd_req_ready_i,
-    input kfec_dma_req_t                     fetch_dma_rd_req_o,
-    input logic                              fetch_dma_rd_beat_ready_o,
-    input logic                              desc_beat_i,        // a descriptor beat taken
-    input logic                              table_req_i,        // the request is a table read
-    input logic                              beat_last_i,
-    input logic                              fetch_sched_result_valid_o,
-    input kfec_fetch_result_t                fetch_sched_result_o,
-    input logic                              fetch_tx_job_valid_o,
-    input logic                              tx_fetch_job_ready_i,
-    input kfec_job_t                         fetch_tx_job_o,
-    input logic                              fetch_rx_job_valid_o,
-    input logic                              rx_fetch_job_ready_i,
-    input kfec_job_t                         fetch_rx_job_o,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [NUM_TAGS-1:0] job_kill_i,
+    input logic sched_fetch_valid_i,
+    input logic fetch_sched_ready_o,
+    input kfec_dispatch_t sched_fetch_dispatch_i,
+    input logic fetch_dma_rd_req_valid_o,
+    input logic dma_fetch_rd_req_ready_i,
+    input kfec_dma_req_t fetch_dma_rd_req_o,
+    input logic fetch_dma_rd_beat_ready_o,
+    input logic desc_beat_i,  // a descriptor beat taken
+    input logic table_req_i,  // the request is a table read
+    input logic beat_last_i,
+    input logic fetch_sched_result_valid_o,
+    input kfec_fetch_result_t fetch_sched_result_o,
+    input logic fetch_tx_job_valid_o,
+    input logic tx_fetch_job_ready_i,
+    input kfec_job_t fetch_tx_job_o,
+    input logic fetch_rx_job_valid_o,
+    input logic rx_fetch_job_ready_i,
+    input kfec_job_t fetch_rx_job_o,
 
     input kfec_logmap_table_t [NUM_LOGMAP_TABLES-1:0] csr_fetch_logmap_i,
     input logic               [                  7:0] desc_flags_i,        // of the job offered
@@ -139,8 +139,8 @@ module kfec_desc_fetch_checker
     && fetch_dma_rd_req_o.len[0] == 1'b0
     && fetch_dma_rd_req_o.len <= DMA_LEN_W'(LDPC_ENTRY_BYTES * LDPC_CIRC_MAX)
     && fetch_dma_rd_req_o.addr[2:0] == '0)
-  else $error("code-table read of %0d bytes at %h", fetch_dma_rd_req_o.len,
-              fetch_dma_rd_req_o.addr);
+  else
+    $error("code-table read of %0d bytes at %h", fetch_dma_rd_req_o.len, fetch_dma_rd_req_o.addr);
 
   a_descriptor_beats :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
@@ -260,7 +260,7 @@ module kfec_desc_fetch_checker
   logic                    claimed_q;
   logic [LDPC_TABLE_W-1:0] claimed_index_q;
   logic [       TAG_W-1:0] claimed_tag_q;
-  logic [ LDPC_CIRC_W:0]   writes_q;
+  logic [   LDPC_CIRC_W:0] writes_q;
 
   assign claim = fetch_ldpc_alloc_valid_o && ldpc_fetch_alloc_ready_i;
   assign ldpc_handover = rx_handshake && fetch_rx_job_o.opcode == OP_LDPC_DEC;
@@ -308,8 +308,12 @@ module kfec_desc_fetch_checker
     fetch_ldpc_entry_wr_en_o |-> claimed_q && fetch_ldpc_entry_wr_table_o == claimed_index_q
     && LDPC_CIRC_W'(writes_q) == fetch_ldpc_entry_wr_index_o
     && writes_q < (LDPC_CIRC_W + 1)'(LDPC_CIRC_MAX))
-  else $error("entry %0d written to table buffer %0d outside its claim", fetch_ldpc_entry_wr_index_o,
-              fetch_ldpc_entry_wr_table_o);
+  else
+    $error(
+        "entry %0d written to table buffer %0d outside its claim",
+        fetch_ldpc_entry_wr_index_o,
+        fetch_ldpc_entry_wr_table_o
+    );
 
   // A failed or dropped job frees its buffer with its result, and an LDPC job leaves with the
   // buffer claimed for it, every entry written.
@@ -352,29 +356,29 @@ module kfec_desc_fetch_checker
 endmodule
 
 bind kfec_desc_fetch kfec_desc_fetch_checker u_desc_fetch_checker (
-    .clk_i                     (clk_i),
-    .rst_ni                    (rst_ni),
-    .job_kill_i                (job_kill_i),
-    .sched_fetch_valid_i       (sched_fetch_valid_i),
-    .fetch_sched_ready_o       (fetch_sched_ready_o),
-    .sched_fetch_dispatch_i    (sched_fetch_dispatch_i),
-    .fetch_dma_rd_req_valid_o  (fetch_dma_rd_req_valid_o),
-    .dma_fetch_rd_req_ready_i  (dma_fetch_rd_req_ready_i),
-    .fetch_dma_rd_req_o        (fetch_dma_rd_req_o),
-    .fetch_dma_rd_beat_ready_o (fetch_dma_rd_beat_ready_o),
-    .desc_beat_i               (beat_handshake),
-    .table_req_i               (table_req_shown),
-    .beat_last_i               (dma_fetch_rd_beat_i.last),
-    .fetch_sched_result_valid_o(fetch_sched_result_valid_o),
-    .fetch_sched_result_o      (fetch_sched_result_o),
-    .fetch_tx_job_valid_o      (fetch_tx_job_valid_o),
-    .tx_fetch_job_ready_i      (tx_fetch_job_ready_i),
-    .fetch_tx_job_o            (fetch_tx_job_o),
-    .fetch_rx_job_valid_o      (fetch_rx_job_valid_o),
-    .rx_fetch_job_ready_i      (rx_fetch_job_ready_i),
-    .fetch_rx_job_o            (fetch_rx_job_o),
-    .csr_fetch_logmap_i        (csr_fetch_logmap_i),
-    .desc_flags_i              (desc.flags),
+    .clk_i                      (clk_i),
+    .rst_ni                     (rst_ni),
+    .job_kill_i                 (job_kill_i),
+    .sched_fetch_valid_i        (sched_fetch_valid_i),
+    .fetch_sched_ready_o        (fetch_sched_ready_o),
+    .sched_fetch_dispatch_i     (sched_fetch_dispatch_i),
+    .fetch_dma_rd_req_valid_o   (fetch_dma_rd_req_valid_o),
+    .dma_fetch_rd_req_ready_i   (dma_fetch_rd_req_ready_i),
+    .fetch_dma_rd_req_o         (fetch_dma_rd_req_o),
+    .fetch_dma_rd_beat_ready_o  (fetch_dma_rd_beat_ready_o),
+    .desc_beat_i                (beat_handshake),
+    .table_req_i                (table_req_shown),
+    .beat_last_i                (dma_fetch_rd_beat_i.last),
+    .fetch_sched_result_valid_o (fetch_sched_result_valid_o),
+    .fetch_sched_result_o       (fetch_sched_result_o),
+    .fetch_tx_job_valid_o       (fetch_tx_job_valid_o),
+    .tx_fetch_job_ready_i       (tx_fetch_job_ready_i),
+    .fetch_tx_job_o             (fetch_tx_job_o),
+    .fetch_rx_job_valid_o       (fetch_rx_job_valid_o),
+    .rx_fetch_job_ready_i       (rx_fetch_job_ready_i),
+    .fetch_rx_job_o             (fetch_rx_job_o),
+    .csr_fetch_logmap_i         (csr_fetch_logmap_i),
+    .desc_flags_i               (desc.flags),
     .fetch_ldpc_alloc_valid_o   (fetch_ldpc_alloc_valid_o),
     .ldpc_fetch_alloc_ready_i   (ldpc_fetch_alloc_ready_i),
     .fetch_ldpc_alloc_tag_o     (fetch_ldpc_alloc_tag_o),

@@ -4,32 +4,32 @@ module kfec_ldpc_table_check
 #(
     localparam int unsigned BEAT_ENTRIES = AXI_DATA_W / (8 * LDPC_ENTRY_BYTES)
 ) (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
     // HEADER
-    input  logic                                       hdr_start_i,   // inputs hold from here on
+    input  logic                                    hdr_start_i,   // inputs hold from here on
     // The reserved word of the header is ignored.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  kfec_ldpc_hdr_mem_t                         hdr_i,
-    input  logic               [                 31:0] tb_size_i,
+    input  kfec_ldpc_hdr_mem_t                      hdr_i,
+    input  logic                 [            31:0] tb_size_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic               [                  7:0] tb_crc_len_i,
-    input  logic               [                  7:0] c_i,
-    input  logic               [                  7:0] filler_i,
-    input  logic               [             RV_W-1:0] rv_i,
-    output logic                                       hdr_done_o,    // two cycles after start
-    output logic                                       hdr_ok_o,
-    output kfec_ldpc_code_t                            code_o,
-    output logic               [              K_W-1:0] k_o,           // kb Z
-    output logic               [         LDPC_N_W-1:0] k0_o,          // of the job's rv
+    input  logic                 [             7:0] tb_crc_len_i,
+    input  logic                 [             7:0] c_i,
+    input  logic                 [             7:0] filler_i,
+    input  logic                 [        RV_W-1:0] rv_i,
+    output logic                                    hdr_done_o,    // two cycles after start
+    output logic                                    hdr_ok_o,
+    output kfec_ldpc_code_t                         code_o,
+    output logic                 [         K_W-1:0] k_o,           // kb Z
+    output logic                 [    LDPC_N_W-1:0] k0_o,          // of the job's rv
     // ENTRIES, ONE BEAT PER CYCLE
-    input  logic                                       beat_valid_i,
+    input  logic                                    beat_valid_i,
     // Bits 7 and 14:13 of an entry are reserved and ignored.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  kfec_ldpc_entry_mem_t [BEAT_ENTRIES-1:0]    beat_entry_i,
+    input  kfec_ldpc_entry_mem_t [BEAT_ENTRIES-1:0] beat_entry_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic               [BEAT_ENTRIES-1:0]      beat_used_i,   // lowest entries first
-    output logic                                       entries_ok_o   // after the last beat
+    input  logic                 [BEAT_ENTRIES-1:0] beat_used_i,   // lowest entries first
+    output logic                                    entries_ok_o   // after the last beat
 );
 
   localparam int unsigned SUM_W = 34;  // A + L_tb + C L_cb + F with a 32-bit A
@@ -40,7 +40,7 @@ module kfec_ldpc_table_check
   // HEADER STAGE 1
   logic                 limits_ok;
   logic                 multi_block;
-  logic [     C_W-1:0]  c_short;
+  logic [      C_W-1:0] c_short;
   logic [LDPC_NB_W-1:0] kb;
   logic [    SUM_W-1:0] a_ltb;
   logic [    SUM_W-1:0] lhs;

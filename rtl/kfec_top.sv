@@ -305,39 +305,39 @@ module kfec_top
   );
 
   // UNIT CLOCKS
-  logic      fetch_clk;
-  logic      fetch_clk_en;
-  logic      tx_clk;
-  logic      tx_clk_en;
-  logic      dma_rd_clk;
-  logic      dma_rd_clk_en;
-  logic      dma_wr_clk;
-  logic      dma_wr_clk_en;
+  logic                                fetch_clk;
+  logic                                fetch_clk_en;
+  logic                                tx_clk;
+  logic                                tx_clk_en;
+  logic                                dma_rd_clk;
+  logic                                dma_rd_clk_en;
+  logic                                dma_wr_clk;
+  logic                                dma_wr_clk_en;
 
   // DESCRIPTOR FETCH
-  logic      fetch_tx_job_valid;
-  logic      tx_fetch_job_ready;
-  kfec_job_t fetch_tx_job;
-  logic      fetch_rx_job_valid;
-  logic      rx_fetch_job_ready;
-  kfec_job_t fetch_rx_job;
-  logic      fetch_busy;
+  logic                                fetch_tx_job_valid;
+  logic                                tx_fetch_job_ready;
+  kfec_job_t                           fetch_tx_job;
+  logic                                fetch_rx_job_valid;
+  logic                                rx_fetch_job_ready;
+  kfec_job_t                           fetch_rx_job;
+  logic                                fetch_busy;
 
   // LDPC CODE TABLES
   // The receive path has no LDPC decoder yet, so a table buffer claim is granted at once with
   // buffer 0, and the entry writes, frees and job releases are not taken.
-  logic                                     ldpc_fetch_alloc_ready;
-  logic                  [LDPC_TABLE_W-1:0] ldpc_fetch_alloc_index;
+  logic                                ldpc_fetch_alloc_ready;
+  logic             [LDPC_TABLE_W-1:0] ldpc_fetch_alloc_index;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                     fetch_ldpc_alloc_valid;
-  logic                  [       TAG_W-1:0] fetch_ldpc_alloc_tag;
-  logic                                     fetch_ldpc_entry_wr_en;
-  logic                  [LDPC_TABLE_W-1:0] fetch_ldpc_entry_wr_table;
-  logic                  [ LDPC_CIRC_W-1:0] fetch_ldpc_entry_wr_index;
-  kfec_ldpc_entry_t                         fetch_ldpc_entry_wr;
-  logic                                     fetch_ldpc_free;
-  logic                  [LDPC_TABLE_W-1:0] fetch_ldpc_free_index;
-  logic                  [    NUM_TAGS-1:0] job_retire;
+  logic                                fetch_ldpc_alloc_valid;
+  logic             [       TAG_W-1:0] fetch_ldpc_alloc_tag;
+  logic                                fetch_ldpc_entry_wr_en;
+  logic             [LDPC_TABLE_W-1:0] fetch_ldpc_entry_wr_table;
+  logic             [ LDPC_CIRC_W-1:0] fetch_ldpc_entry_wr_index;
+  kfec_ldpc_entry_t                    fetch_ldpc_entry_wr;
+  logic                                fetch_ldpc_free;
+  logic             [LDPC_TABLE_W-1:0] fetch_ldpc_free_index;
+  logic             [    NUM_TAGS-1:0] job_retire;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign ldpc_fetch_alloc_ready = 1'b1;
@@ -355,28 +355,28 @@ module kfec_top
   end
 
   kfec_desc_fetch u_desc_fetch (
-      .clk_i                     (fetch_clk),
-      .rst_ni                    (rst_n),
-      .job_kill_i                (job_kill),
-      .sched_fetch_valid_i       (sched_fetch_valid),
-      .fetch_sched_ready_o       (fetch_sched_ready),
-      .sched_fetch_dispatch_i    (sched_fetch_dispatch),
-      .fetch_dma_rd_req_valid_o  (client_dma_rd_req_valid[RD_CLIENT_DESC]),
-      .dma_fetch_rd_req_ready_i  (dma_client_rd_req_ready[RD_CLIENT_DESC]),
-      .fetch_dma_rd_req_o        (client_dma_rd_req[RD_CLIENT_DESC]),
-      .dma_fetch_rd_beat_valid_i (dma_client_rd_beat_valid[RD_CLIENT_DESC]),
-      .fetch_dma_rd_beat_ready_o (client_dma_rd_beat_ready[RD_CLIENT_DESC]),
-      .dma_fetch_rd_beat_i       (dma_client_rd_beat[RD_CLIENT_DESC]),
-      .csr_fetch_logmap_i        (csr_fetch_logmap),
-      .fetch_sched_result_valid_o(fetch_sched_result_valid),
-      .fetch_sched_result_o      (fetch_sched_result),
-      .fetch_tx_job_valid_o      (fetch_tx_job_valid),
-      .tx_fetch_job_ready_i      (tx_fetch_job_ready),
-      .fetch_tx_job_o            (fetch_tx_job),
-      .fetch_rx_job_valid_o      (fetch_rx_job_valid),
-      .rx_fetch_job_ready_i      (rx_fetch_job_ready),
-      .fetch_rx_job_o            (fetch_rx_job),
-      .fetch_busy_o              (fetch_busy),
+      .clk_i                      (fetch_clk),
+      .rst_ni                     (rst_n),
+      .job_kill_i                 (job_kill),
+      .sched_fetch_valid_i        (sched_fetch_valid),
+      .fetch_sched_ready_o        (fetch_sched_ready),
+      .sched_fetch_dispatch_i     (sched_fetch_dispatch),
+      .fetch_dma_rd_req_valid_o   (client_dma_rd_req_valid[RD_CLIENT_DESC]),
+      .dma_fetch_rd_req_ready_i   (dma_client_rd_req_ready[RD_CLIENT_DESC]),
+      .fetch_dma_rd_req_o         (client_dma_rd_req[RD_CLIENT_DESC]),
+      .dma_fetch_rd_beat_valid_i  (dma_client_rd_beat_valid[RD_CLIENT_DESC]),
+      .fetch_dma_rd_beat_ready_o  (client_dma_rd_beat_ready[RD_CLIENT_DESC]),
+      .dma_fetch_rd_beat_i        (dma_client_rd_beat[RD_CLIENT_DESC]),
+      .csr_fetch_logmap_i         (csr_fetch_logmap),
+      .fetch_sched_result_valid_o (fetch_sched_result_valid),
+      .fetch_sched_result_o       (fetch_sched_result),
+      .fetch_tx_job_valid_o       (fetch_tx_job_valid),
+      .tx_fetch_job_ready_i       (tx_fetch_job_ready),
+      .fetch_tx_job_o             (fetch_tx_job),
+      .fetch_rx_job_valid_o       (fetch_rx_job_valid),
+      .rx_fetch_job_ready_i       (rx_fetch_job_ready),
+      .fetch_rx_job_o             (fetch_rx_job),
+      .fetch_busy_o               (fetch_busy),
       .fetch_ldpc_alloc_valid_o   (fetch_ldpc_alloc_valid),
       .ldpc_fetch_alloc_ready_i   (ldpc_fetch_alloc_ready),
       .fetch_ldpc_alloc_tag_o     (fetch_ldpc_alloc_tag),
