@@ -5,6 +5,7 @@ module tb_dma;
 
   localparam realtime CLOCK_PERIOD = 10ns;
   localparam longint unsigned DESC_BASE = 64'h0000_0000_1000_0000;
+  localparam longint unsigned TABLE_BASE = DESC_BASE + 64 * 2048;  // LDPC code tables
   localparam longint unsigned READ_BASE = 64'h0000_0000_2000_0000;
   localparam longint unsigned WRITE_BASE = 64'h0000_0000_4000_0000;
   localparam int unsigned READ_SPAN = 1 << 20;
@@ -33,6 +34,7 @@ module tb_dma;
   bit          errors_on = 1'b0;
   bit          directed_on = 1'b0;
   bit          throughput_on = 1'b0;
+  int unsigned ldpc_count = 0;
 
   int unsigned failures = 0;
 
@@ -125,6 +127,18 @@ module tb_dma;
   logic                                    rx_ready = 1'b0;
   kfec_job_t                               rx_job;
   logic                                    fetch_busy;
+
+  // LDPC TABLE BUFFERS
+  logic                                    ldpc_alloc_valid;
+  logic                                    ldpc_alloc_ready = 1'b0;
+  logic               [       TAG_W-1:0] ldpc_alloc_tag;
+  logic               [LDPC_TABLE_W-1:0] ldpc_alloc_index = '0;
+  logic                                    ldpc_entry_wr_en;
+  logic               [LDPC_TABLE_W-1:0] ldpc_entry_wr_table;
+  logic               [ LDPC_CIRC_W-1:0] ldpc_entry_wr_index;
+  kfec_ldpc_entry_t                        ldpc_entry_wr;
+  logic                                    ldpc_free;
+  logic               [LDPC_TABLE_W-1:0] ldpc_free_index;
 
   // The descriptor fetch is read client 0.
   assign rd_req_valid = {tb_rd_req_valid, fetch_req_valid};
@@ -231,7 +245,17 @@ module tb_dma;
       .fetch_rx_job_valid_o      (rx_valid),
       .rx_fetch_job_ready_i      (rx_ready),
       .fetch_rx_job_o            (rx_job),
-      .fetch_busy_o              (fetch_busy)
+      .fetch_busy_o              (fetch_busy),
+      .fetch_ldpc_alloc_valid_o   (ldpc_alloc_valid),
+      .ldpc_fetch_alloc_ready_i   (ldpc_alloc_ready),
+      .fetch_ldpc_alloc_tag_o     (ldpc_alloc_tag),
+      .ldpc_fetch_alloc_index_i   (ldpc_alloc_index),
+      .fetch_ldpc_entry_wr_en_o   (ldpc_entry_wr_en),
+      .fetch_ldpc_entry_wr_table_o(ldpc_entry_wr_table),
+      .fetch_ldpc_entry_wr_index_o(ldpc_entry_wr_index),
+      .fetch_ldpc_entry_wr_o      (ldpc_entry_wr),
+      .fetch_ldpc_free_o          (ldpc_free),
+      .fetch_ldpc_free_index_o    (ldpc_free_index)
   );
 
   // TESTBENCH STATE
@@ -251,6 +275,7 @@ module tb_dma;
   bit [NUM_TAGS-1:0] disp_tag_used = '0;
   longint unsigned write_next = WRITE_BASE;
   int unsigned desc_slot = 0;
+  int unsigned table_slot = 0;
   int unsigned client_tag_base = 0;  // dispatches own the tags below it
   longint unsigned write_ranges_lo[$];
   longint unsigned write_ranges_hi[$];
@@ -263,8 +288,29 @@ module tb_dma;
   int unsigned desc_status_count[8] = '{default: 0};
   bit stall_client[NUM_RD_CLIENTS] = '{default: 1'b0};
   bit draining[NUM_TAGS] = '{default: 1'b0};
-  int unsigned desc_beat = 0;  // beat of the descriptor being read
-  logmap_tables_t logmap_copies[$];  // at each descriptor's first beat, in read order
+  // Reads of the fetch in request order. A descriptor read takes the table registers at its
+  // first beat, and a descriptor read again drops the copy of the read before it.
+  typedef struct {
+    longint unsigned addr;
+    int unsigned beats;
+    bit desc;
+  } fetch_read_t;
+  fetch_read_t fetch_reads[$];
+  int unsigned fetch_beat = 0;  // beat of the oldest read
+  logmap_tables_t logmap_copies[$];  // of each descriptor read, in read order
+  longint unsigned logmap_copy_addrs[$];
+  int unsigned rereads = 0;
+
+  // LDPC table buffers as the decoder holds them: claimed by the fetch, written, then freed
+  // by the fetch or handed over with the job and released some cycles later.
+  bit ldpc_busy[LDPC_NUM_TABLES] = '{default: 1'b0};
+  longint unsigned ldpc_release[LDPC_NUM_TABLES] = '{default: 0};
+  kfec_ldpc_entry_t ldpc_written[LDPC_NUM_TABLES][$];
+  int ldpc_claimed = -1;
+  bit [1:0] ldpc_claim_tag;
+  int unsigned ldpc_frees = 0;
+  int unsigned ldpc_jobs = 0;
+  bit [31:0] ldpc_rng = 32'h1f12_3bb5;
 
   // STIMULUS
   function automatic int unsigned random_len();
@@ -460,7 +506,8 @@ module tb_dma;
 
   function automatic void check_result(tb_dma_disp entry, kfec_fetch_result_t got);
     kfec_status_e expected;
-    bit ref_ok = tb_dma_desc::check(entry.desc);
+    bit ref_ok = (entry.desc.opcode == 8'd4) ? tb_dma_desc::check_ldpc(entry.desc, table_image(entry.desc))
+        : tb_dma_desc::check(entry.desc);
     if (entry.directed && ref_ok != entry.expect_ok) begin
       fail($sformatf("reference check disagrees with directed case '%s'", entry.name));
     end
@@ -499,10 +546,54 @@ module tb_dma;
         entry.desc, entry.tag, entry.queue_id, entry.logmap_tables
     );
     bit expect_tx = entry.desc.opcode[0];
+    if (entry.desc.opcode == 8'd4) begin
+      byte unsigned t[$] = table_image(entry.desc);
+      tb_dma_desc::expand_ldpc(expected, t, (ldpc_claimed < 0) ? 1'b0 : 1'(ldpc_claimed));
+      check_ldpc_job(entry, t);
+    end
     if (tx != expect_tx) fail($sformatf("job '%s' sent to the wrong path", entry.name));
     if (got !== expected) begin
       fail($sformatf("job '%s' expanded as %h, expected %h", entry.name, got, expected));
     end
+  endfunction
+
+  // The code table as memory holds it, header and the entries its count gives
+  function automatic tb_dma_pkg::byte_queue_t table_image(kfec_desc_t desc);
+    tb_dma_pkg::byte_queue_t t;
+    longint unsigned addr = tb_dma_desc::table_addr(desc);
+    for (int i = 0; i < 16; i++) t.push_back(mem.peek(addr + i));
+    if (t[3] >= 1 && t[3] <= 96) for (int i = 0; i < 2 * t[3]; i++) t.push_back(mem.peek(addr + 16 + i));
+    return t;
+  endfunction
+
+  // An LDPC job leaves with the buffer claimed for it, holding exactly its entries.
+  function automatic void check_ldpc_job(tb_dma_disp entry, byte unsigned t[$]);
+    ldpc_jobs++;
+    if (ldpc_claimed < 0) begin
+      fail($sformatf("LDPC job '%s' without a claimed table buffer", entry.name));
+      return;
+    end
+    if (ldpc_claim_tag != entry.tag) fail($sformatf("table buffer claimed for tag %0d, job tag %0d",
+                                                    ldpc_claim_tag, entry.tag));
+    if (ldpc_written[ldpc_claimed].size() != t[3]) begin
+      fail($sformatf("LDPC job '%s': %0d entries written, the table has %0d", entry.name,
+                     ldpc_written[ldpc_claimed].size(), t[3]));
+    end else begin
+      foreach (ldpc_written[ldpc_claimed][j]) begin
+        bit [15:0] raw = {t[17+2*j], t[16+2*j]};
+        kfec_ldpc_entry_t expected = '{last: raw[15], column: raw[12:8], shift: raw[6:0]};
+        if (ldpc_written[ldpc_claimed][j] != expected) begin
+          fail($sformatf("LDPC job '%s': entry %0d written as %h, expected %h", entry.name, j,
+                         ldpc_written[ldpc_claimed][j], expected));
+          break;
+        end
+      end
+    end
+    ldpc_rng ^= ldpc_rng << 13;
+    ldpc_rng ^= ldpc_rng >> 17;
+    ldpc_rng ^= ldpc_rng << 5;
+    ldpc_release[ldpc_claimed] = cycle + 1 + ldpc_rng[8:0];
+    ldpc_claimed = -1;
   endfunction
 
   // BUSY OUTPUTS
@@ -556,8 +647,14 @@ module tb_dma;
     foreach (job_owed[i]) disp_tag_used[job_owed[i].tag] = 1'b0;
     disp_open.delete();
     job_owed.delete();
-    desc_beat = 0;
+    fetch_reads.delete();
+    fetch_beat = 0;
     logmap_copies.delete();
+    logmap_copy_addrs.delete();
+    ldpc_busy = '{default: 1'b0};
+    ldpc_release = '{default: 0};
+    ldpc_claimed = -1;
+    ldpc_alloc_ready <= 1'b0;
     draining = '{default: 1'b0};
     arready <= 1'b0;
     awready <= 1'b0;
@@ -714,7 +811,17 @@ module tb_dma;
           fail("fetch result without a dispatch and its descriptor read");
         end else begin
           tb_dma_disp entry = disp_open.pop_front();
-          entry.logmap_tables = logmap_copies.pop_front();
+          int found = -1;
+          foreach (logmap_copy_addrs[i]) begin
+            if (found < 0 && logmap_copy_addrs[i] == entry.desc_addr) found = i;
+          end
+          if (found < 0) begin
+            fail($sformatf("fetch result '%s' without a read of its descriptor", entry.name));
+          end else begin
+            entry.logmap_tables = logmap_copies[found];
+            logmap_copies.delete(found);
+            logmap_copy_addrs.delete(found);
+          end
           check_result(entry, result);
           if (result.status == STATUS_OK) job_owed.push_back(entry);
           else disp_tag_used[entry.tag] = 1'b0;
@@ -737,8 +844,87 @@ module tb_dma;
       // A job takes the table registers as they are in the cycle in which its descriptor's
       // first beat is taken.
       if (rd_beat_valid[RD_CLIENT_DESC] && fetch_beat_ready) begin
-        if (desc_beat == 0) logmap_copies.push_back(logmap_tables);
-        desc_beat = (desc_beat + 1) % (DESC_BYTES / AXI_STRB_W);
+        if (fetch_reads.size() == 0) begin
+          fail("descriptor client beat without a read");
+        end else begin
+          if (fetch_reads[0].desc && fetch_beat == 0) begin
+            logmap_copies.push_back(logmap_tables);
+            logmap_copy_addrs.push_back(fetch_reads[0].addr);
+          end
+          fetch_beat++;
+          if (fetch_beat == fetch_reads[0].beats) begin
+            if (!rd_beat[RD_CLIENT_DESC].last) fail("descriptor client read ends without last");
+            void'(fetch_reads.pop_front());
+            fetch_beat = 0;
+          end
+        end
+      end
+      if (fetch_req_valid && rd_req_ready[RD_CLIENT_DESC]) begin
+        bit desc_read = fetch_req.addr < TABLE_BASE;
+        if (desc_read) begin
+          foreach (logmap_copy_addrs[i]) begin
+            if (logmap_copy_addrs[i] == fetch_req.addr) begin
+              logmap_copy_addrs.delete(i);
+              logmap_copies.delete(i);
+              rereads++;
+              break;
+            end
+          end
+        end else begin
+          tb_dma_req owner = new();
+          owner.addr = fetch_req.addr;
+          owner.len  = fetch_req.len;
+          owner.tag  = fetch_req.tag;
+          remember(RD_CLIENT_DESC, owner);
+        end
+        fetch_reads.push_back('{addr: fetch_req.addr, beats: (fetch_req.len + 7) / 8,
+                                desc: desc_read});
+      end
+
+      // LDPC TABLE BUFFERS
+      if (ldpc_alloc_valid && ldpc_alloc_ready) begin
+        if (ldpc_claimed >= 0) fail("second table buffer claimed before the first was settled");
+        ldpc_claimed = ldpc_alloc_index;
+        ldpc_claim_tag = ldpc_alloc_tag;
+        ldpc_busy[ldpc_alloc_index] = 1'b1;
+        ldpc_release[ldpc_alloc_index] = 0;
+        ldpc_written[ldpc_alloc_index].delete();
+      end
+      if (ldpc_entry_wr_en) begin
+        if (ldpc_claimed < 0 || ldpc_entry_wr_table != 1'(ldpc_claimed)) begin
+          fail($sformatf("entry written to table buffer %0d, which the fetch holds no claim on",
+                         ldpc_entry_wr_table));
+        end else if (ldpc_entry_wr_index != 7'(ldpc_written[ldpc_claimed].size())) begin
+          fail($sformatf("entry %0d written after %0d entries", ldpc_entry_wr_index,
+                         ldpc_written[ldpc_claimed].size()));
+        end else begin
+          ldpc_written[ldpc_claimed].push_back(ldpc_entry_wr);
+        end
+      end
+      if (ldpc_free) begin
+        if (ldpc_claimed < 0 || ldpc_free_index != 1'(ldpc_claimed)) begin
+          fail($sformatf("table buffer %0d freed without its claim", ldpc_free_index));
+        end else begin
+          ldpc_busy[ldpc_claimed] = 1'b0;
+          ldpc_claimed = -1;
+          ldpc_frees++;
+        end
+      end
+      for (int b = 0; b < LDPC_NUM_TABLES; b++) begin
+        if (ldpc_busy[b] && ldpc_release[b] != 0 && cycle >= ldpc_release[b]) begin
+          ldpc_busy[b] = 1'b0;
+          ldpc_release[b] = 0;
+        end
+      end
+      ldpc_rng ^= ldpc_rng << 13;
+      ldpc_rng ^= ldpc_rng >> 17;
+      ldpc_rng ^= ldpc_rng << 5;
+      ldpc_alloc_ready <= 1'b0;
+      for (int b = 0; b < LDPC_NUM_TABLES; b++) begin
+        if (!ldpc_busy[b] && ldpc_rng[1:0] != 2'd0) begin
+          ldpc_alloc_ready <= 1'b1;
+          ldpc_alloc_index <= 1'(b);
+        end
       end
       logmap_rng ^= logmap_rng << 13;
       logmap_rng ^= logmap_rng >> 17;
@@ -843,6 +1029,7 @@ module tb_dma;
 
   function automatic void add_descriptors(int unsigned count);
     tb_dma_desc::case_t cases[$];
+    int unsigned ldpc_left = ldpc_count;
     if (directed_on) begin
       tb_dma_desc::directed(cases);
       foreach (cases[i]) new_dispatch(cases[i].desc, cases[i].name, 1'b1, cases[i].ok);
@@ -853,6 +1040,15 @@ module tb_dma;
       ) == 0) ? tb_dma_desc::random_conv() : tb_dma_desc::random_turbo();
       if ($urandom_range(2) == 0) desc = tb_dma_desc::mutate(desc);
       new_dispatch(desc, $sformatf("random %0d", i), 1'b0, 1'b0);
+      // LDPC descriptors among the others, so that one is often read right behind another
+      while (ldpc_left > 0 && $urandom_range(count - i) <= ldpc_left) begin
+        add_ldpc($sformatf("LDPC %0d", ldpc_count - ldpc_left));
+        ldpc_left--;
+      end
+    end
+    while (ldpc_left > 0) begin
+      add_ldpc($sformatf("LDPC %0d", ldpc_count - ldpc_left));
+      ldpc_left--;
     end
     // place every descriptor in memory, a few of them inside an error range
     foreach (disp_todo[i]) begin
@@ -865,6 +1061,27 @@ module tb_dma;
                             $urandom_range(1) ? 2'b10 : 2'b11);
       end
       for (int b = 0; b < DESC_BYTES; b++) mem.data[entry.desc_addr+b] = entry.desc[8*b+:8];
+    end
+  endfunction
+
+  // A valid LDPC descriptor and its table, one time in two with a change that may break it.
+  // A table that passes may sit in an error range, on its header or its entries.
+  function automatic void add_ldpc(string name);
+    byte unsigned t[$];
+    int unsigned k;
+    longint unsigned addr = TABLE_BASE + 256 * (table_slot++);
+    kfec_desc_t desc;
+    tb_dma_desc::random_code(t, k);
+    desc = tb_dma_desc::random_ldpc(k, addr);
+    if ($urandom_range(1) == 0) tb_dma_desc::mutate_ldpc(desc, t);
+    foreach (t[b]) mem.data[addr+b] = t[b];
+    new_dispatch(desc, name, 1'b0, 1'b0);
+    if (errors_on && $urandom_range(7) == 0 && tb_dma_desc::check_ldpc(desc, t)) begin
+      // the memory fails a beat whose first byte is in the range
+      longint unsigned lo = addr + (($urandom_range(1) == 0) ? 8 * $urandom_range(1)
+          : 16 + 8 * $urandom_range((2 * t[3] - 1) / 8));
+      disp_todo[$].bus_error = 1'b1;
+      mem.add_error_range(lo, lo + 8, $urandom_range(1) ? 2'b10 : 2'b11);
     end
   endfunction
 
@@ -1017,6 +1234,7 @@ module tb_dma;
     end
     if (stray != 0) fail($sformatf("%0d bytes written outside every request", stray));
     if (mem.protocol_errors != 0) fail("memory model saw protocol errors");
+    if (ldpc_claimed >= 0) fail("a table buffer is still claimed at the end");
     $display(
         "SUMMARY reads %0d, writes %0d, read bursts %0d, write bursts %0d, errors reported %0d",
         rd_done.size(), wr_done_list.size(), mem.read_bursts, mem.write_bursts, errors_reported);
@@ -1025,6 +1243,8 @@ module tb_dma;
     $display("SUMMARY fetch status OK %0d, DESC_ERROR %0d, BUS_ERROR %0d, ABORTED %0d",
              desc_status_count[STATUS_OK], desc_status_count[STATUS_DESC_ERROR],
              desc_status_count[STATUS_BUS_ERROR], desc_status_count[STATUS_ABORTED]);
+    $display("SUMMARY LDPC jobs %0d, table buffers freed by the fetch %0d, descriptors read again %0d",
+             ldpc_jobs, ldpc_frees, rereads);
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d failures", failures);
     $finish;
@@ -1040,11 +1260,12 @@ module tb_dma;
     void'($value$plusargs("small_pct=%d", small_pct));
     void'($value$plusargs("kill=%d", kill_per_mille));
     void'($value$plusargs("resets=%d", reset_count));
+    void'($value$plusargs("ldpc=%d", ldpc_count));
     errors_on = $test$plusargs("errors");
     directed_on = $test$plusargs("directed");
     throughput_on = $test$plusargs("throughput");
     // A job owns its tag in every client, so a failed fetch never shares one with data traffic.
-    if ((desc_count != 0 || directed_on) && (rd_requests != 0 || wr_requests != 0)) begin
+    if ((desc_count != 0 || ldpc_count != 0 || directed_on) && (rd_requests != 0 || wr_requests != 0)) begin
       client_tag_base = NUM_TAGS / 2;
     end
     if ($test$plusargs("interleave_off")) mem.interleave = 1'b0;

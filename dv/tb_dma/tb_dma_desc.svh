@@ -53,12 +53,197 @@ class tb_dma_desc;
     return 1;
   endfunction
 
+  // LDPC DECODE
+  // A code table is a 16-byte header (Z, nb, mb, circulant count at bytes 0 to 3, k0 of
+  // redundancy version i at bytes 8 + 2i) and one 16-bit entry per circulant: shift in bits
+  // 6:0, block column in bits 12:8, last of its block row in bit 15.
+  static function longint unsigned table_addr(kfec_pkg::kfec_desc_t d);
+    return {d.f2_minus, d.f1_minus, d.f2_plus, d.f1_plus};
+  endfunction
+
+  static function int unsigned table_field(byte unsigned t[$], int unsigned first,
+                                           int unsigned num_bytes);
+    int unsigned value = 0;
+    for (int unsigned i = 0; i < num_bytes; i++) value |= int'(t[first+i]) << (8 * i);
+    return value;
+  endfunction
+
+  static function bit check_ldpc(kfec_pkg::kfec_desc_t d, byte unsigned t[$]);
+    longint a = longint'(d.tb_size);
+    int unsigned l_tb = d.tb_crc_len;
+    int unsigned c = d.c;
+    int unsigned f = d.filler;
+    int unsigned et = d.flags[2:1];
+    int unsigned z;
+    int unsigned nb;
+    int unsigned mb;
+    int unsigned count;
+    int unsigned k;
+    int unsigned l_cb;
+    int unsigned weight = 0;
+    int unsigned rows = 0;
+    bit in_row[32];
+    bit in_table[32];
+    bit closed = 0;
+    if (d.opcode != 8'd4) return 0;
+    if (a < 1 || l_tb > 24 || d.cols < 1 || d.cols > 32) return 0;
+    if (d.e_switch > 0 && (d.e0 < 1 || d.e0 > 24576)) return 0;
+    if (d.e_switch < c && (d.e1 < 1 || d.e1 > 24576)) return 0;
+    if (table_addr(d) % 8 != 0) return 0;
+    if (c < 1 || c > 16 || d.c_minus != 0 || f > 63 || d.rv > 3) return 0;
+    if (d.max_iter < 1 || d.max_iter > 8 || et > 2) return 0;
+    if (et == 1 && !(c > 1 || l_tb == 24)) return 0;
+    if (t.size() < 16) return 0;
+    z = t[0];
+    nb = t[1];
+    mb = t[2];
+    count = t[3];
+    if (z < 8 || z > 96 || nb > 24 || mb < 4 || mb > 12 || nb <= mb || nb - mb > 20) return 0;
+    if (count < 1 || count > 96 || t.size() < 16 + 2 * count) return 0;
+    for (int unsigned v = 0; v < 4; v++) if (table_field(t, 8 + 2 * v, 2) >= nb * z) return 0;
+    k = (nb - mb) * z;
+    l_cb = (c > 1) ? 24 : 0;
+    if (a + l_tb + c * l_cb + f != longint'(c) * k) return 0;
+    if (k <= f + l_cb) return 0;
+    if (c > 1 && a + l_tb <= k) return 0;
+    for (int unsigned j = 0; j < count; j++) begin
+      int unsigned entry = table_field(t, 16 + 2 * j, 2);
+      int unsigned column = (entry >> 8) & 31;
+      if (column >= nb || (entry & 127) >= z || in_row[column]) return 0;
+      in_row[column] = 1;
+      in_table[column] = 1;
+      weight++;
+      closed = entry[15];
+      if (closed) begin
+        if (weight < 2 || weight > 20) return 0;
+        rows++;
+        weight = 0;
+        in_row = '{default: 0};
+      end
+    end
+    if (!closed || rows != mb) return 0;
+    for (int unsigned column = 0; column < nb; column++) if (!in_table[column]) return 0;
+    return 1;
+  endfunction
+
+  // The LDPC fields of a job: K+ = kb Z from the table, the buffer the fetch was granted
+  static function void expand_ldpc(ref kfec_pkg::kfec_job_t job, input byte unsigned t[$],
+                                   input bit table_index);
+    int unsigned z = t[0];
+    int unsigned nb = t[1];
+    int unsigned mb = t[2];
+    job.c_minus = '0;
+    job.k_plus = 13'((nb - mb) * z);
+    job.k_minus = '0;
+    job.f1_plus = '0;
+    job.f2_plus = '0;
+    job.f1_minus = '0;
+    job.f2_minus = '0;
+    job.ldpc.table_index = table_index;
+    job.ldpc.code.z = 7'(z);
+    job.ldpc.code.nb = 5'(nb);
+    job.ldpc.code.mb = 4'(mb);
+    job.ldpc.code.circulants = 7'(t[3]);
+    job.ldpc.k0 = 12'(table_field(t, 8 + 2 * int'(job.rv), 2));
+  endfunction
+
+  // A valid code of random shape: every block column in some block row, 2 to 20 distinct
+  // columns a row, at most 96 circulants, reserved bits random.
+  static function void random_code(output byte unsigned t[$], output int unsigned k);
+    int unsigned mb = $urandom_range(12, 4);
+    int unsigned nb = $urandom_range((mb + 20 > 24) ? 24 : mb + 20, mb + 1);
+    int unsigned z = $urandom_range(96, 8);
+    int unsigned count = 0;
+    int unsigned row_columns[$];
+    t.delete();
+    t.push_back(8'(z));
+    t.push_back(8'(nb));
+    t.push_back(8'(mb));
+    t.push_back(8'd0);
+    repeat (4) t.push_back(8'($urandom()));
+    repeat (4) begin
+      int unsigned k0 = $urandom_range(nb * z - 1);
+      t.push_back(8'(k0));
+      t.push_back(8'(k0 >> 8));
+    end
+    for (int unsigned r = 0; r < mb; r++) begin
+      int unsigned room = 96 - count - 2 * (mb - r - 1);
+      int unsigned weight = $urandom_range((room > 8) ? ((nb < 8) ? nb : 8) : room, 2);
+      row_columns.delete();
+      // the row's own columns first, so that every column appears
+      for (int unsigned column = r; column < nb; column += mb) row_columns.push_back(column);
+      while (row_columns.size() < weight) begin
+        int unsigned column = $urandom_range(nb - 1);
+        bit seen = 0;
+        foreach (row_columns[i]) if (row_columns[i] == column) seen = 1;
+        if (!seen) row_columns.push_back(column);
+      end
+      row_columns.shuffle();
+      foreach (row_columns[i]) begin
+        bit [15:0] entry = 16'($urandom()) & 16'h60_80;
+        entry[6:0] = 7'($urandom_range(z - 1));
+        entry[12:8] = 5'(row_columns[i]);
+        entry[15] = i == row_columns.size() - 1;
+        t.push_back(entry[7:0]);
+        t.push_back(entry[15:8]);
+        count++;
+      end
+    end
+    t[3] = 8'(count);
+    k = (nb - mb) * z;
+  endfunction
+
+  // A valid LDPC descriptor for a code of K = kb Z, at a table address
+  static function kfec_pkg::kfec_desc_t random_ldpc(int unsigned k, longint unsigned addr);
+    kfec_pkg::kfec_desc_t d = random_turbo();
+    int unsigned c = (k > 120 && $urandom_range(2) == 0) ? $urandom_range(4, 2) : 1;
+    int unsigned l_cb = (c > 1) ? 24 : 0;
+    int unsigned l_tb = (k > 30 + l_cb) ? 8 * $urandom_range(3) : 0;
+    int unsigned f = $urandom_range(((k - l_cb - l_tb - 1) > 63) ? 63 : k - l_cb - l_tb - 1);
+    d.opcode = 8'd4;
+    d.c = 8'(c);
+    d.c_minus = 8'd0;
+    d.filler = 8'(f);
+    d.tb_crc_len = 8'(l_tb);
+    d.tb_size = 32'(c * k - c * l_cb - f - l_tb);
+    d.e_switch = 8'($urandom_range(c));
+    d.max_iter = 8'($urandom_range(8, 1));
+    d.flags = 8'($urandom()) & 8'hf9;
+    case ($urandom_range(2))
+      0: d.flags[2:1] = 2'd0;
+      1: d.flags[2:1] = (c > 1 || l_tb == 24) ? 2'd1 : 2'd0;
+      default: d.flags[2:1] = 2'd2;
+    endcase
+    {d.f2_minus, d.f1_minus, d.f2_plus, d.f1_plus} = addr;
+    return d;
+  endfunction
+
+  // One change to a valid LDPC descriptor or table that is often, not always, fatal.
+  static function void mutate_ldpc(ref kfec_pkg::kfec_desc_t d, ref byte unsigned t[$]);
+    int unsigned count = t[3];
+    int unsigned j = $urandom_range(count - 1);
+    case ($urandom_range(11))
+      0: t[0] = 8'($urandom_range(100, 5));
+      1: t[1] = 8'($urandom_range(26, 4));
+      2: t[2] = 8'($urandom_range(14, 2));
+      3: t[3] = ($urandom_range(1)) ? 8'd0 : 8'($urandom_range(100, 90));
+      4: t[8+2*$urandom_range(3)+1] = 8'($urandom_range(10));
+      5: t[16+2*j] = 8'($urandom());
+      6: t[17+2*j] = 8'($urandom());
+      7: t[17+2*j] = t[17+2*j] ^ 8'h80;
+      8: d.c_minus = 8'($urandom_range(1));
+      9: d.tb_size = d.tb_size + 32'($urandom_range(2)) - 32'd1;
+      10: d.f1_plus = d.f1_plus + 16'($urandom_range(7));
+      default: d.c = 8'($urandom_range(17));
+    endcase
+  endfunction
+
   static function kfec_pkg::kfec_job_t expand(kfec_pkg::kfec_desc_t d, bit [1:0] tag,
                                               bit [1:0] queue_id, logmap_tables_t logmap_tables);
     kfec_pkg::kfec_job_t job;
     job.tag = tag;
     job.queue_id = queue_id;
-    job.opcode = kfec_pkg::kfec_opcode_e'(d.opcode[1:0]);
+    job.opcode = kfec_pkg::kfec_opcode_e'(d.opcode[2:0]);
     job.combine = d.flags[0];
     job.et_mode = kfec_pkg::kfec_et_mode_e'(d.flags[2:1]);
     job.max_iter = d.max_iter[3:0];
@@ -82,6 +267,7 @@ class tb_dma_desc;
     job.input_addr = d.input_addr;
     job.output_addr = d.output_addr;
     job.harq_addr = d.harq_addr;
+    job.ldpc = '0;
     // flags[3] and flags[5:4] count for a turbo decode job only
     job.logmap = '0;
     if (d.opcode == 8'd0) begin
@@ -193,7 +379,11 @@ class tb_dma_desc;
     case ($urandom_range(
         19
     ))
-      0: d.opcode = 8'($urandom_range(5));
+      // opcode 4 needs a code table, which the LDPC cases place
+      0: begin
+        d.opcode = 8'($urandom_range(5));
+        if (d.opcode == 8'd4) d.opcode = 8'd5;
+      end
       1: d.tb_size = ($urandom_range(1)) ? 32'd0 : d.tb_size + 32'($urandom_range(2)) - 32'd1;
       2: d.tb_crc_len = 8'($urandom_range(26));
       3: d.cols = 8'($urandom_range(34));

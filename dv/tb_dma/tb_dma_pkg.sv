@@ -2,6 +2,7 @@
 package tb_dma_pkg;
 
   typedef kfec_pkg::kfec_logmap_table_t [kfec_pkg::NUM_LOGMAP_TABLES-1:0] logmap_tables_t;
+  typedef byte unsigned byte_queue_t[$];
 
   // One client request and what was seen of it.
   class tb_dma_req;
@@ -31,6 +32,7 @@ package tb_dma_pkg;
     bit                         bus_error;  // the descriptor sits in an error range
     bit                         kill_seen;
     logmap_tables_t             logmap_tables;  // at the descriptor's first beat
+    byte unsigned               code_table[$];  // LDPC code table as placed in memory
   endclass
 
   `include "tb_dma_mem.svh"
