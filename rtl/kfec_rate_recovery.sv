@@ -198,6 +198,7 @@ module kfec_rate_recovery
       job_fifo_q[job_wr_ptr_q[JOB_PTR_W-2:0]] <= '{
           tag: fetch_rx_job_i.tag,
           conv: (fetch_rx_job_i.opcode == OP_CC_DEC),
+          ldpc: (fetch_rx_job_i.opcode == OP_LDPC_DEC),
           tb_size: fetch_rx_job_i.tb_size,
           tb_crc_poly: fetch_rx_job_i.tb_crc_poly,
           tb_crc_len: fetch_rx_job_i.tb_crc_len,
@@ -459,9 +460,19 @@ module kfec_rate_recovery
         blk_f1_q <= blk_job_q.f1_plus;
         blk_f2_q <= blk_job_q.f2_plus;
       end
-      blk_q.tag       <= blk_job_q.tag;
-      blk_q.half      <= blk_half_q;
-      blk_q.conv      <= (blk_job_q.opcode == OP_CC_DEC);
+      blk_q.tag  <= blk_job_q.tag;
+      blk_q.half <= blk_half_q;
+      blk_q.conv <= (blk_job_q.opcode == OP_CC_DEC);
+      blk_q.ldpc <= (blk_job_q.opcode == OP_LDPC_DEC);
+      blk_q.code <= '0;
+      if (blk_job_q.opcode == OP_LDPC_DEC) begin
+        blk_f1_q      <= '0;
+        blk_f2_q      <= '0;
+        blk_q.code.z  <= blk_job_q.ldpc.code.z;
+        blk_q.code.nb <= blk_job_q.ldpc.code.nb;
+        blk_q.code.n  <= LDPC_N_W'(blk_job_q.ldpc.code.nb) * LDPC_N_W'(blk_job_q.ldpc.code.z);
+        blk_q.code.k0 <= blk_job_q.ldpc.k0;
+      end
       blk_q.filler    <= (blk_index_q == '0) ? blk_job_q.filler : '0;
       blk_q.e         <= (blk_index_q < blk_job_q.e_switch) ? blk_job_q.e0 : blk_job_q.e1;
       blk_q.rv        <= blk_job_q.rv;
@@ -471,8 +482,10 @@ module kfec_rate_recovery
     end
   end
 
-  // Each block's HARQ region is padded to whole beats.
-  assign blk_harq_len = (HARQ_LEN_W'(blk_q.k) + HARQ_LEN_W'({blk_q.k, 1'b0})
+  // Each block's HARQ region is padded to whole beats. An LDPC region holds the codeword.
+  assign blk_harq_len = blk_q.ldpc
+      ? (HARQ_LEN_W'(blk_q.code.n) + HARQ_LEN_W'(BEAT_BYTES - 1)) & ~HARQ_LEN_W'(BEAT_BYTES - 1)
+      : (HARQ_LEN_W'(blk_q.k) + HARQ_LEN_W'({blk_q.k, 1'b0})
       + HARQ_LEN_W'(TAIL_LLRS + BEAT_BYTES - 1)) & ~HARQ_LEN_W'(BEAT_BYTES - 1);
 
   // EMPTY BLOCK
@@ -524,6 +537,7 @@ module kfec_rate_recovery
   ) u_walk (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
+      .walk_prepare_i       (init_start),
       .walk_start_i         (walk_start),
       .block_i              (blk_q),
       .drop_i               (blk_drop),
@@ -589,10 +603,22 @@ module kfec_rate_recovery
       cb_q.tag      <= blk_q.tag;
       cb_q.half     <= blk_q.half;
       cb_q.conv     <= blk_q.conv;
+      cb_q.ldpc     <= blk_q.ldpc;
       cb_q.cb_index <= blk_index_q;
       cb_q.first    <= (blk_index_q == '0);
       cb_q.last     <= blk_last;
-      if (blk_empty_q || blk_drop) begin
+      if (blk_q.ldpc) begin
+        cb_q.ldpc_code  <= blk_job_q.ldpc.code;
+        cb_q.ldpc_table <= blk_job_q.ldpc.table_index;
+      end
+      // A dropped LDPC block keeps its code and goes to the LDPC decoder, which the output
+      // unit expects it from.
+      if ((blk_empty_q || blk_drop) && blk_q.ldpc) begin
+        cb_q.k        <= blk_q.k;
+        cb_q.et_mode  <= ET_OFF;
+        cb_q.max_iter <= ITER_W'(1);
+        cb_q.crc_sel  <= CRC_SEL_NONE;
+      end else if (blk_empty_q || blk_drop) begin
         cb_q.k        <= K_W'(EMPTY_K);
         cb_q.f1       <= K_W'(EMPTY_F1);
         cb_q.f2       <= K_W'(EMPTY_F2);
@@ -610,7 +636,7 @@ module kfec_rate_recovery
         cb_q.f2       <= blk_f2_q;
         cb_q.filler   <= blk_q.filler;
         cb_q.et_mode  <= blk_job_q.et_mode;
-        cb_q.logmap   <= blk_job_q.logmap;
+        cb_q.logmap   <= blk_q.ldpc ? '0 : blk_job_q.logmap;
         cb_q.max_iter <= blk_job_q.max_iter;
         if (blk_job_q.c > C_W'(1)) begin
           cb_q.crc_sel  <= CRC_SEL_CB;

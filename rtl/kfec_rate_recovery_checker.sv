@@ -44,7 +44,9 @@ module kfec_rate_recovery_checker
   logic walk_llr_any;
   logic harq_llr_any;
 
-  assign blk_offsets = (((blk_q.k + K_W'(1)) >> 1) + K_W'(1)) >> 1;
+  assign blk_offsets = blk_q.ldpc ? K_W'(blk_q.code.nb) * K_W'(ldpc_width(
+      blk_q.code.z
+  )) : (((blk_q.k + K_W'(1)) >> 1) + K_W'(1)) >> 1;
   assign empty_offsets = K_W'(EMPTY_K / 4);
   assign wr_offsets = blk_empty_q ? empty_offsets : blk_offsets;
   assign ldr_llr_wr_any = (|ldr_llr_req_o.sys_wr_en) || (|ldr_llr_req_o.par_wr_en)
@@ -91,7 +93,8 @@ module kfec_rate_recovery_checker
   else $error("walk and HARQ unit use the LLR buffer at once");
 
   // BUFFER ADDRESSES
-  // Each bank holds ceil(M/2) offsets of the block; a dropped block is cleared as K = 40.
+  // Each bank holds ceil(M/2) offsets of a turbo or convolutional block and nb W offsets of
+  // an LDPC block; a dropped block is cleared as K = 40.
   for (genvar j = 0; j < LLR_BANKS; j++) begin : g_bank
     a_write_offset :
     assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
@@ -167,12 +170,25 @@ module kfec_rate_recovery_checker
 
   a_cb_fields :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
-    ldr_dec_cb_valid_o && !ldr_dec_cb_o.conv |-> (ldr_dec_cb_o.k[2:0] == '0)
+    ldr_dec_cb_valid_o && !ldr_dec_cb_o.conv && !ldr_dec_cb_o.ldpc |-> (ldr_dec_cb_o.k[2:0] == '0)
       && (ldr_dec_cb_o.k >= K_W'(K_MIN)) && (ldr_dec_cb_o.max_iter != '0)
       && (K_W'(ldr_dec_cb_o.filler) + ((ldr_dec_cb_o.crc_sel == CRC_SEL_CB) ? K_W'(24) : '0)
           < ldr_dec_cb_o.k)
       && (ldr_dec_cb_o.first == (ldr_dec_cb_o.cb_index == '0)))
   else $error("code-block record out of range");
+
+  // An LDPC record carries its code and table and no turbo fields; K = kb Z.
+  a_ldpc_cb_fields :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
+    ldr_dec_cb_valid_o && ldr_dec_cb_o.ldpc |-> !ldr_dec_cb_o.conv
+      && (ldr_dec_cb_o.k == K_W'(ldr_dec_cb_o.ldpc_code.nb - LDPC_NB_W'(ldr_dec_cb_o.ldpc_code.mb))
+          * K_W'(ldr_dec_cb_o.ldpc_code.z))
+      && (ldr_dec_cb_o.f1 == '0) && (ldr_dec_cb_o.f2 == '0) && !ldr_dec_cb_o.logmap.enable
+      && (ldr_dec_cb_o.max_iter != '0)
+      && (K_W'(ldr_dec_cb_o.filler) + ((ldr_dec_cb_o.crc_sel == CRC_SEL_CB) ? K_W'(24) : '0)
+          < ldr_dec_cb_o.k)
+      && (ldr_dec_cb_o.first == (ldr_dec_cb_o.cb_index == '0)))
+  else $error("LDPC code-block record out of range");
 
   a_cc_cb_fields :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)

@@ -49,6 +49,7 @@ module kfec_rr_harq
   localparam int unsigned BEAT_BYTES = AXI_DATA_W / 8;
   localparam int unsigned PAIR_BYTES = 3 * PAIR;  // Ls, Lp1, Lp2 of two positions
   localparam int unsigned TAIL_W = $clog2(TAIL_LLRS + 1);
+  localparam int unsigned BANK_W = $clog2(LLR_BANKS);
 
   typedef enum logic [3:0] {
     HARQ_IDLE,
@@ -62,10 +63,14 @@ module kfec_rr_harq
     HARQ_WB_DONE
   } harq_state_e;
 
+  typedef logic [LDPC_BANK_W-1:0] bank_t;  // LDPC bank, parity banks from 4
+  typedef logic [LLR_OFFSET_W-1:0] offset_t;
+
   typedef enum logic [1:0] {
     READ_NONE,
     READ_PAIR,
-    READ_TAIL
+    READ_TAIL,
+    READ_LDPC
   } read_kind_e;
 
   // CONTROL
@@ -98,6 +103,32 @@ module kfec_rr_harq
   logic                                              clear_rows;
   logic                                              clear_end;
   logic              [     LLR_BANKS-1:0]            clear_filler;
+  logic              [  LLR_OFFSET_W-1:0]            turbo_clear_last;
+
+  // LDPC CODEWORD
+  // The clear tracks the codeword position of bank 0 at each offset for the filler. The
+  // gather and the write-back scan the codeword in order, two positions per cycle unless
+  // they share a bank.
+  logic              [      LDPC_W_W-1:0]            width;  // W = ceil(Z/8)
+  logic              [  LLR_OFFSET_W-1:0]            ldpc_clear_last;  // nb W - 1
+  logic              [      LDPC_N_W-1:0]            clear_column_q;  // column Z
+  logic              [      LDPC_Z_W-1:0]            clear_row_q;  // row of bank 0
+  logic              [LDPC_LLR_BANKS-1:0]            ldpc_clear_filler;
+  kfec_ldpc_pos_t                                    scan_pos_q;
+  kfec_ldpc_pos_t                                    scan_one;
+  kfec_ldpc_pos_t                                    scan_two;
+  logic              [      LDPC_N_W-1:0]            scan_index_q;  // codeword position of lane 0
+  logic                                              scan_done_q;
+  logic                                              scan_pair;  // two positions this step
+  logic              [GATHER_COUNT_W-1:0]            scan_count;
+  logic                                              scan_step;
+  logic              [          PAIR-1:0]            scan_filler;
+  bank_t             [          PAIR-1:0]            scan_bank;
+  offset_t           [          PAIR-1:0]            scan_offset;
+  logic                                              rd_two_s1_q;
+  logic                                              rd_two_s2_q;
+  bank_t             [          PAIR-1:0]            rd_bank_s1_q;
+  bank_t             [          PAIR-1:0]            rd_bank_s2_q;
 
   // REGION LENGTH
   logic              [    HARQ_LEN_W-1:0]            region_bytes;  // 3 K + 12
@@ -119,6 +150,7 @@ module kfec_rr_harq
   logic              [          PAIR-1:0][LLR_W-1:0] gather_ls;
   logic              [          PAIR-1:0][LLR_W-1:0] gather_lp1;
   logic              [          PAIR-1:0][LLR_W-1:0] gather_lp2;
+  logic              [          PAIR-1:0][LLR_W-1:0] gather_ldpc;
 
   // WRITE-BACK
   logic                                              rd_issue;
@@ -133,11 +165,13 @@ module kfec_rr_harq
   logic              [          PAIR-1:0][LLR_W-1:0] wb_lp1;
   logic              [          PAIR-1:0][LLR_W-1:0] wb_lp2;
   logic              [          PAIR-1:0][LLR_W-1:0] wb_tail;
+  logic              [          PAIR-1:0][LLR_W-1:0] wb_ldpc;
   logic              [          WB_W-1:0]            wbuf_q;
   logic              [    WB_COUNT_W-1:0]            wcount_q;
   logic              [    WB_COUNT_W-1:0]            winflight_q;
   logic              [    WB_COUNT_W-1:0]            wissue_n;
   logic              [    WB_COUNT_W-1:0]            wpush_n;
+  logic              [    WB_COUNT_W-1:0]            wpush_done;  // bytes arriving, also dropped
   logic              [  8*PAIR_BYTES-1:0]            wpush_bytes;
   logic              [    WB_COUNT_W-1:0]            wpop;
   logic              [    WB_COUNT_W-1:0]            wcount_mid;
@@ -199,7 +233,10 @@ module kfec_rr_harq
 
   // BLOCK SIZES
   assign half_m = (block_i.k + K_W'(1)) >> 1;
-  assign clear_last = LLR_OFFSET_W'(((half_m + K_W'(1)) >> 1) - K_W'(1));
+  assign turbo_clear_last = LLR_OFFSET_W'(((half_m + K_W'(1)) >> 1) - K_W'(1));
+  assign width = ldpc_width(block_i.code.z);
+  assign ldpc_clear_last = LLR_OFFSET_W'(block_i.code.nb) * LLR_OFFSET_W'(width) - LLR_OFFSET_W'(1);
+  assign clear_last = block_i.ldpc ? ldpc_clear_last : turbo_clear_last;
   assign half_pair_last = LLR_OFFSET_W'((half_m >> 1) - K_W'(1));
 
   // POSITION PAIR
@@ -215,12 +252,12 @@ module kfec_rr_harq
     unique case (state_q)
       HARQ_CLEAR: tail_step = !tails_done;
       HARQ_GATHER: begin
-        pair_step = gop && !pair_tail_q;
-        tail_step = gop && pair_tail_q;
+        pair_step = gop && !pair_tail_q && !block_i.ldpc;
+        tail_step = gop && pair_tail_q && !block_i.ldpc;
       end
       HARQ_WB: begin
-        pair_step = rd_issue && !pair_tail_q;
-        tail_step = rd_issue && pair_tail_q;
+        pair_step = rd_issue && !pair_tail_q && !block_i.ldpc;
+        tail_step = rd_issue && pair_tail_q && !block_i.ldpc;
       end
       default: ;
     endcase
@@ -288,9 +325,71 @@ module kfec_rr_harq
     end
   end
 
+  // LDPC FILLER IN THE CLEAR
+  // Offset o of bank j holds row 8 (o mod W) + j of column o / W.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_column_q <= '0;
+      clear_row_q    <= '0;
+    end else if (block_start) begin
+      clear_column_q <= '0;
+      clear_row_q    <= '0;
+    end else if (clear_rows && block_i.ldpc) begin
+      if (clear_row_q + LDPC_Z_W'(LDPC_LLR_BANKS) >= block_i.code.z) begin
+        clear_column_q <= clear_column_q + LDPC_N_W'(block_i.code.z);
+        clear_row_q    <= '0;
+      end else begin
+        clear_row_q <= clear_row_q + LDPC_Z_W'(LDPC_LLR_BANKS);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned j = 0; j < LDPC_LLR_BANKS; j++) begin
+      ldpc_clear_filler[j] = (clear_column_q + LDPC_N_W'(clear_row_q) + LDPC_N_W'(j)
+          < LDPC_N_W'(block_i.filler));
+    end
+  end
+
+  // LDPC SCAN
+  assign scan_one = ldpc_pos_next(scan_pos_q, block_i.code.z, width);
+  assign scan_two = ldpc_pos_next(scan_one, block_i.code.z, width);
+  assign scan_pair = (scan_index_q != block_i.code.n - LDPC_N_W'(1))
+      && (scan_pos_q.row[LDPC_BANK_W-1:0] != scan_one.row[LDPC_BANK_W-1:0]);
+  assign scan_count = scan_pair ? GATHER_COUNT_W'(PAIR) : GATHER_COUNT_W'(1);
+  assign scan_step = block_i.ldpc && (((state_q == HARQ_GATHER) && gop)
+      || ((state_q == HARQ_WB) && rd_issue));
+
+  always_comb begin
+    scan_bank[0]   = scan_pos_q.row[LDPC_BANK_W-1:0];
+    scan_bank[1]   = scan_one.row[LDPC_BANK_W-1:0];
+    scan_offset[0] = ldpc_offset(scan_pos_q.base, scan_pos_q.row);
+    scan_offset[1] = ldpc_offset(scan_one.base, scan_one.row);
+    for (int unsigned p = 0; p < PAIR; p++) begin
+      scan_filler[p] = (scan_index_q + LDPC_N_W'(p) < LDPC_N_W'(block_i.filler));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_pos_q   <= '0;
+      scan_index_q <= '0;
+      scan_done_q  <= 1'b0;
+    end else if (block_start) begin
+      scan_pos_q   <= '0;
+      scan_index_q <= '0;
+      scan_done_q  <= 1'b0;
+    end else if (scan_step) begin
+      scan_pos_q   <= scan_pair ? scan_two : scan_one;
+      scan_index_q <= scan_index_q + LDPC_N_W'(scan_count);
+      scan_done_q  <= (scan_index_q + LDPC_N_W'(scan_count) == block_i.code.n);
+    end
+  end
+
   // REQUESTS
-  assign region_bytes  = HARQ_LEN_W'(block_i.k) + HARQ_LEN_W'({block_i.k, 1'b0})
-      + HARQ_LEN_W'(TAIL_LLRS);
+  // An LDPC region is the N LLRs of the codeword.
+  assign region_bytes  = block_i.ldpc ? HARQ_LEN_W'(block_i.code.n)
+      : HARQ_LEN_W'(block_i.k) + HARQ_LEN_W'({block_i.k, 1'b0}) + HARQ_LEN_W'(TAIL_LLRS);
   assign region_padded = (region_bytes + HARQ_LEN_W'(BEAT_BYTES - 1))
       & ~HARQ_LEN_W'(BEAT_BYTES - 1);
 
@@ -317,14 +416,22 @@ module kfec_rr_harq
   // Beats land in a byte queue; a position pair takes six bytes per cycle and the tail LLRs
   // two. A beat is taken when it fits behind this cycle's pop. After a kill or a failed read
   // the remaining beats are only counted off.
-  assign gop_ready = (gcount_q >= (pair_tail_q ? GATHER_COUNT_W'(PAIR)
-                                               : GATHER_COUNT_W'(PAIR_BYTES)));
-  assign gop = (state_q == HARQ_GATHER) && !drop_i && !gerr_q && !tails_done && gop_ready;
-  assign gather_end = glast_q && (tails_done || drop_i || gerr_q || !gop_ready);
+  always_comb begin
+    if (block_i.ldpc) begin
+      gop_ready = (gcount_q >= scan_count);
+      gop = (state_q == HARQ_GATHER) && !drop_i && !gerr_q && !scan_done_q && gop_ready;
+      gather_end = glast_q && (scan_done_q || drop_i || gerr_q || !gop_ready);
+    end else begin
+      gop_ready = (gcount_q >= (pair_tail_q ? GATHER_COUNT_W'(PAIR) : GATHER_COUNT_W'(PAIR_BYTES)));
+      gop = (state_q == HARQ_GATHER) && !drop_i && !gerr_q && !tails_done && gop_ready;
+      gather_end = glast_q && (tails_done || drop_i || gerr_q || !gop_ready);
+    end
+  end
 
   always_comb begin
     gpop = '0;
-    if (gop) gpop = pair_tail_q ? GATHER_COUNT_W'(PAIR) : GATHER_COUNT_W'(PAIR_BYTES);
+    if (gop && block_i.ldpc) gpop = scan_count;
+    else if (gop) gpop = pair_tail_q ? GATHER_COUNT_W'(PAIR) : GATHER_COUNT_W'(PAIR_BYTES);
   end
 
   assign gcount_mid = gcount_q - gpop;
@@ -368,17 +475,27 @@ module kfec_rr_harq
     end
   end
 
+  // The filler of an LDPC block is loaded as +31 like a known zero.
+  always_comb begin
+    for (int unsigned p = 0; p < PAIR; p++) begin
+      gather_ldpc[p] = scan_filler[p] ? LLR_POS_MAX : llr_from_byte(gbuf_q[8*p+:8]);
+    end
+  end
+
   // WRITE-BACK READS
   // Each read of a pair pushes six bytes two cycles later, so a read waits for room for
   // the bytes of every read still on its way.
-  assign wreads_done = pair_tail_q && tails_done;
+  assign wreads_done = block_i.ldpc ? scan_done_q : (pair_tail_q && tails_done);
   assign wspace = (wcount_q + winflight_q) <= WB_COUNT_W'(WB_BYTES - PAIR_BYTES);
   assign rd_issue = (state_q == HARQ_WB) && !drop_i && !wreads_done && wspace;
 
   always_comb begin
     rd_kind  = READ_NONE;
     wissue_n = '0;
-    if (rd_issue) begin
+    if (rd_issue && block_i.ldpc) begin
+      rd_kind  = READ_LDPC;
+      wissue_n = WB_COUNT_W'(scan_count);
+    end else if (rd_issue) begin
       rd_kind  = pair_tail_q ? READ_TAIL : READ_PAIR;
       wissue_n = pair_tail_q ? WB_COUNT_W'(PAIR) : WB_COUNT_W'(PAIR_BYTES);
     end
@@ -405,13 +522,27 @@ module kfec_rr_harq
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (rd_kind == READ_LDPC) begin
+      rd_two_s1_q  <= scan_pair;
+      rd_bank_s1_q <= scan_bank;
+    end
+    if (rd_kind_s1_q == READ_LDPC) begin
+      rd_two_s2_q  <= rd_two_s1_q;
+      rd_bank_s2_q <= rd_bank_s1_q;
+    end
+  end
+
   // WRITE-BACK BYTES
   // The tail flops do not change during the write-back, so they are read in the push cycle.
   always_comb begin
     for (int unsigned p = 0; p < PAIR; p++) begin
-      wb_ls[p]   = llr_harq_rsp_i.sys_rd_data[PAIR*rd_half_s2_q+p];
-      wb_lp1[p]  = llr_harq_rsp_i.par_rd_data[PAIR*rd_half_s2_q+p][LLR_W-1:0];
-      wb_lp2[p]  = llr_harq_rsp_i.par_rd_data[PAIR*rd_half_s2_q+p][2*LLR_W-1:LLR_W];
+      wb_ldpc[p] = rd_bank_s2_q[p][BANK_W]
+          ? llr_harq_rsp_i.par_rd_data[rd_bank_s2_q[p][BANK_W-1:0]][LLR_W-1:0]
+          : llr_harq_rsp_i.sys_rd_data[rd_bank_s2_q[p][BANK_W-1:0]];
+      wb_ls[p] = llr_harq_rsp_i.sys_rd_data[PAIR*rd_half_s2_q+p];
+      wb_lp1[p] = llr_harq_rsp_i.par_rd_data[PAIR*rd_half_s2_q+p][LLR_W-1:0];
+      wb_lp2[p] = llr_harq_rsp_i.par_rd_data[PAIR*rd_half_s2_q+p][2*LLR_W-1:LLR_W];
       wb_tail[p] = llr_harq_rsp_i.tail[TAIL_INDEX_W'(rd_tail_s2_q)+TAIL_INDEX_W'(p)];
     end
   end
@@ -432,6 +563,10 @@ module kfec_rr_harq
         for (int unsigned p = 0; p < PAIR; p++) begin
           wpush_bytes[8*p+:8] = byte_from_llr(wb_tail[p]);
         end
+      end else if (rd_kind_s2_q == READ_LDPC) begin
+        wpush_n = rd_two_s2_q ? WB_COUNT_W'(PAIR) : WB_COUNT_W'(1);
+        wpush_bytes[7:0] = byte_from_llr(wb_ldpc[0]);
+        if (rd_two_s2_q) wpush_bytes[15:8] = byte_from_llr(wb_ldpc[1]);
       end
     end
   end
@@ -443,6 +578,15 @@ module kfec_rr_harq
   assign wpop = (wslot_load && !drop_i)
       ? ((wcount_q >= WB_COUNT_W'(BEAT_BYTES)) ? WB_COUNT_W'(BEAT_BYTES) : wcount_q) : '0;
   assign wcount_mid = wcount_q - wpop;
+
+  always_comb begin
+    unique case (rd_kind_s2_q)
+      READ_PAIR: wpush_done = WB_COUNT_W'(PAIR_BYTES);
+      READ_TAIL: wpush_done = WB_COUNT_W'(PAIR);
+      READ_LDPC: wpush_done = rd_two_s2_q ? WB_COUNT_W'(PAIR) : WB_COUNT_W'(1);
+      default:   wpush_done = '0;
+    endcase
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -456,9 +600,7 @@ module kfec_rr_harq
     end else if (state_q == HARQ_WB) begin
       wbuf_q <= (wbuf_q >> (8 * wpop)) | (WB_W'(wpush_bytes) << (8 * wcount_mid));
       wcount_q <= wcount_mid + wpush_n;
-      winflight_q <= winflight_q + wissue_n
-          - ((rd_kind_s2_q == READ_PAIR) ? WB_COUNT_W'(PAIR_BYTES)
-          : (rd_kind_s2_q == READ_TAIL) ? WB_COUNT_W'(PAIR) : '0);
+      winflight_q <= winflight_q + wissue_n - wpush_done;
     end
   end
 
@@ -503,28 +645,65 @@ module kfec_rr_harq
           harq_llr_req_o.sys_wr_data[j]   = clear_filler[j] ? LLR_POS_MAX : '0;
           harq_llr_req_o.par_wr_en[j]     = clear_rows;
           harq_llr_req_o.par_wr_offset[j] = pair_offset_q;
+          if (block_i.ldpc) begin
+            harq_llr_req_o.sys_wr_data[j] = ldpc_clear_filler[j] ? LLR_POS_MAX : '0;
+            harq_llr_req_o.par_wr_data[j][LLR_W-1:0] = ldpc_clear_filler[LLR_BANKS+j]
+                ? LLR_POS_MAX : '0;
+          end
         end
         harq_llr_req_o.tail_wr_en = {PAIR{tail_step && !drop_i}};
       end
       HARQ_GATHER: begin
         for (int unsigned p = 0; p < PAIR; p++) begin
-          harq_llr_req_o.sys_wr_en[PAIR*pair_half_q+p] = pair_step;
-          harq_llr_req_o.sys_wr_offset[PAIR*pair_half_q+p] = pair_offset_q;
-          harq_llr_req_o.sys_wr_data[PAIR*pair_half_q+p] = gather_ls[p];
-          harq_llr_req_o.par_wr_en[PAIR*pair_half_q+p] = pair_step;
-          harq_llr_req_o.par_wr_offset[PAIR*pair_half_q+p] = pair_offset_q;
-          harq_llr_req_o.par_wr_data[PAIR*pair_half_q+p] = {gather_lp2[p], gather_lp1[p]};
           harq_llr_req_o.tail_wr_data[p] = llr_from_byte(gbuf_q[8*p+:8]);
+        end
+        if (block_i.ldpc) begin
+          for (int unsigned p = 0; p < PAIR; p++) begin
+            if ((p == 0) || scan_pair) begin
+              if (scan_bank[p][BANK_W]) begin
+                harq_llr_req_o.par_wr_en[scan_bank[p][BANK_W-1:0]] = gop;
+                harq_llr_req_o.par_wr_offset[scan_bank[p][BANK_W-1:0]] = scan_offset[p];
+                harq_llr_req_o.par_wr_data[scan_bank[p][BANK_W-1:0]][LLR_W-1:0] = gather_ldpc[p];
+              end else begin
+                harq_llr_req_o.sys_wr_en[scan_bank[p][BANK_W-1:0]] = gop;
+                harq_llr_req_o.sys_wr_offset[scan_bank[p][BANK_W-1:0]] = scan_offset[p];
+                harq_llr_req_o.sys_wr_data[scan_bank[p][BANK_W-1:0]] = gather_ldpc[p];
+              end
+            end
+          end
+        end else begin
+          for (int unsigned p = 0; p < PAIR; p++) begin
+            harq_llr_req_o.sys_wr_en[PAIR*pair_half_q+p] = pair_step;
+            harq_llr_req_o.sys_wr_offset[PAIR*pair_half_q+p] = pair_offset_q;
+            harq_llr_req_o.sys_wr_data[PAIR*pair_half_q+p] = gather_ls[p];
+            harq_llr_req_o.par_wr_en[PAIR*pair_half_q+p] = pair_step;
+            harq_llr_req_o.par_wr_offset[PAIR*pair_half_q+p] = pair_offset_q;
+            harq_llr_req_o.par_wr_data[PAIR*pair_half_q+p] = {gather_lp2[p], gather_lp1[p]};
+          end
         end
         harq_llr_req_o.tail_wr_en = {PAIR{tail_step}};
       end
       default: ;
     endcase
-    for (int unsigned p = 0; p < PAIR; p++) begin
-      harq_llr_req_o.sys_rd_en[PAIR*pair_half_q+p]     = rd_issue && !pair_tail_q;
-      harq_llr_req_o.sys_rd_offset[PAIR*pair_half_q+p] = pair_offset_q;
-      harq_llr_req_o.par_rd_en[PAIR*pair_half_q+p]     = rd_issue && !pair_tail_q;
-      harq_llr_req_o.par_rd_offset[PAIR*pair_half_q+p] = pair_offset_q;
+    if (!block_i.ldpc) begin
+      for (int unsigned p = 0; p < PAIR; p++) begin
+        harq_llr_req_o.sys_rd_en[PAIR*pair_half_q+p]     = rd_issue && !pair_tail_q;
+        harq_llr_req_o.sys_rd_offset[PAIR*pair_half_q+p] = pair_offset_q;
+        harq_llr_req_o.par_rd_en[PAIR*pair_half_q+p]     = rd_issue && !pair_tail_q;
+        harq_llr_req_o.par_rd_offset[PAIR*pair_half_q+p] = pair_offset_q;
+      end
+    end else begin
+      for (int unsigned p = 0; p < PAIR; p++) begin
+        if ((p == 0) || scan_pair) begin
+          if (scan_bank[p][BANK_W]) begin
+            harq_llr_req_o.par_rd_en[scan_bank[p][BANK_W-1:0]]     = rd_issue;
+            harq_llr_req_o.par_rd_offset[scan_bank[p][BANK_W-1:0]] = scan_offset[p];
+          end else begin
+            harq_llr_req_o.sys_rd_en[scan_bank[p][BANK_W-1:0]]     = rd_issue;
+            harq_llr_req_o.sys_rd_offset[scan_bank[p][BANK_W-1:0]] = scan_offset[p];
+          end
+        end
+      end
     end
   end
 

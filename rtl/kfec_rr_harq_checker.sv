@@ -28,6 +28,10 @@ module kfec_rr_harq_checker
     input logic           [    WB_COUNT_W-1:0] wcount_q,
     input logic           [    WB_COUNT_W-1:0] winflight_q,
     input logic                                rd_issue,
+    input logic                                scan_done_q,
+    input logic                                scan_pair,
+    input logic           [      LDPC_N_W-1:0] scan_index_q,
+    input kfec_ldpc_pos_t                      scan_pos_q,
     input logic           [  HARQ_BEATS_W-1:0] wbeats_left_q,
     input logic                                wslot_valid_q,
     input kfec_llr_req_t                       harq_llr_req_o,
@@ -94,10 +98,49 @@ module kfec_rr_harq_checker
 
   a_pair_reads :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
-    (harq_llr_req_o.sys_rd_en != '0) |-> rd_issue && !pair_tail_q
+    (harq_llr_req_o.sys_rd_en != '0) && !block_i.ldpc |-> rd_issue && !pair_tail_q
       && (harq_llr_req_o.sys_rd_en == harq_llr_req_o.par_rd_en)
       && ((harq_llr_req_o.sys_rd_en == 4'b0011) || (harq_llr_req_o.sys_rd_en == 4'b1100)))
   else $error("write-back reads banks %b", harq_llr_req_o.sys_rd_en);
+
+  // LDPC SCAN
+  // The codeword goes in order, one or two positions per step in two different banks, and
+  // ends exactly at N.
+  logic [LDPC_LLR_BANKS-1:0] ldpc_rd_banks;
+  logic [LDPC_LLR_BANKS-1:0] ldpc_wr_banks;
+
+  assign ldpc_rd_banks = {harq_llr_req_o.par_rd_en, harq_llr_req_o.sys_rd_en};
+  assign ldpc_wr_banks = {harq_llr_req_o.par_wr_en, harq_llr_req_o.sys_wr_en};
+
+  a_ldpc_reads :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
+    block_i.ldpc && (ldpc_rd_banks != '0) |-> rd_issue && !scan_done_q
+      && ($countones(
+      ldpc_rd_banks
+  ) == (scan_pair ? 2 : 1)))
+  else $error("LDPC write-back reads banks %b", ldpc_rd_banks);
+
+  a_ldpc_gather_writes :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
+    block_i.ldpc && (state_q == ST_GATHER) && (ldpc_wr_banks != '0) |->
+      ($countones(
+      ldpc_wr_banks
+  ) == (scan_pair ? 2 : 1)))
+  else $error("LDPC gather writes banks %b", ldpc_wr_banks);
+
+  a_ldpc_scan_range :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
+    block_i.ldpc && ((state_q == ST_GATHER) || (state_q == ST_WB)) && !scan_done_q |->
+      (scan_index_q < block_i.code.n) && (scan_pos_q.row < block_i.code.z)
+      && (K_W'(scan_pos_q.column) * K_W'(block_i.code.z) + K_W'(scan_pos_q.row)
+          == K_W'(scan_index_q)))
+  else $error("LDPC scan at position %0d of N = %0d", scan_index_q, block_i.code.n);
+
+  a_ldpc_wb_all :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
+    block_i.ldpc && (state_q == ST_WB_DONE) && !drop_i |-> scan_done_q
+      && (scan_index_q == block_i.code.n))
+  else $error("LDPC write-back ended at position %0d of N = %0d", scan_index_q, block_i.code.n);
 
   // WRITE-BACK
   a_write_back_drained :
@@ -137,6 +180,10 @@ bind kfec_rr_harq kfec_rr_harq_checker #(
     .wcount_q                   (wcount_q),
     .winflight_q                (winflight_q),
     .rd_issue                   (rd_issue),
+    .scan_done_q                (scan_done_q),
+    .scan_pair                  (scan_pair),
+    .scan_index_q               (scan_index_q),
+    .scan_pos_q                 (scan_pos_q),
     .wbeats_left_q              (wbeats_left_q),
     .wslot_valid_q              (wslot_valid_q),
     .harq_llr_req_o             (harq_llr_req_o),

@@ -10,6 +10,7 @@ module kfec_rr_walk
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic walk_prepare_i,  // record settled, before the half is cleared or gathered
     input logic walk_start_i,
     // The walk uses the code-block fields of the record only.
     // verilator lint_off UNUSEDSIGNAL
@@ -107,6 +108,17 @@ module kfec_rr_walk
     return (row > last_row) ? last_row : row;
   endfunction
 
+  // Next LDPC position on the circular buffer, which wraps from the end of the codeword to
+  // the first position after the filler.
+  function automatic kfec_ldpc_pos_t ldpc_circle_next(
+      kfec_ldpc_pos_t pos, logic [LDPC_NB_W-1:0] nb, logic [LDPC_Z_W-1:0] z,
+      logic [LDPC_W_W-1:0] width, kfec_ldpc_pos_t wrap);
+    if ((pos.column == nb - LDPC_NB_W'(1)) && (pos.row == z - LDPC_Z_W'(1))) begin
+      return wrap;
+    end
+    return ldpc_pos_next(pos, z, width);
+  endfunction
+
   // CONTROL
   walk_state_e state_q;
   walk_state_e state_d;
@@ -179,7 +191,92 @@ module kfec_rr_walk
   logic last_pick;
   logic take_both;
   logic take_one;
+  logic turbo_take_both;
+  logic turbo_take_one;
   logic step_two;  // walker passes both candidates
+
+  // LDPC START
+  // The start position max(k0, F) and the first position after the filler, F, are split
+  // into column and row by subtracting Z once per cycle, at most nb - 1 times.
+  logic [LDPC_N_W-1:0] start_rem_q;
+  kfec_ldpc_pos_t start_pos_q;
+  logic [LDPC_N_W-1:0] fill_rem_q;
+  kfec_ldpc_pos_t fill_pos_q;
+  logic [LDPC_W_W-1:0] width_q;  // W = ceil(Z/8)
+  logic start_more;
+  logic fill_more;
+  logic start_ready;
+  kfec_ldpc_pos_t start_pos;
+  kfec_ldpc_pos_t fill_pos;
+
+  // LDPC WALKER
+  kfec_ldpc_pos_t lpos_q;
+  kfec_ldpc_pos_t lpos_one;  // position after lpos_q
+  kfec_ldpc_pos_t lpos_two;
+  logic [LDPC_BANK_W-1:0] lbank_zero;
+  logic [LDPC_BANK_W-1:0] lbank_one;
+  logic ldpc_take_both;
+
+  // LDPC START
+  assign start_more  = (start_rem_q >= LDPC_N_W'(block_i.code.z));
+  assign fill_more   = (fill_rem_q >= LDPC_N_W'(block_i.code.z));
+  assign start_ready = !block_i.ldpc || (!start_more && !fill_more);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_rem_q <= '0;
+      start_pos_q <= '0;
+      fill_rem_q  <= '0;
+      fill_pos_q  <= '0;
+      width_q     <= '0;
+    end else if (walk_prepare_i) begin
+      start_rem_q <= (block_i.code.k0 < LDPC_N_W'(block_i.filler)) ? LDPC_N_W'(block_i.filler)
+          : block_i.code.k0;
+      start_pos_q <= '0;
+      fill_rem_q <= LDPC_N_W'(block_i.filler);
+      fill_pos_q <= '0;
+      width_q <= ldpc_width(block_i.code.z);
+    end else if (block_i.ldpc) begin
+      if (start_more) begin
+        start_rem_q        <= start_rem_q - LDPC_N_W'(block_i.code.z);
+        start_pos_q.column <= start_pos_q.column + LDPC_NB_W'(1);
+        start_pos_q.base   <= start_pos_q.base + LLR_OFFSET_W'(width_q);
+      end
+      if (fill_more) begin
+        fill_rem_q        <= fill_rem_q - LDPC_N_W'(block_i.code.z);
+        fill_pos_q.column <= fill_pos_q.column + LDPC_NB_W'(1);
+        fill_pos_q.base   <= fill_pos_q.base + LLR_OFFSET_W'(width_q);
+      end
+    end
+  end
+
+  always_comb begin
+    start_pos     = start_pos_q;
+    start_pos.row = LDPC_Z_W'(start_rem_q);
+    fill_pos      = fill_pos_q;
+    fill_pos.row  = LDPC_Z_W'(fill_rem_q);
+  end
+
+  // LDPC WALKER
+  // Positions run in codeword order from the start, and the end of the codeword wraps to F
+  // in the first block (to 0 elsewhere), so the filler is never visited. Consecutive
+  // positions differ in bank except across a column end when Z mod 8 is 1, or across the
+  // wrap.
+  assign lpos_one = ldpc_circle_next(lpos_q, block_i.code.nb, block_i.code.z, width_q, fill_pos);
+  assign lpos_two = ldpc_circle_next(lpos_one, block_i.code.nb, block_i.code.z, width_q, fill_pos);
+  assign lbank_zero = lpos_q.row[LDPC_BANK_W-1:0];
+  assign lbank_one = lpos_one.row[LDPC_BANK_W-1:0];
+  assign ldpc_take_both = gen_q && (lbank_zero != lbank_one) && !stage_collide && !last_pick;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lpos_q <= '0;
+    end else if (run_start) begin
+      lpos_q <= start_pos;
+    end else if (advance && gen_q && block_i.ldpc) begin
+      lpos_q <= ldpc_take_both ? lpos_two : lpos_one;
+    end
+  end
 
   // CHANNEL POSITION
   // Row r and column c of the channel matrix of the next pick, and for each
@@ -233,7 +330,7 @@ module kfec_rr_walk
       WALK_SETUP: state_d = drop_i ? WALK_DONE : WALK_DIVIDE;
       WALK_DIVIDE: begin
         if (drop_i) state_d = WALK_DONE;
-        else if (div_count_q == DIV_COUNT_W'(DIV_STEPS)) state_d = WALK_RUN;
+        else if ((div_count_q == DIV_COUNT_W'(DIV_STEPS)) && start_ready) state_d = WALK_RUN;
       end
       WALK_RUN: begin
         if (!gen_q && pipe_empty) state_d = WALK_DONE;
@@ -388,9 +485,11 @@ module kfec_rr_walk
   // row with an even column count.
   assign stage_collide = cols_even_q && (chan_col_q == cols_last_q);
   assign last_pick = (e_count_q == e_last_q);
-  assign take_both = cand0_valid && cand1_valid && !stage_collide && !last_pick;
-  assign take_one = (cand0_valid || cand1_valid) && !take_both;
-  assign step_two = cand1_exists && !(cand0_valid && cand1_valid && !take_both);
+  assign turbo_take_both = cand0_valid && cand1_valid && !stage_collide && !last_pick;
+  assign turbo_take_one = (cand0_valid || cand1_valid) && !turbo_take_both;
+  assign take_both = block_i.ldpc ? ldpc_take_both : turbo_take_both;
+  assign take_one = block_i.ldpc ? (gen_q && !ldpc_take_both) : turbo_take_one;
+  assign step_two = cand1_exists && !(cand0_valid && cand1_valid && !turbo_take_both);
 
   assign col_end = (row_q == last_row_q) && (!pair_q || sub_q || step_two);
 
@@ -419,7 +518,7 @@ module kfec_rr_walk
       col_q    <= col_start;
       row_q    <= row_start;
       sub_q    <= sub_start;
-    end else if (advance && gen_q) begin
+    end else if (advance && gen_q && !block_i.ldpc) begin
       if (col_end) begin
         region_q <= region_next;
         pair_q   <= pair_next;
@@ -543,6 +642,15 @@ module kfec_rr_walk
     pick[1].stage_bank = bank_second;
     pick[1].stage_base = chan_wrap_one ? '0 : base_plus_one[bank_second];
     pick[1].chan_row = chan_row_q + E_W'(chan_wrap_one);
+
+    // An LDPC pick carries its buffer word in the index: banks 4 to 7 are the parity-1
+    // field of the parity banks.
+    if (block_i.ldpc) begin
+      pick[0].stream = lbank_zero[BANK_W] ? STREAM_PAR1 : STREAM_SYS;
+      pick[0].index  = {lbank_zero[BANK_W-1:0], ldpc_offset(lpos_q.base, lpos_q.row)};
+      pick[1].stream = lbank_one[BANK_W] ? STREAM_PAR1 : STREAM_SYS;
+      pick[1].index  = {lbank_one[BANK_W-1:0], ldpc_offset(lpos_one.base, lpos_one.row)};
+    end
   end
 
   // STAGE G1, PICKS REGISTERED
@@ -571,7 +679,12 @@ module kfec_rr_walk
       g2_d[l].stage_bank = g1_q[l].stage_bank;
       g2_d[l].stage_index = g1_q[l].stage_base + STAGE_INDEX_W'(g1_q[l].chan_row >> 1);
       g2_d[l].lane = (g1_q[l].stream == STREAM_PAR2) && (g1_q[l].index < k_q);
-      if (g1_q[l].index >= k_q) begin
+      if (block_i.ldpc) begin
+        g2_d[l].lane        = 1'b0;
+        g2_d[l].word.sel    = (g1_q[l].stream == STREAM_SYS) ? LLR_SEL_SYS : LLR_SEL_PAR;
+        g2_d[l].word.bank   = g1_q[l].index[LLR_OFFSET_W+:BANK_W];
+        g2_d[l].word.offset = g1_q[l].index[LLR_OFFSET_W-1:0];
+      end else if (g1_q[l].index >= k_q) begin
         g2_d[l].word.sel    = LLR_SEL_TAIL;
         g2_d[l].word.offset = LLR_OFFSET_W'({g1_q[l].stream, 2'(g1_q[l].index - k_q)});
       end else begin

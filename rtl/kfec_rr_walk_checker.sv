@@ -7,27 +7,32 @@ module kfec_rr_walk_checker
     parameter int unsigned STAGE_INDEX_W = 14,
     localparam int unsigned WORD_W = 2 + 2 + LLR_OFFSET_W  // select, bank, offset
 ) (
-    input logic                              clk_i,
-    input logic                              rst_ni,
-    input logic [    1:0]                    a_valid_q,
-    input logic [    1:0][       WORD_W-1:0] a_word,
-    input logic [    1:0]                    a_stage_bank,
-    input logic [    1:0][STAGE_INDEX_W-1:0] a_stage_index,
-    input logic [    1:0]                    d_valid_q,
-    input logic [    1:0][       WORD_W-1:0] d_word,
-    input logic [    1:0]                    x_valid_q,
-    input logic [    1:0][       WORD_W-1:0] x_word,
-    input logic [    1:0]                    g1_valid_q,
-    input logic [K_W-1:0]                    half_k_q,
-    input logic                              gen_q,
-    input logic [E_W-1:0]                    e_count_q,
-    input logic [E_W-1:0]                    e_last_q,
-    input logic                              take_both,
-    input logic                              take_one,
-    input logic                              advance,
-    input logic                              stage_collide,
-    input logic                              walk_start_i,
-    input logic                              walk_busy_o
+    input logic                                        clk_i,
+    input logic                                        rst_ni,
+    input logic           [    1:0]                    a_valid_q,
+    input logic           [    1:0][       WORD_W-1:0] a_word,
+    input logic           [    1:0]                    a_stage_bank,
+    input logic           [    1:0][STAGE_INDEX_W-1:0] a_stage_index,
+    input logic           [    1:0]                    a_lane,
+    input logic           [    1:0]                    d_valid_q,
+    input logic           [    1:0][       WORD_W-1:0] d_word,
+    input logic           [    1:0]                    x_valid_q,
+    input logic           [    1:0][       WORD_W-1:0] x_word,
+    input logic           [    1:0]                    g1_valid_q,
+    input logic           [K_W-1:0]                    half_k_q,
+    input logic                                        ldpc,
+    input kfec_rx_ldpc_t                               code,
+    input kfec_ldpc_pos_t                              lpos_q,
+    input logic                                        run_start,
+    input logic                                        gen_q,
+    input logic           [E_W-1:0]                    e_count_q,
+    input logic           [E_W-1:0]                    e_last_q,
+    input logic                                        take_both,
+    input logic                                        take_one,
+    input logic                                        advance,
+    input logic                                        stage_collide,
+    input logic                                        walk_start_i,
+    input logic                                        walk_busy_o
 );
 
   // CHECK ENABLE
@@ -57,11 +62,13 @@ module kfec_rr_walk_checker
   logic [    1:0] a_pending;  // a read meets an older access to its word
   logic [    1:0] a_in_block;
   logic           a_banks_apart;
+  logic           x_banks_apart;
   logic           a_stage_apart;
   logic           stage_in_range;
   logic [K_W-1:0] bank_depth;
 
-  assign bank_depth = (half_k_q + K_W'(1)) >> 1;
+  // An LDPC block fills nb W offsets of each bank.
+  assign bank_depth = ldpc ? K_W'(code.nb) * K_W'(ldpc_width(code.z)) : (half_k_q + K_W'(1)) >> 1;
 
   always_comb begin
     for (int unsigned l = 0; l < 2; l++) begin
@@ -79,6 +86,9 @@ module kfec_rr_walk_checker
     a_banks_apart = (a_word[0] != a_word[1]) &&
         ((sel_of(a_word[0]) == LLR_SEL_TAIL) || (sel_of(a_word[0]) != sel_of(a_word[1])) ||
          (bank_of(a_word[0]) != bank_of(a_word[1])));
+    x_banks_apart = (x_word[0] != x_word[1]) &&
+        ((sel_of(x_word[0]) == LLR_SEL_TAIL) || (sel_of(x_word[0]) != sel_of(x_word[1])) ||
+         (bank_of(x_word[0]) != bank_of(x_word[1])));
     a_stage_apart = a_stage_bank[0] != a_stage_bank[1];
     stage_in_range = (a_stage_index[0] <= STAGE_INDEX_W'(e_last_q >> 1))
         && (!a_valid_q[1] || (a_stage_index[1] <= STAGE_INDEX_W'(e_last_q >> 1)));
@@ -109,6 +119,12 @@ module kfec_rr_walk_checker
     a_valid_q[1] |-> a_banks_apart && a_stage_apart)
   else $error("the two picks of a cycle share a bank");
 
+  // Each bank has one read and one write port, so a cycle's two writes also claim two banks.
+  a_pair_write_banks :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
+    x_valid_q[1] |-> x_valid_q[0] && x_banks_apart)
+  else $error("the two writes of a cycle share a bank");
+
   a_pair_no_collision :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
     advance && take_both |-> !stage_collide)
@@ -118,6 +134,28 @@ module kfec_rr_walk_checker
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
     a_valid_q[0] |-> stage_in_range)
   else $error("staging read beyond the LLRs of its bank");
+
+  // LDPC WALK
+  // A position comes back no sooner than 16 cycles after its visit, since at least 33
+  // positions lie on the circle, so the read of a revisit never meets the earlier write
+  // and a_no_stale_read holds without a stall. The walker stays inside the codeword, and
+  // its words lie in the systematic banks or the parity-1 field.
+  a_ldpc_position :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
+    ldpc && gen_q && !run_start |-> (lpos_q.row < code.z) && (lpos_q.column < code.nb)
+      && (lpos_q.base == LLR_OFFSET_W'(lpos_q.column) * LLR_OFFSET_W'(ldpc_width(
+      code.z
+  ))))
+  else $error("LDPC walk at column %0d row %0d", lpos_q.column, lpos_q.row);
+
+  a_ldpc_words :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
+    ldpc && a_valid_q[0] |-> (sel_of(
+      a_word[0]
+  ) != LLR_SEL_TAIL) && (!a_valid_q[1] || (sel_of(
+      a_word[1]
+  ) != LLR_SEL_TAIL)) && (a_lane == '0))
+  else $error("LDPC walk reaches a tail or parity-2 word");
 
   // OUTPUT COUNT
   a_count_bound :
@@ -146,12 +184,17 @@ bind kfec_rr_walk kfec_rr_walk_checker #(
     .a_word       ({a_q[1].word, a_q[0].word}),
     .a_stage_bank ({a_q[1].stage_bank, a_q[0].stage_bank}),
     .a_stage_index({a_q[1].stage_index, a_q[0].stage_index}),
+    .a_lane       ({a_q[1].lane, a_q[0].lane}),
     .d_valid_q    (d_valid_q),
     .d_word       ({d_q[1].word, d_q[0].word}),
     .x_valid_q    (x_valid_q),
     .x_word       ({x_q[1].word, x_q[0].word}),
     .g1_valid_q   (g1_valid_q),
     .half_k_q     (half_k_q),
+    .ldpc         (block_i.ldpc),
+    .code         (block_i.code),
+    .lpos_q       (lpos_q),
+    .run_start    (run_start),
     .gen_q        (gen_q),
     .e_count_q    (e_count_q),
     .e_last_q     (e_last_q),

@@ -28,6 +28,7 @@ package kfec_rx_pkg;
   typedef struct packed {
     logic [TAG_W-1:0]     tag;
     logic                 conv;         // convolutional job, decoded by the Viterbi decoder
+    logic                 ldpc;         // LDPC job, decoded by the LDPC decoder
     logic [A_W-1:0]       tb_size;
     logic [CRC_W-1:0]     tb_crc_poly;
     logic [CRC_LEN_W-1:0] tb_crc_len;
@@ -35,11 +36,55 @@ package kfec_rx_pkg;
     logic [ADDR_W-1:0]    output_addr;
   } kfec_rx_job_info_t;
 
+  // LDPC CODEWORD
+  // Position p = column Z + row lies in buffer bank row mod 8 at offset column W + (row >> 3),
+  // W = ceil(Z/8). Units step through positions with counters, base holding column W.
+  localparam int unsigned LDPC_W_W = LDPC_Z_W - 3;  // W, up to 12
+  localparam int unsigned LDPC_BANK_W = $clog2(LDPC_LLR_BANKS);
+
+  typedef struct packed {
+    logic [LDPC_Z_W-1:0]  z;
+    logic [LDPC_NB_W-1:0] nb;
+    logic [LDPC_N_W-1:0]  n;   // nb Z
+    logic [LDPC_N_W-1:0]  k0;  // of the block's redundancy version
+  } kfec_rx_ldpc_t;
+
+  typedef struct packed {
+    logic [LDPC_NB_W-1:0]    column;
+    logic [LDPC_Z_W-1:0]     row;
+    logic [LLR_OFFSET_W-1:0] base;    // column W
+  } kfec_ldpc_pos_t;
+
+  function automatic logic [LDPC_W_W-1:0] ldpc_width(logic [LDPC_Z_W-1:0] z);
+    return LDPC_W_W'(((LDPC_Z_W + 1)'(z) + (LDPC_Z_W + 1)'(7)) >> 3);
+  endfunction
+
+  // The next position in codeword order, without the wrap at the codeword end.
+  function automatic kfec_ldpc_pos_t ldpc_pos_next(kfec_ldpc_pos_t pos, logic [LDPC_Z_W-1:0] z,
+                                                   logic [LDPC_W_W-1:0] width);
+    kfec_ldpc_pos_t next;
+    next = pos;
+    if (pos.row == z - LDPC_Z_W'(1)) begin
+      next.column = pos.column + LDPC_NB_W'(1);
+      next.row    = '0;
+      next.base   = pos.base + LLR_OFFSET_W'(width);
+    end else begin
+      next.row = pos.row + LDPC_Z_W'(1);
+    end
+    return next;
+  endfunction
+
+  function automatic logic [LLR_OFFSET_W-1:0] ldpc_offset(logic [LLR_OFFSET_W-1:0] base,
+                                                          logic [LDPC_Z_W-1:0] row);
+    return base + LLR_OFFSET_W'(row >> LDPC_BANK_W);
+  endfunction
+
   // CODE BLOCK, LOADER SEQUENCER TO ITS UNITS
   typedef struct packed {
     logic [TAG_W-1:0]  tag;
     logic              half;
     logic              conv;       // convolutional block
+    logic              ldpc;       // LDPC block
     logic [K_W-1:0]    k;
     logic [F_W-1:0]    filler;     // filler bits of this block
     logic [E_W-1:0]    e;
@@ -47,6 +92,7 @@ package kfec_rx_pkg;
     logic [COLS_W-1:0] cols;
     logic              combine;
     logic [ADDR_W-1:0] harq_addr;  // start of the block's HARQ region
+    kfec_rx_ldpc_t     code;       // LDPC block only
   } kfec_rx_block_t;
 
   // LLR GATHER COMMAND
