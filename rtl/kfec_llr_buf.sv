@@ -25,9 +25,13 @@ module kfec_llr_buf
 );
 
   // Banks hold a quarter of the larger of the turbo and the convolutional maximum K, so a
-  // reduced turbo build still takes every convolutional block.
+  // reduced turbo build still takes every convolutional block, and at least the nb W offsets
+  // of the largest LDPC codeword.
   localparam int unsigned HELD_K = (MAX_K > CC_K_MAX) ? MAX_K : CC_K_MAX;
-  localparam int unsigned BANK_DEPTH = (HELD_K + LLR_BANKS - 1) / LLR_BANKS;
+  localparam int unsigned LDPC_WIDTH = (LDPC_Z_MAX + LDPC_LLR_BANKS - 1) / LDPC_LLR_BANKS;
+  localparam int unsigned LDPC_DEPTH = LDPC_NB_MAX * LDPC_WIDTH;
+  localparam int unsigned TURBO_DEPTH = (HELD_K + LLR_BANKS - 1) / LLR_BANKS;
+  localparam int unsigned BANK_DEPTH = (TURBO_DEPTH > LDPC_DEPTH) ? TURBO_DEPTH : LDPC_DEPTH;
   localparam int unsigned BANK_AW = $clog2(BANK_DEPTH);
 
   // OWNERSHIP

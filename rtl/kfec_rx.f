@@ -1,5 +1,6 @@
 -f rtl/kfec_turbo_dec.f
 -f rtl/kfec_viterbi.f
+-f rtl/kfec_ldpc_dec.f
 rtl/kfec_rx_pkg.sv
 rtl/kfec_rr_gather.sv
 rtl/kfec_rr_stage.sv

@@ -45,6 +45,15 @@ module kfec_rx_checker
     input logic                             turbo_open_q,
     input logic                             vit_open_q,
     input logic                             vit_sel_q,
+    input logic                             ldr_ldpc_cb_valid,
+    input logic                             ldpc_ldr_cb_ready,
+    input logic                             ldpc_open_q,
+    input logic                             ldpc_sel_q,
+    input logic                             ldpc_llr_claim,
+    input logic                             ldpc_llr_release,
+    input logic                             ldpc_llr_rd_en,
+    input logic                             ldpc_out_valid,
+    input logic                             out_ldpc_ready,
     input logic                             turbo_llr_claim,
     input logic                             turbo_llr_release,
     input logic                             turbo_llr_rd_en,
@@ -228,39 +237,53 @@ module kfec_rx_checker
   else $error("receive path idle with a job in flight");
 
   // DECODER SELECT
-  // One decoder at a time holds a block, so the two never share the decoder
-  // side of the LLR buffer.
+  // One decoder at a time holds a block, so no two share the decoder side of
+  // the LLR buffer.
   logic turbo_accept;
   logic vit_accept;
+  logic ldpc_accept;
 
   assign turbo_accept = ldr_turbo_cb_valid && turbo_ldr_cb_ready;
   assign vit_accept   = ldr_vit_cb_valid && vit_ldr_cb_ready;
+  assign ldpc_accept  = ldr_ldpc_cb_valid && ldpc_ldr_cb_ready;
 
   a_one_decoder :
-  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
-    !(turbo_open_q && vit_open_q) && !(turbo_accept && (vit_open_q || vit_accept))
-      && !(vit_accept && turbo_open_q))
-  else $error("both decoders hold a code block");
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q) ($countones(
+      {turbo_open_q || turbo_accept, vit_open_q || vit_accept, ldpc_open_q || ldpc_accept}
+  ) <= 1) && ($countones(
+      {turbo_accept, vit_accept, ldpc_accept}
+  ) <= 1) && !(vit_sel_q && ldpc_sel_q))
+  else $error("two decoders hold a code block");
 
   a_llr_claims :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
-    (turbo_llr_claim == turbo_accept) && (vit_llr_claim == vit_accept))
+    (turbo_llr_claim == turbo_accept) && (vit_llr_claim == vit_accept)
+      && (ldpc_llr_claim == ldpc_accept))
   else $error("LLR half claim without its record");
 
   a_turbo_llr_use :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
-    turbo_llr_rd_en || turbo_llr_release |-> turbo_open_q && !vit_sel_q)
-  else $error("turbo decoder uses the LLR buffer while the Viterbi decoder has it");
+    turbo_llr_rd_en || turbo_llr_release |-> turbo_open_q && !vit_sel_q && !ldpc_sel_q)
+  else $error("turbo decoder uses the LLR buffer while another decoder has it");
 
   a_vit_llr_use :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
     vit_llr_rd_en || vit_llr_release |-> vit_open_q && vit_sel_q)
-  else $error("Viterbi decoder uses the LLR buffer while the turbo decoder has it");
+  else $error("Viterbi decoder uses the LLR buffer while another decoder has it");
+
+  a_ldpc_llr_use :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
+    ldpc_llr_rd_en || ldpc_llr_release |-> ldpc_open_q && ldpc_sel_q)
+  else $error("LDPC decoder uses the LLR buffer while another decoder has it");
 
   a_hand_out_open :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
     ((dec_out_valid && out_dec_ready) -> turbo_open_q)
-      && ((vit_out_valid && out_vit_ready) -> vit_open_q) && !(out_dec_ready && out_vit_ready))
+      && ((vit_out_valid && out_vit_ready) -> vit_open_q)
+      && ((ldpc_out_valid && out_ldpc_ready) -> ldpc_open_q)
+      && ($countones(
+      {out_dec_ready, out_vit_ready, out_ldpc_ready}
+  ) <= 1))
   else $error("decoded block handed out by a decoder without a block");
 
   // WRITE BEATS PER REQUEST
@@ -355,6 +378,15 @@ bind kfec_rx_path kfec_rx_checker u_rx_checker (
     .turbo_open_q               (turbo_open_q),
     .vit_open_q                 (vit_open_q),
     .vit_sel_q                  (vit_sel_q),
+    .ldr_ldpc_cb_valid          (ldr_ldpc_cb_valid),
+    .ldpc_ldr_cb_ready          (ldpc_ldr_cb_ready),
+    .ldpc_open_q                (ldpc_open_q),
+    .ldpc_sel_q                 (ldpc_sel_q),
+    .ldpc_llr_claim             (ldpc_llr_claim),
+    .ldpc_llr_release           (ldpc_llr_release),
+    .ldpc_llr_rd_en             (ldpc_llr_rd_en),
+    .ldpc_out_valid             (ldpc_out_valid),
+    .out_ldpc_ready             (out_ldpc_ready),
     .turbo_llr_claim            (turbo_llr_claim),
     .turbo_llr_release          (turbo_llr_release),
     .turbo_llr_rd_en            (turbo_llr_rd_en),

@@ -31,6 +31,16 @@ module kfec_rx_output
     input  logic                              vit_out_hd_rd_valid_i,
     input  logic              [HD_WORD_W-1:0] vit_out_hd_rd_data_i,
     output logic                              out_vit_hd_release_o,
+    // decoded blocks of the LDPC decoder
+    input  logic                              ldpc_out_valid_i,
+    output logic                              out_ldpc_ready_o,
+    input  kfec_dec_out_t                     ldpc_out_block_i,
+    output logic                              out_ldpc_hd_rd_en_o,
+    output logic                              out_ldpc_hd_rd_copy_o,
+    output logic              [HD_ADDR_W-1:0] out_ldpc_hd_rd_addr_o,
+    input  logic                              ldpc_out_hd_rd_valid_i,
+    input  logic              [HD_WORD_W-1:0] ldpc_out_hd_rd_data_i,
+    output logic                              out_ldpc_hd_release_o,
     // DMA write client 1, hard bits
     output logic                              rx_dma_hard_wr_req_valid_o,
     input  logic                              dma_rx_hard_wr_req_ready_i,
@@ -51,7 +61,6 @@ module kfec_rx_output
   localparam int unsigned BIT_COUNT_W = 4;
   localparam int unsigned BEAT_BYTES = AXI_DATA_W / 8;
   localparam int unsigned BEAT_IDX_W = $clog2(BEAT_BYTES);
-  localparam int unsigned CB_CRC_BYTES = CB_CRC_LEN / 8;
 
   typedef enum logic [2:0] {
     OUT_IDLE,
@@ -68,6 +77,7 @@ module kfec_rx_output
   out_state_e                                         state_d;
   logic                                               job_open_q;  // blocks of the job to come
   logic                                               src_conv;  // next block from Viterbi
+  logic                                               src_ldpc;  // next block from LDPC
   logic                                               src_valid;
   kfec_dec_out_t                                      src_block;
   logic                                               block_accept;
@@ -95,10 +105,13 @@ module kfec_rx_output
   kfec_dec_out_t                                      blk_q;
   // verilator lint_on UNUSEDSIGNAL
   logic                                               blk_conv_q;  // from the Viterbi decoder
+  logic                                               blk_ldpc_q;  // from the LDPC decoder
   logic              [ BYTE_IDX_W-1:0]                first_byte_q;  // F / 8
   logic              [ BYTE_IDX_W-1:0]                byte_q;  // next natural byte of the copy
   logic              [ BYTE_IDX_W-1:0]                byte_end;  // ceil(K/8)
-  logic              [ BYTE_IDX_W-1:0]                byte_tb_end;  // (K - L_cb) / 8
+  logic              [ BYTE_IDX_W-1:0]                byte_tb_end;  // ceil((K - L_cb) / 8)
+  logic              [        K_W-1:0]                bit_tb_end;  // K - L_cb
+  logic              [        K_W-1:0]                bit_next;  // first bit of this byte
   logic              [  HD_ADDR_W-1:0]                rd_word_q;
   logic              [  HD_ADDR_W-1:0]                rd_word_last;
   logic              [ WORD_PTR_W-1:0]                rd_inflight_q;
@@ -120,6 +133,7 @@ module kfec_rx_output
   logic              [            2:0]                b1_shift;
   logic              [BIT_COUNT_W-1:0]                b1_count;
   logic                                               b1_tb;
+  logic              [BIT_COUNT_W-1:0]                b1_tb_count;  // TB bits of the byte
   logic              [BIT_COUNT_W-1:0]                b1_pack;
   logic                                               b1_pop;
 
@@ -128,6 +142,7 @@ module kfec_rx_output
   logic              [            7:0]                b2_data_q;
   logic              [BIT_COUNT_W-1:0]                b2_count_q;
   logic                                               b2_tb_q;
+  logic              [BIT_COUNT_W-1:0]                b2_tb_count_q;
   logic              [BIT_COUNT_W-1:0]                b2_pack_q;
   logic                                               b2_init_cb_q;
   logic                                               b2_init_tb_q;
@@ -164,18 +179,22 @@ module kfec_rx_output
   // Blocks come in job order, each from the decoder of its job: the current
   // job's while it has blocks to come, else the next job's.
   assign src_conv = job_open_q ? job_q.conv : (ldr_out_job_valid_i && ldr_out_job_i.conv);
-  assign src_valid = src_conv ? vit_out_valid_i : dec_out_valid_i;
-  assign src_block = src_conv ? vit_out_block_i : dec_out_block_i;
-  assign out_dec_ready_o = (state_q == OUT_IDLE) && !src_conv;
+  assign src_ldpc = job_open_q ? job_q.ldpc : (ldr_out_job_valid_i && ldr_out_job_i.ldpc);
+  assign src_valid = src_conv ? vit_out_valid_i : src_ldpc ? ldpc_out_valid_i : dec_out_valid_i;
+  assign src_block = src_conv ? vit_out_block_i : src_ldpc ? ldpc_out_block_i : dec_out_block_i;
+  assign out_dec_ready_o = (state_q == OUT_IDLE) && !src_conv && !src_ldpc;
   assign out_vit_ready_o = (state_q == OUT_IDLE) && src_conv;
+  assign out_ldpc_ready_o = (state_q == OUT_IDLE) && src_ldpc;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       job_open_q <= 1'b0;
       blk_conv_q <= 1'b0;
+      blk_ldpc_q <= 1'b0;
     end else if (block_accept) begin
       job_open_q <= !src_block.last;
       blk_conv_q <= src_conv;
+      blk_ldpc_q <= src_ldpc;
     end
   end
 
@@ -285,7 +304,8 @@ module kfec_rx_output
 
   // BLOCK
   assign byte_end = BYTE_IDX_W'((blk_q.k + K_W'(7)) >> 3);
-  assign byte_tb_end = byte_end - ((job_q.c > C_W'(1)) ? BYTE_IDX_W'(CB_CRC_BYTES) : '0);
+  assign bit_tb_end = blk_q.k - ((job_q.c > C_W'(1)) ? K_W'(CB_CRC_LEN) : '0);
+  assign byte_tb_end = BYTE_IDX_W'((bit_tb_end + K_W'(7)) >> 3);
   assign rd_word_last = HD_ADDR_W'((byte_end - BYTE_IDX_W'(1)) >> 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -317,17 +337,23 @@ module kfec_rx_output
     end
   end
 
-  assign out_dec_hd_rd_en_o   = rd_issue && !blk_conv_q;
+  assign out_dec_hd_rd_en_o = rd_issue && !blk_conv_q && !blk_ldpc_q;
   assign out_dec_hd_rd_copy_o = blk_q.copy;
   assign out_dec_hd_rd_addr_o = rd_word_q;
-  assign out_vit_hd_rd_en_o   = rd_issue && blk_conv_q;
+  assign out_vit_hd_rd_en_o = rd_issue && blk_conv_q;
   assign out_vit_hd_rd_addr_o = rd_word_q;
-  assign hd_rd_valid          = blk_conv_q ? vit_out_hd_rd_valid_i : dec_out_hd_rd_valid_i;
-  assign hd_rd_data           = blk_conv_q ? vit_out_hd_rd_data_i : dec_out_hd_rd_data_i;
+  assign out_ldpc_hd_rd_en_o = rd_issue && blk_ldpc_q;
+  assign out_ldpc_hd_rd_copy_o = blk_q.copy;
+  assign out_ldpc_hd_rd_addr_o = rd_word_q;
+  assign hd_rd_valid = blk_conv_q ? vit_out_hd_rd_valid_i
+      : blk_ldpc_q ? ldpc_out_hd_rd_valid_i : dec_out_hd_rd_valid_i;
+  assign hd_rd_data = blk_conv_q ? vit_out_hd_rd_data_i
+      : blk_ldpc_q ? ldpc_out_hd_rd_data_i : dec_out_hd_rd_data_i;
 
   // The copy goes back once every read of it has returned.
-  assign out_dec_hd_release_o = block_end && !blk_conv_q;
+  assign out_dec_hd_release_o = block_end && !blk_conv_q && !blk_ldpc_q;
   assign out_vit_hd_release_o = block_end && blk_conv_q;
+  assign out_ldpc_hd_release_o = block_end && blk_ldpc_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -349,7 +375,9 @@ module kfec_rx_output
   // STAGE B1, BYTE SELECT
   // Natural byte j of the copy holds d[8j .. 8j + 7]. The first byte of a
   // turbo block loses its filler bits, and the last byte of a convolutional
-  // block holds K mod 8 bits when K is not a whole number of bytes.
+  // or LDPC block holds K mod 8 bits when K is not a whole number of bytes.
+  // An LDPC K need not be a multiple of 8, so the CB CRC can start inside a
+  // byte, and that byte gives the TB only its bits below K - 24.
   assign b1_fire  = (state_q == OUT_BLOCK) && !drop && byte_en && (byte_q != byte_end)
       && (word_count != '0);
   assign b1_word = word_fifo_q[word_rd_ptr_q[WORD_PTR_W-2:0]];
@@ -358,8 +386,10 @@ module kfec_rx_output
   assign b1_count = ((byte_q == byte_end - BYTE_IDX_W'(1)) && (blk_q.k[2:0] != '0))
       ? BIT_COUNT_W'(blk_q.k[2:0]) : BIT_COUNT_W'(8) - BIT_COUNT_W'(b1_shift);
   assign b1_tb = (byte_q < byte_tb_end);
-  assign b1_pack  = !b1_tb ? '0
-      : (pay_left_q < A_W'(b1_count)) ? BIT_COUNT_W'(pay_left_q) : b1_count;
+  assign bit_next = K_W'({byte_q, 3'b000}) + K_W'(b1_shift);
+  assign b1_tb_count = !b1_tb ? '0
+      : (bit_tb_end - bit_next < K_W'(b1_count)) ? BIT_COUNT_W'(bit_tb_end - bit_next) : b1_count;
+  assign b1_pack = (pay_left_q < A_W'(b1_tb_count)) ? BIT_COUNT_W'(pay_left_q) : b1_tb_count;
   assign b1_pop = byte_q[0] || (byte_q == byte_end - BYTE_IDX_W'(1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -384,12 +414,13 @@ module kfec_rx_output
 
   always_ff @(posedge clk_i) begin
     if (b1_fire) begin
-      b2_data_q    <= b1_byte >> b1_shift;
-      b2_count_q   <= b1_count;
-      b2_tb_q      <= b1_tb;
-      b2_pack_q    <= b1_pack;
-      b2_init_cb_q <= (byte_q == first_byte_q);
-      b2_init_tb_q <= (byte_q == first_byte_q) && blk_q.first;
+      b2_data_q     <= b1_byte >> b1_shift;
+      b2_count_q    <= b1_count;
+      b2_tb_q       <= b1_tb;
+      b2_tb_count_q <= b1_tb_count;
+      b2_pack_q     <= b1_pack;
+      b2_init_cb_q  <= (byte_q == first_byte_q);
+      b2_init_tb_q  <= (byte_q == first_byte_q) && blk_q.first;
     end
   end
 
@@ -417,7 +448,7 @@ module kfec_rx_output
       .len_i       (job_q.tb_crc_len),
       .data_valid_i(b2_use && b2_tb_q),
       .data_i      (b2_data_q),
-      .data_count_i(b2_count_q),
+      .data_count_i(b2_tb_count_q),
       .crc_o       (tb_crc),
       .zero_o      (tb_crc_zero)
   );

@@ -10,6 +10,7 @@ module kfec_rx_output_checker
     input logic              ldr_out_job_valid_i,
     input kfec_rx_job_info_t ldr_out_job_i,
     input logic              src_conv,
+    input logic              src_ldpc,
     input kfec_dec_out_t     src_block,
     input logic              out_dec_ready_o,
     input logic              out_vit_ready_o,
@@ -17,7 +18,11 @@ module kfec_rx_output_checker
     input logic              out_vit_hd_rd_en_o,
     input logic              out_dec_hd_release_o,
     input logic              out_vit_hd_release_o,
+    input logic              out_ldpc_ready_o,
+    input logic              out_ldpc_hd_rd_en_o,
+    input logic              out_ldpc_hd_release_o,
     input logic              blk_conv_q,
+    input logic              blk_ldpc_q,
     input kfec_rx_job_info_t job_q,
     input logic              block_accept,
     input logic              rx_sched_result_valid_o,
@@ -43,13 +48,14 @@ module kfec_rx_output_checker
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
     block_accept && src_block.first |-> ldr_out_job_valid_i
       && (ldr_out_job_i.tag == src_block.tag) && (src_block.cb_index == '0)
-      && (ldr_out_job_i.conv == src_conv))
+      && (ldr_out_job_i.conv == src_conv) && (ldr_out_job_i.ldpc == src_ldpc))
   else $error("first decoded block of tag %0d without its job", src_block.tag);
 
   a_block_of_job :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
     block_accept && !src_block.first |-> (job_q.tag == src_block.tag)
-      && (src_block.cb_index < job_q.c) && (job_q.conv == src_conv))
+      && (src_block.cb_index < job_q.c) && (job_q.conv == src_conv)
+      && (job_q.ldpc == src_ldpc))
   else $error("decoded block of tag %0d inside a job of tag %0d", src_block.tag, job_q.tag);
 
   a_cc_block :
@@ -59,12 +65,24 @@ module kfec_rx_output_checker
   else $error("convolutional decoded block out of range");
 
   a_one_decoder :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q) ($countones(
+      {out_dec_ready_o, out_vit_ready_o, out_ldpc_ready_o}
+  ) <= 1) && ($countones(
+      {out_dec_hd_rd_en_o, out_vit_hd_rd_en_o, out_ldpc_hd_rd_en_o}
+  ) <= 1) && ($countones(
+      {out_dec_hd_release_o, out_vit_hd_release_o, out_ldpc_hd_release_o}
+  ) <= 1) && !(src_conv && src_ldpc) && !(blk_conv_q && blk_ldpc_q) &&
+      (out_vit_hd_rd_en_o || out_vit_hd_release_o -> blk_conv_q) &&
+      (out_ldpc_hd_rd_en_o || out_ldpc_hd_release_o -> blk_ldpc_q) &&
+      (out_dec_hd_rd_en_o || out_dec_hd_release_o -> !blk_conv_q && !blk_ldpc_q))
+  else $error("output unit serves two decoders at once");
+
+  // An LDPC block reports full iterations, at most the job's maximum.
+  a_ldpc_block :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
-    !(out_dec_ready_o && out_vit_ready_o) && !(out_dec_hd_rd_en_o && out_vit_hd_rd_en_o)
-      && !(out_dec_hd_release_o && out_vit_hd_release_o)
-      && (out_vit_hd_rd_en_o || out_vit_hd_release_o -> blk_conv_q)
-      && (out_dec_hd_rd_en_o || out_dec_hd_release_o -> !blk_conv_q))
-  else $error("output unit serves both decoders at once");
+    block_accept && src_ldpc |-> (src_block.k <= K_W'(LDPC_K_MAX))
+      && (src_block.half_iters <= HALF_ITER_W'(ITER_MAX)))
+  else $error("LDPC decoded block out of range");
 
   // COPIES
   // Every accepted block gives its copy back exactly once, before the next
@@ -76,18 +94,19 @@ module kfec_rx_output_checker
       held_q <= '0;
     end else begin
       held_q <= held_q + HELD_W'(block_accept)
-          - HELD_W'(out_dec_hd_release_o || out_vit_hd_release_o);
+          - HELD_W'(out_dec_hd_release_o || out_vit_hd_release_o || out_ldpc_hd_release_o);
     end
   end
 
   a_release_held :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
-    out_dec_hd_release_o || out_vit_hd_release_o |-> (held_q == HELD_W'(1)) && !block_accept)
+    out_dec_hd_release_o || out_vit_hd_release_o || out_ldpc_hd_release_o |->
+      (held_q == HELD_W'(1)) && !block_accept)
   else $error("copy released without a block");
 
   a_read_held :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
-    out_dec_hd_rd_en_o || out_vit_hd_rd_en_o |-> (held_q == HELD_W'(1)))
+    out_dec_hd_rd_en_o || out_vit_hd_rd_en_o || out_ldpc_hd_rd_en_o |-> (held_q == HELD_W'(1)))
   else $error("hard decisions read without a held copy");
 
   a_accept_one :
@@ -114,6 +133,7 @@ bind kfec_rx_output kfec_rx_output_checker u_rx_output_checker (
     .ldr_out_job_valid_i    (ldr_out_job_valid_i),
     .ldr_out_job_i          (ldr_out_job_i),
     .src_conv               (src_conv),
+    .src_ldpc               (src_ldpc),
     .src_block              (src_block),
     .out_dec_ready_o        (out_dec_ready_o),
     .out_vit_ready_o        (out_vit_ready_o),
@@ -121,7 +141,11 @@ bind kfec_rx_output kfec_rx_output_checker u_rx_output_checker (
     .out_vit_hd_rd_en_o     (out_vit_hd_rd_en_o),
     .out_dec_hd_release_o   (out_dec_hd_release_o),
     .out_vit_hd_release_o   (out_vit_hd_release_o),
+    .out_ldpc_ready_o       (out_ldpc_ready_o),
+    .out_ldpc_hd_rd_en_o    (out_ldpc_hd_rd_en_o),
+    .out_ldpc_hd_release_o  (out_ldpc_hd_release_o),
     .blk_conv_q             (blk_conv_q),
+    .blk_ldpc_q             (blk_ldpc_q),
     .job_q                  (job_q),
     .block_accept           (block_accept),
     .rx_sched_result_valid_o(rx_sched_result_valid_o),
