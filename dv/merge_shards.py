@@ -8,17 +8,25 @@ REQUIRED_BLOCKS = 2000
 SHARD = re.compile(
     r"FIGURE_SHARD (\w+) shard (\d+) of (\d+) first (\d+) count (\d+) blocks (\d+) frame_errors (\d+) "
     r"half_iterations (\d+) passed_crc_but_wrong (\d+) target ([0-9.]+) ebn0_db (-?[0-9.]+)"
-    r"(?: logmap_frame_errors (\d+) logmap_half_iterations (\d+))?")
+    r"(?: logmap_frame_errors (\d+) logmap_half_iterations (\d+))?"
+    r"(?: syndrome_frame_errors (\d+) syndrome_iterations (\d+) float_mean ([0-9.]+) "
+    r"float_tolerance ([0-9.]+))?")
 BLOCK = re.compile(
     r"FIGURE_BLOCK (\d+) input ([0-9a-f]{8}) frame_error ([01]) half_iterations (\d+)"
-    r"(?: logmap_frame_error ([01]) logmap_half_iterations (\d+))?")
+    r"(?: logmap_frame_error ([01]) logmap_half_iterations (\d+))?"
+    r"(?: syndrome_frame_error ([01]) syndrome_iterations (\d+))?")
 FIELDS = ["figure", "shard", "shards", "first", "count", "blocks", "errors", "half_iterations",
-          "wrong_ok", "target", "ebn0_db", "logmap_errors", "logmap_half_iterations"]
+          "wrong_ok", "target", "ebn0_db", "logmap_errors", "logmap_half_iterations",
+          "syndrome_errors", "syndrome_iterations", "float_mean", "float_tolerance"]
 # Figures of one mode, and the figure that decodes every block in both modes
 FER_LINES = {"fig_fer": "fixed_point_fer_percent",
-             "fig_fer_logmap": "logmap_fixed_point_fer_percent"}
+             "fig_fer_logmap": "logmap_fixed_point_fer_percent",
+             "fig_ldpc_fer": "ldpc_fixed_point_fer_percent"}
 ET_LINES = {"fig_et": "et_mean_iterations", "fig_et_logmap": "logmap_et_mean_iterations"}
 TWO_MODES = "fig_gain"
+# LDPC jobs report full iterations in the half-iteration field, and each block of this figure
+# is decoded in CRC mode and again in zero-syndrome mode.
+LDPC_ET = "fig_ldpc_et"
 
 
 def wilson(errors, total, z=1.959964):
@@ -52,7 +60,8 @@ def read_shard(path, errors):
                 errors.append(f"{path}:{number}: block {index} twice")
                 return None
             twin = (int(match[5]), int(match[6])) if match[5] is not None else None
-            blocks[index] = (match[2], int(match[3]), int(match[4]), twin)
+            syndrome = (int(match[7]), int(match[8])) if match[7] is not None else None
+            blocks[index] = (match[2], int(match[3]), int(match[4]), twin, syndrome)
     if shard is None:
         errors.append(f"{path} has no shard line")
         return None
@@ -75,6 +84,17 @@ def read_shard(path, errors):
             sum(block[3][0] for block in blocks.values()) != int(shard["logmap_errors"])
             or sum(block[3][1] for block in blocks.values()) != int(shard["logmap_half_iterations"])):
         errors.append(f"{path}: log-MAP results of the block lines do not add up to the shard line")
+    syndrome = shard["syndrome_errors"] is not None
+    if syndrome != (shard["figure"] == LDPC_ET):
+        errors.append(f"{path}: figure {shard['figure']} with{'' if syndrome else 'out'} "
+                      "syndrome-mode results on its shard line")
+        return None
+    if any((block[4] is not None) != syndrome for block in blocks.values()):
+        errors.append(f"{path}: block lines and the shard line disagree on the syndrome mode")
+    elif syndrome and (
+            sum(block[4][0] for block in blocks.values()) != int(shard["syndrome_errors"])
+            or sum(block[4][1] for block in blocks.values()) != int(shard["syndrome_iterations"])):
+        errors.append(f"{path}: syndrome-mode results of the block lines do not add up to the shard line")
     return shard, blocks
 
 
@@ -156,6 +176,22 @@ def main():
               f"logmap_errors {logmap_errors} only_maxlog_wrong {only_maxlog} only_logmap_wrong "
               f"{only_logmap} blocks {total} ebn0_db {first['ebn0_db']} passed_crc_but_wrong "
               f"{wrong_ok}")
+    elif first["figure"] == LDPC_ET:
+        iterations = half_iterations / total
+        float_mean = float(first["float_mean"])
+        tolerance = float(first["float_tolerance"])
+        syndrome_errors = sum(block[4][0] for block in blocks.values())
+        syndrome_iterations = sum(block[4][1] for block in blocks.values())
+        print(f"FIGURE ldpc_et_mean_iterations {iterations:.3f} target {target:.1f} float_mean "
+              f"{float_mean:.3f} blocks {total} iterations {half_iterations} passed_crc_but_wrong "
+              f"{wrong_ok} frame_errors {frame_errors} syndrome_mean_iterations "
+              f"{syndrome_iterations / total:.3f} syndrome_frame_errors {syndrome_errors} "
+              f"ebn0_db {first['ebn0_db']}")
+        if iterations > target:
+            errors.append(f"mean {iterations:.3f} iterations, target {target:.1f}")
+        if abs(iterations - float_mean) > tolerance:
+            errors.append(f"mean {iterations:.3f} iterations, more than {tolerance} from the "
+                          f"floating-point mean {float_mean:.3f}")
     else:
         errors.append(f"no verdict for figure {first['figure']}")
     for error in errors:

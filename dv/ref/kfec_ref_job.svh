@@ -1,3 +1,6 @@
+typedef int kfec_ref_lambda_t[];
+typedef kfec_ref_lambda_t kfec_ref_ldpc_lambdas_t[$];
+
 // DESCRIPTOR CHECKS, IN THE ORDER THEY ARE APPLIED
 typedef enum int {
   CHECK_PASS,
@@ -26,15 +29,30 @@ typedef enum int {
   CHECK_CC_FILLER,
   CHECK_CC_K,
   CHECK_CC_K_RANGE,
-  CHECK_CC_COMBINE
+  CHECK_CC_COMBINE,
+  CHECK_LDPC_TABLE_ADDR,
+  CHECK_LDPC_TABLE,
+  CHECK_LDPC_C,
+  CHECK_LDPC_C_MINUS,
+  CHECK_LDPC_FILLER,
+  CHECK_LDPC_RV,
+  CHECK_LDPC_SIZES,
+  CHECK_LDPC_MULTI_BLOCK,
+  CHECK_LDPC_FIRST_BLOCK,
+  CHECK_LDPC_MAX_ITER,
+  CHECK_LDPC_ET_MODE,
+  CHECK_LDPC_ET_CRC
 } kfec_ref_check_e;
 
+// Checks of the descriptor alone, which random_invalid makes. The LDPC checks after them
+// need a code table in memory.
 localparam int unsigned KFEC_REF_NUM_CHECKS = 27;
 
 localparam int unsigned KFEC_REF_OP_TURBO_DEC = 0;
 localparam int unsigned KFEC_REF_OP_TURBO_ENC = 1;
 localparam int unsigned KFEC_REF_OP_CC_DEC = 2;
 localparam int unsigned KFEC_REF_OP_CC_ENC = 3;
+localparam int unsigned KFEC_REF_OP_LDPC_DEC = 4;
 
 localparam int unsigned KFEC_REF_STATUS_OK = 0;
 localparam int unsigned KFEC_REF_STATUS_CRC_FAIL = 1;
@@ -47,7 +65,7 @@ localparam int unsigned KFEC_REF_E_MAX = 24576;
 function automatic string kfec_ref_check_text(kfec_ref_check_e check);
   case (check)
     CHECK_PASS:        return "descriptor valid";
-    CHECK_OPCODE:      return "opcode must be 0 to 3";
+    CHECK_OPCODE:      return "opcode must be 0 to 4";
     CHECK_TB_SIZE:     return "A must be at least 1";
     CHECK_TB_CRC_LEN:  return "L_tb must be at most 24";
     CHECK_COLS:        return "cols must be 1 to 32";
@@ -73,6 +91,18 @@ function automatic string kfec_ref_check_text(kfec_ref_check_e check);
     CHECK_CC_K:        return "convolutional: K+ must equal A + L_tb";
     CHECK_CC_K_RANGE:  return "convolutional: K+ must be 16 to 512";
     CHECK_CC_COMBINE:  return "convolutional decode: combine is not allowed";
+    CHECK_LDPC_TABLE_ADDR: return "LDPC: the code-table address must be a multiple of 8";
+    CHECK_LDPC_TABLE:  return "LDPC: the code table fails its checks";
+    CHECK_LDPC_C:      return "LDPC: C must be 1 to 16";
+    CHECK_LDPC_C_MINUS: return "LDPC: C- must be 0";
+    CHECK_LDPC_FILLER: return "LDPC: F must be at most 63";
+    CHECK_LDPC_RV:     return "LDPC: rv must be at most 3";
+    CHECK_LDPC_SIZES:  return "LDPC: A + L_tb + C L_cb + F must equal C kb Z";
+    CHECK_LDPC_MULTI_BLOCK: return "LDPC: C > 1 only when A + L_tb > kb Z";
+    CHECK_LDPC_FIRST_BLOCK: return "LDPC: kb Z must exceed F + L_cb";
+    CHECK_LDPC_MAX_ITER: return "LDPC: max_iter must be 1 to 8";
+    CHECK_LDPC_ET_MODE: return "LDPC: early-termination mode must be 0 to 2";
+    CHECK_LDPC_ET_CRC: return "LDPC: CRC early termination needs C > 1 or L_tb = 24";
     default:           return "unknown check";
   endcase
 endfunction
@@ -107,6 +137,7 @@ class kfec_ref_desc;
   longint unsigned        input_addr;
   longint unsigned        output_addr;
   longint unsigned        harq_addr;
+  kfec_ref_ldpc_code      ldpc_code;  // the table at ldpc_table_addr(), for validation
 
   // LAYOUT
   static function longint unsigned field(kfec_ref_bytes_t bytes, int unsigned first,
@@ -207,7 +238,25 @@ class kfec_ref_desc;
   function kfec_ref_desc copy();
     kfec_ref_desc other = new();
     other.from_bytes(to_bytes());
+    other.ldpc_code = ldpc_code;
     return other;
+  endfunction
+
+  // LDPC TABLE ADDRESS
+  // Bytes 24 to 31, in place of the four QPP fields
+  function longint unsigned ldpc_table_addr();
+    return {f2_minus[15:0], f1_minus[15:0], f2_plus[15:0], f1_plus[15:0]};
+  endfunction
+
+  function void set_ldpc_table_addr(longint unsigned addr);
+    f1_plus  = 32'(addr[15:0]);
+    f2_plus  = 32'(addr[31:16]);
+    f1_minus = 32'(addr[47:32]);
+    f2_minus = 32'(addr[63:48]);
+  endfunction
+
+  function bit ldpc();
+    return opcode == KFEC_REF_OP_LDPC_DEC;
   endfunction
 
   // DERIVED FIELDS
@@ -254,16 +303,21 @@ class kfec_ref_desc;
   // Byte offset of block r in the HARQ buffer
   function longint unsigned harq_offset(int unsigned r);
     longint unsigned offset = 0;
+    if (ldpc()) return kfec_ref_ldpc_rate::harq_offset(ldpc_code.n(), r);
     for (int unsigned i = 0; i < r; i++) offset += longint'(kfec_ref_util::pad8(3 * k_of(i) + 12));
     return offset;
   endfunction
 
   function int unsigned k_of(int unsigned r);
+    if (ldpc()) return ldpc_code.k();
     return (r < c_minus) ? k_minus : k_plus;
   endfunction
 
+  // An LDPC job takes K+ = kb Z from its table and has no K- block.
   function kfec_ref_seg seg();
-    kfec_ref_seg s = new(tb_size, tb_crc_len, tb_crc_poly, c, c_minus, k_plus, k_minus, filler);
+    kfec_ref_seg s;
+    if (ldpc()) s = new(tb_size, tb_crc_len, tb_crc_poly, c, 0, ldpc_code.k(), 0, filler);
+    else s = new(tb_size, tb_crc_len, tb_crc_poly, c, c_minus, k_plus, k_minus, filler);
     return s;
   endfunction
 
@@ -322,13 +376,14 @@ class kfec_ref_desc;
     longint l_cb = (c > 1) ? 24 : 0;
     longint k_first = (c_minus > 0) ? longint'(k_minus) : longint'(k_plus);
 
-    if (opcode > 3) return CHECK_OPCODE;
+    if (opcode > 4) return CHECK_OPCODE;
     if (tb_size < 1) return CHECK_TB_SIZE;
     if (tb_crc_len > 24) return CHECK_TB_CRC_LEN;
     if (cols < 1 || cols > 32) return CHECK_COLS;
     if (e_switch > 0 && !e_ok(e0)) return CHECK_E0;
     if (e_switch < c && !e_ok(e1)) return CHECK_E1;
 
+    if (ldpc()) return validate_ldpc();
     if (turbo()) begin
       if (c < 1 || c > 16) return CHECK_C;
       if (c_minus > c) return CHECK_C_MINUS;
@@ -356,6 +411,27 @@ class kfec_ref_desc;
       if (k_plus < 16 || k_plus > 512) return CHECK_CC_K_RANGE;
       if (opcode == KFEC_REF_OP_CC_DEC && combine()) return CHECK_CC_COMBINE;
     end
+    return CHECK_PASS;
+  endfunction
+
+  // The LDPC checks after those of every opcode, with the table as ldpc_code holds it
+  function kfec_ref_check_e validate_ldpc();
+    longint b = longint'(tb_size) + longint'(tb_crc_len);
+    longint l_cb = (c > 1) ? 24 : 0;
+    longint k;
+    if (ldpc_table_addr() % 8 != 0) return CHECK_LDPC_TABLE_ADDR;
+    if (ldpc_code == null || ldpc_code.check() != "") return CHECK_LDPC_TABLE;
+    k = longint'(ldpc_code.k());
+    if (c < 1 || c > 16) return CHECK_LDPC_C;
+    if (c_minus != 0) return CHECK_LDPC_C_MINUS;
+    if (filler > 63) return CHECK_LDPC_FILLER;
+    if (rv > 3) return CHECK_LDPC_RV;
+    if (b + longint'(c) * l_cb + longint'(filler) != longint'(c) * k) return CHECK_LDPC_SIZES;
+    if (c > 1 && b <= k) return CHECK_LDPC_MULTI_BLOCK;
+    if (k <= longint'(filler) + l_cb) return CHECK_LDPC_FIRST_BLOCK;
+    if (max_iter < 1 || max_iter > 8) return CHECK_LDPC_MAX_ITER;
+    if (et_mode() > 2) return CHECK_LDPC_ET_MODE;
+    if (et_mode() == 1 && !(c > 1 || tb_crc_len == 24)) return CHECK_LDPC_ET_CRC;
     return CHECK_PASS;
   endfunction
 
@@ -426,7 +502,7 @@ class kfec_ref_job;
 
   // Decode results
   longint unsigned harq_out_addr;
-  kfec_ref_bytes_t harq_out_bytes;  // HARQ regions of every block from harq_out_addr (turbo)
+  kfec_ref_bytes_t harq_out_bytes;  // HARQ regions of every block from harq_out_addr
   kfec_ref_bits_t decoded;  // b as decoded, A + L_tb bits
   kfec_ref_ints_t block_half_iters;
   kfec_ref_bits_t block_et_crc_pass;  // the early-termination CRC passed on the output copy
@@ -435,12 +511,14 @@ class kfec_ref_job;
   int unsigned bound_errors;  // metric bound violations of the decoders
   string bound_messages[$];
   kfec_ref_logmap_t block_logmap;  // mode of the turbo blocks of a decode job
+  kfec_ref_ldpc_lambdas_t block_lambda;  // recovered soft buffer of each LDPC block
 
   // Table registers LOGMAP0 to LOGMAP3 as the descriptor read sees them
   bit [31:0] logmap_tables[4];
 
   kfec_ref_turbo_dec turbo_dec;
   kfec_ref_viterbi viterbi;
+  kfec_ref_ldpc_dec ldpc_dec;
 
   function new();
     foreach (logmap_tables[i]) logmap_tables[i] = kfec_ref_turbo_dec::LOGMAP_TABLE_RESET;
@@ -449,6 +527,8 @@ class kfec_ref_job;
     turbo_dec = new();
     turbo_dec.keep_trace = 1'b0;
     viterbi = new();
+    ldpc_dec = new();
+    ldpc_dec.keep_trace = 1'b0;
   endfunction
 
   function void run(kfec_ref_bytes_t desc_bytes, kfec_ref_mem mem);
@@ -467,12 +547,14 @@ class kfec_ref_job;
     block_et_crc_pass.delete();
     block_decisions.delete();
     block_soft.delete();
+    block_lambda.delete();
     bound_errors = 0;
     bound_messages.delete();
     modelled = 0;
     block_logmap =
         kfec_ref_turbo_dec::logmap_mode(desc.logmap(), logmap_tables[desc.table_select()]);
 
+    if (desc.ldpc()) desc.ldpc_code = read_ldpc_table(desc.ldpc_table_addr(), mem);
     check = desc.validate();
     if (check != CHECK_PASS) begin
       message = $sformatf("DESC_ERROR: %s", kfec_ref_check_text(check));
@@ -485,6 +567,7 @@ class kfec_ref_job;
       KFEC_REF_OP_TURBO_ENC: encode(1, mem);
       KFEC_REF_OP_CC_ENC:    encode(0, mem);
       KFEC_REF_OP_TURBO_DEC: decode(1, mem);
+      KFEC_REF_OP_LDPC_DEC:  decode_ldpc(mem);
       default:               decode(0, mem);
     endcase
   endfunction
@@ -592,6 +675,73 @@ class kfec_ref_job;
     );
   endfunction
 
+  // LDPC DECODE
+  // The header and exactly the entries it counts, as the descriptor fetch reads them; none
+  // for an address that is not a multiple of 8, since such a table is never read.
+  static function kfec_ref_ldpc_code read_ldpc_table(longint unsigned addr, kfec_ref_mem mem);
+    kfec_ref_bytes_t bytes;
+    if (addr % 8 != 0) return null;
+    bytes = mem.read_bytes(addr, kfec_ref_ldpc_code::HDR_BYTES);
+    bytes = mem.read_bytes(addr, kfec_ref_ldpc_code::HDR_BYTES + 2 * bytes[3]);
+    return kfec_ref_ldpc_code::from_bytes(bytes);
+  endfunction
+
+  function void decode_ldpc(kfec_ref_mem mem);
+    kfec_ref_ldpc_code code = desc.ldpc_code;
+    kfec_ref_seg seg = desc.seg();
+    int unsigned n = code.n();
+    int unsigned iterations = 0;
+    int crc_sel = kfec_ref_ldpc_dec::CRC_SEL_NONE;
+    string tb_crc;
+    if (desc.c > 1) crc_sel = kfec_ref_ldpc_dec::CRC_SEL_CB;
+    else if (desc.tb_crc_len == 24) crc_sel = kfec_ref_ldpc_dec::CRC_SEL_TB;
+    block_lambda.delete();
+
+    for (int unsigned r = 0; r < desc.c; r++) begin
+      int unsigned filler = seg.filler_of(r);
+      int unsigned e_len = desc.e_of(r);
+      kfec_ref_bytes_t channel = mem.read_bytes(desc.input_addr + desc.input_offset(r), e_len);
+      kfec_ref_bytes_t harq_in;
+      kfec_ref_bits_t d;
+      int lambda[];
+
+      // Rate recovery and HARQ
+      if (desc.combine()) harq_in = mem.read_bytes(desc.harq_addr + desc.harq_offset(r), n);
+      kfec_ref_ldpc_rate::recover(n, filler, channel, code.k0[desc.rv], desc.cols,
+                                  desc.combine(), harq_in, lambda);
+      block_e.push_back(int'(e_len));
+      block_lambda.push_back(lambda);
+      harq_out_bytes = {harq_out_bytes, kfec_ref_ldpc_rate::harq_bytes(lambda)};
+
+      // Layered decoding
+      ldpc_dec.set_block(code, filler, crc_sel, desc.tb_crc_poly, int'(desc.et_mode()),
+                         int'(desc.max_iter));
+      ldpc_dec.lambda = lambda;
+      ldpc_dec.run();
+      iterations += ldpc_dec.iterations;
+      block_half_iters.push_back(ldpc_dec.iterations);
+      block_et_crc_pass.push_back(ldpc_dec.et_crc_pass);
+      foreach (ldpc_dec.decisions[i]) d.push_back(ldpc_dec.decisions[i]);
+      block_decisions.push_back(d);
+      seg.add_block(r, d);
+    end
+
+    // Output and completion, the iterations in the half-iteration field
+    decoded = seg.b_out;
+    out_bytes = kfec_ref_util::bits_to_bytes(seg.payload());
+    cqe.status = seg.crc_fail() ? KFEC_REF_STATUS_CRC_FAIL : KFEC_REF_STATUS_OK;
+    cqe.tb_crc_checked = seg.tb_crc_checked();
+    cqe.tb_crc_pass = seg.tb_crc_pass();
+    cqe.cb_crc_fail = seg.cb_crc_fail;
+    cqe.cb_count = desc.c;
+    cqe.half_iters = iterations;
+    modelled = 1;
+    tb_crc = "not checked";
+    if (seg.tb_crc_checked()) tb_crc = seg.tb_crc_pass() ? "passed" : "failed";
+    message = $sformatf("LDPC decode: %0d blocks of %s, %0d iterations, %0d CB CRC failures, TB CRC %s",
+                        desc.c, code.describe(), iterations, seg.cb_crc_fail, tb_crc);
+  endfunction
+
   // Early termination by CRC uses CRC24B when C > 1 and the 24-bit TB CRC when C = 1.
   function kfec_ref_bits_t decode_turbo(int unsigned r, kfec_ref_soft_cb buffer);
     kfec_ref_bits_t d;
@@ -631,7 +781,8 @@ class kfec_ref_job;
     return d;
   endfunction
 
-  // Writes the expected output, and for a turbo decode the HARQ regions, into a memory image.
+  // Writes the expected output, and for a turbo or LDPC decode the HARQ regions, into a memory
+  // image.
   function void apply(kfec_ref_mem mem);
     mem.write_bytes(out_addr, out_bytes);
     mem.write_bytes(harq_out_addr, harq_out_bytes);
@@ -914,7 +1065,7 @@ class kfec_ref_desc_builder;
     d = random_valid(opcode);
 
     case (check)
-      CHECK_OPCODE: d.opcode = range(4, 255);
+      CHECK_OPCODE: d.opcode = range(5, 255);
 
       CHECK_TB_SIZE: begin
         d.tb_size = 0;

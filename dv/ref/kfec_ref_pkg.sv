@@ -23,6 +23,7 @@ package kfec_ref_pkg;
   `include "kfec_ref_ldpc_dec.svh"
   `include "kfec_ref_ldpc_rate.svh"
   `include "kfec_ref_job.svh"
+  `include "kfec_ref_ldpc_job.svh"
   `include "kfec_ref_stats.svh"
 
 endpackage

@@ -24,6 +24,8 @@ class kfec_tb_job;
   int unsigned output_id;
   longint unsigned harq_addr;
   int unsigned harq_len;
+  longint unsigned table_addr;  // code table of an LDPC job
+  int unsigned table_len;
   kfec_ref_bytes_t harq_background;  // [harq_addr - GUARD_BYTES, + harq_len + GUARD_BYTES)
   longint unsigned guard_lo;
   kfec_ref_bytes_t background;  // [guard_lo, guard_lo + size) before submission
@@ -58,7 +60,8 @@ class kfec_tb_job;
   endfunction
 
   function bit decode();
-    return desc.opcode == KFEC_REF_OP_TURBO_DEC || desc.opcode == KFEC_REF_OP_CC_DEC;
+    return desc.opcode == KFEC_REF_OP_TURBO_DEC || desc.opcode == KFEC_REF_OP_CC_DEC
+        || desc.opcode == KFEC_REF_OP_LDPC_DEC;
   endfunction
 
   function string describe();
@@ -233,8 +236,9 @@ class kfec_tb_env extends kfec_tb_write_policy;
     return "owned by no job and no completion ring";
   endfunction
 
-  // Descriptor reads stay in a submission ring and TB gathers in a job's input, give or
-  // take the bytes that align a burst.
+  // Descriptor reads stay in a submission ring or the code table of a live LDPC job, and
+  // TB gathers in a job's input, give or take the bytes that align a burst. A table read
+  // never takes a beat past the table's last entry.
   virtual function string check_read(longint unsigned start, longint unsigned stop, bit [1:0] id);
     if (id == RD_CLIENT_DESC) begin
       foreach (queues[q]) begin
@@ -242,7 +246,13 @@ class kfec_tb_env extends kfec_tb_write_policy;
         if (sq.configured && start >= sq.sq_base && stop <= sq.sq_base + 64 * sq.sq_size())
           return "";
       end
-      return "descriptor read outside every submission ring";
+      foreach (live[i]) begin
+        kfec_tb_job job = live[i];
+        if (job.table_len != 0 && start >= job.table_addr
+            && stop <= job.table_addr + kfec_ref_util::pad8(job.table_len))
+          return "";
+      end
+      return "descriptor read outside every submission ring and code table";
     end
     if (id == RD_CLIENT_LLR || id == RD_CLIENT_HARQ) begin
       foreach (live[i]) begin
@@ -463,12 +473,15 @@ class kfec_tb_env extends kfec_tb_write_policy;
           mem.read_bytes(job.harq_addr - GUARD_BYTES, job.harq_len + 2 * GUARD_BYTES);
       d.harq_addr = job.harq_addr;
     end
+    if (d.opcode == KFEC_REF_OP_LDPC_DEC) place_ldpc(job, d, harq_addr);
 
     job.desc_bytes = d.to_bytes();
     job.model = new();
     foreach (logmap_tables[i]) job.model.set_logmap_table(i, logmap_tables[i]);
     if (image != null) begin
       image.write_bytes(job.input_addr, mem.read_bytes(job.input_addr, job.input_len));
+      if (job.table_len != 0)
+        image.write_bytes(job.table_addr, mem.read_bytes(job.table_addr, job.table_len));
       job.model.run(job.desc_bytes, image);
     end else begin
       job.model.run(job.desc_bytes, mem);
@@ -489,6 +502,33 @@ class kfec_tb_env extends kfec_tb_write_policy;
                          job.describe()
                          ));
     return job;
+  endfunction
+
+  // The code table of an LDPC job goes into memory unless its address is already set, and
+  // its HARQ buffer holds pad8(N) bytes per block. An invalid descriptor keeps the table it
+  // names, for the fetch may read it, but gets no HARQ buffer.
+  function void place_ldpc(kfec_tb_job job, kfec_ref_desc d, longint unsigned harq_addr);
+    if (d.ldpc_code != null && d.ldpc_table_addr() == 0) begin
+      kfec_ref_bytes_t image = d.ldpc_code.to_bytes(rng.chance(30));
+      longint unsigned addr = alloc(image.size(), 8);
+      mem.write_bytes(addr, image);
+      d.set_ldpc_table_addr(addr);
+    end
+    job.table_addr = d.ldpc_table_addr();
+    job.table_len = 0;
+    if (d.ldpc_table_addr() % 8 == 0 && mem.written(job.table_addr + 3))
+      job.table_len = kfec_ref_ldpc_code::HDR_BYTES + 2 * mem.read_byte(job.table_addr + 3);
+    job.harq_len = 0;
+    if (job.valid_desc) job.harq_len = d.c * kfec_ref_util::pad8(d.ldpc_code.n());
+    if (harq_addr != 0) begin
+      job.harq_addr = harq_addr;
+    end else begin
+      job.harq_addr = alloc(job.harq_len == 0 ? 64 : job.harq_len, 8);
+      fill_random(job.harq_addr - GUARD_BYTES, job.harq_len + 2 * GUARD_BYTES);
+    end
+    job.harq_background = mem.read_bytes(job.harq_addr - GUARD_BYTES,
+                                         job.harq_len + 2 * GUARD_BYTES);
+    d.harq_addr = job.harq_addr;
   endfunction
 
   function kfec_tb_job make_encode(bit turbo, int unsigned a, int unsigned l_tb, bit [23:0] poly,

@@ -70,4 +70,6 @@ package kfec_tb_pkg;
   `include "kfec_tb_hd_tests.svh"
   `include "kfec_tb_logmap_tests.svh"
   `include "kfec_tb_audit_logmap_tests.svh"
+  `include "kfec_tb_ldpc_tests.svh"
+  `include "kfec_tb_ldpc_figures.svh"
 endpackage
