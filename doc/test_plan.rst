@@ -103,6 +103,23 @@ loader time at K = 6,144          K = 6,144, E = 18,444, eight fixed iterations,
                                   response of the last HARQ write-back burst, taken at the
                                   AXI port, for new data at rv 0 and then a combine at rv 2
                                   on its buffer. The target is 24,000 cycles each.
+LDPC throughput with DMA          whole block, the N = 2,304, rate-1/2, Z = 96 test code,     ``make test TB=top TEST=fig_ldpc_throughput``
+                                  one code block per job, E = N, rv 0, eight fixed
+                                  iterations, ten jobs of new data and then ten combines in
+                                  one queue, memory latency 50 to 100 cycles. The figure is
+                                  the worst steady interval between completions of either
+                                  run, and the budget is 4,000 cycles.
+LDPC fixed-point loss             2,000 code blocks of that code, A = 1,128 with a 24-bit TB  ``make test TB=top TEST=fig_ldpc_fer``
+                                  CRC, E = 2,304, rv 0, eight fixed iterations, R = 1/2, at
+                                  2.385 dB (the floating-point layered min-sum 1 % point of
+                                  2.135 dB + 0.25 dB). The target is 1 %.
+LDPC early termination            the same blocks at 3.135 dB (the point + 1 dB), CRC early   ``make test TB=top TEST=fig_ldpc_et``
+                                  termination, at most eight iterations. The figure is the
+                                  mean of the iterations reported in the completion entries,
+                                  at most 3.0 and within 0.1 of the floating-point model's
+                                  2.889 at that point. Every block is decoded again from the
+                                  same LLR bytes in zero-syndrome mode, whose mean and frame
+                                  errors are reported.
 ================================  ==========================================================  =====================================================
 
 Every block of the two channel figures is also compared bit for bit with the model, and a block that passes its CRC while differing from what was sent fails the test. The channel noise and the payloads come from their own seed, so the figures do not depend on simulation timing.
@@ -181,6 +198,50 @@ Other loader cases are covered by earlier tests:
 - filler in block 0 with C > 1 by ``dec_filler``
 - a Q-channel request under a HARQ write-back by ``q_harq_burst`` and ``qchannel_harq``
 - a reset during a HARQ write-back, an LLR gather and the iterations by ``dec_reset``
+
+LDPC decode
+-----------
+
+The LDPC tests build every job as software would. A random TB gets its TB CRC, is segmented with ``K+ = kb Z``, filler in block 0 and a CB CRC24B per block when ``C > 1``, and each block is encoded by the model's systematic encoder. The codeword then goes through the circular-buffer walk from ``k0`` of the job's redundancy version and through the channel interleaver, and the channel LLRs are made from those bits, noiseless or through the channel model at the code's rate. The code table goes into memory at an 8-byte aligned address, now and then with its reserved bits set. The job model reads the table back from memory as the descriptor fetch does, so every job is held bit for bit against the model: output bytes, HARQ regions, completion entry and the guard bytes around both buffers. Where every codeword position but the filler is sent noiseless, the model must also return the sent payload before the job is submitted, and the design must return it too.
+
+The environment allows descriptor-ID reads only within a submission ring or within the code table of a live LDPC job, up to the beat that holds its last entry.
+
+======================  =====  ======================================================================================
+test                    seed   what it checks
+======================  =====  ======================================================================================
+``ldpc_noiseless_*``    1301,  every committed test code at rv 0 to 3, E from N - F to 1.25 N, random filler and
+                        1302   early-termination mode, even and odd tables, against the model and the sent payload.
+                               The test fails if the test-code folder holds a table that it does not list.
+``ldpc_e_sizes``        1303   E from one bit to below N, where positions stay at zero, and from N to 4 N, where
+                               positions add again with saturation, with random magnitudes up to 127 and noise
+``ldpc_filler``         1304   F up to 63 in code block 0, with one block and with two to four blocks
+``ldpc_multi_block``    1305   C of 2 to 16 with CRC24B per block, e0 and e1 on both sides of N, CRC early
+                               termination per block, and noisy jobs with failing CB CRCs
+``ldpc_two_blocks``     1306   A = 2,000 with a 24-bit TB CRC on a rate-1/2 Z = 87 table of the families' shape,
+                               which must give C = 2 and F = 16
+``ldpc_harq_chain``     1307   new data at rv 0, then combines at rv 2 and rv 1 on the same buffer, noisy, with
+                               write responses held back 100 to 600 cycles
+``ldpc_bus_err_llr``    1308   two LDPC jobs in a row that fail on their LLR gather (HARQ gather in
+``ldpc_bus_err_harq``   1309   ``ldpc_bus_err_harq``), then four LDPC jobs with other tables over two queues, which
+                               complete only if the failed jobs gave their table buffers back
+``ldpc_abort``          1310   a queue abort while long LDPC jobs are in flight, then LDPC jobs on that queue
+``ldpc_qchannel``       1311   a Q-channel request during an LLR gather, during the iterations and during a HARQ
+                               write-back of LDPC jobs, each denied within 8 cycles
+``ldpc_reset``          1312   reset during an LLR gather, the iterations and a HARQ write-back, a register read
+                               and write in the first cycle after each, then LDPC jobs that decode
+``ldpc_mixed``          1313   turbo, convolutional and LDPC decode at random over four queues, then each pair of
+                               LDPC with another decoder back to back in both orders in one queue
+``ldpc_tables``         1314   three jobs with different tables back to back in one queue or over three, and a
+                               round where two jobs share one table
+``ldpc_copies``         1315   rate 5/6, K = 1,920 in CRC mode with blocks that stop after two to seven
+                               iterations, while W and B of the output are held back
+``ldpc_desc_errors``    1316   every LDPC descriptor check failing alone, thirteen kinds of table fault, and a bus
+                               error on a header or entry beat of a table, between valid LDPC jobs
+======================  =====  ======================================================================================
+
+The job model adds LDPC decode jobs (``dv/ref/kfec_ref_job.svh``, ``dv/ref/kfec_ref_ldpc_job.svh``) to the bit-level LDPC classes: the table read and its checks, segmentation with ``K+ = kb Z``, rate recovery and HARQ per code block at ``harq_addr + r pad8(N)``, the layered decoder with the job's early-termination mode and the CRC it selects, and the decode output. The completion carries the sum of the iterations used in ``half_iters``.
+
+The LDPC figures are merged from their shards by ``dv/merge_shards.py`` like the turbo ones. For ``fig_ldpc_et`` it takes the field that carries half-iterations for turbo as full iterations, and also fails when the mean lies more than 0.1 from the floating-point mean printed on the shard lines.
 
 Cover points
 ------------

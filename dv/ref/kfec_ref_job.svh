@@ -322,6 +322,14 @@ class kfec_ref_desc;
   endfunction
 
   function string to_string();
+    if (ldpc())
+      return $sformatf(
+          {
+            "op=%0d flags=%02h iter=%0d tag=%08h A=%0d L_tb=%0d poly=%06h C=%0d C-=%0d F=%0d ",
+            "table=%0h e0=%0d e1=%0d e_switch=%0d rv=%0d cols=%0d in=%0h out=%0h harq=%0h"
+          },
+          opcode, flags, max_iter, sw_tag, tb_size, tb_crc_len, tb_crc_poly, c, c_minus, filler,
+          ldpc_table_addr(), e0, e1, e_switch, rv, cols, input_addr, output_addr, harq_addr);
     return $sformatf(
         {
           "op=%0d flags=%02h iter=%0d tag=%08h A=%0d L_tb=%0d poly=%06h C=%0d C-=%0d ",

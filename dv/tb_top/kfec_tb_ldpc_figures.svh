@@ -100,6 +100,8 @@ class kfec_tb_ldpc_figures extends kfec_tb_ldpc_tests;
     kfec_ref_channel channel = new(plusarg_int("channel_seed", 12), ebn0_db, LDPC_CHANNEL_RATE);
     kfec_tb_rng payload_rng = new(plusarg_int("channel_seed", 12));
     kfec_ref_ldpc_code matrix = code(FIGURE_CODE);
+    int unsigned model_errors = 0;
+    longint unsigned model_iterations = 0;
     env.setup(4, 3, 4);
     env.axi.cfg.read_latency_min = 10;
     env.axi.cfg.read_latency_max = 40;
@@ -120,6 +122,8 @@ class kfec_tb_ldpc_figures extends kfec_tb_ldpc_tests;
         continue;
       end
       job = ldpc_job(d, LLR_CHANNEL, 31, ebn0_db, 0, null, channel, payload_rng);
+      model_errors += !(job.model.cqe.status == KFEC_REF_STATUS_OK && job.model.out_bytes == job.sent);
+      model_iterations += job.model.cqe.half_iters;
       digests.push_back(ldpc_digest(job));
       job.light = 1;
       jobs.push_back(job);
@@ -144,6 +148,8 @@ class kfec_tb_ldpc_figures extends kfec_tb_ldpc_tests;
             $sformatf("%0d blocks drawn, %0d frame errors among those done", n + 1, errors));
       end
     end
+    kfec_tb_log::info($sformatf("model: %0d frame errors and %0d iterations in %0d blocks",
+                                model_errors, model_iterations, jobs.size()));
     env.wait_done();
     env.stop_service();
     env.check_quiet();

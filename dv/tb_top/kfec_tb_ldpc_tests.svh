@@ -700,6 +700,161 @@ class kfec_tb_ldpc_tests extends kfec_tb_audit_logmap_tests;
     finish();
   endtask
 
+  // DESCRIPTOR AND TABLE CHECKS
+  // A table that fails one check of the interface specification, on a copy of a test code.
+  // Every kind leaves the table invalid whatever else it changes.
+  function void break_table(kfec_ref_ldpc_code matrix, int unsigned kind);
+    kfec_ref_ints_t first;
+    kfec_ref_ints_t weight;
+    int unsigned j = rng.range(0, matrix.count() - 1);
+    matrix.rows(first, weight);
+    case (kind)
+      0: matrix.z = rng.chance(50) ? rng.range(0, 7) : rng.range(97, 255);
+      1: matrix.nb = rng.range(25, 31);
+      2: matrix.mb = rng.chance(50) ? rng.range(0, 3) : rng.range(13, 15);
+      3: matrix.nb = matrix.mb;
+      4: matrix.clear();
+      5: begin
+        // Rows of 20 entries appended until the count passes 96
+        while (matrix.count() <= 96) begin
+          kfec_ref_ints_t columns;
+          kfec_ref_ints_t shifts;
+          for (int unsigned c = 0; c < 20; c++) begin
+            columns.push_back(c % matrix.nb);
+            shifts.push_back(0);
+          end
+          matrix.add_row(columns, shifts);
+        end
+      end
+      6: matrix.column[j] = rng.range(matrix.nb, 31);
+      7: matrix.shift[j] = rng.range(matrix.z, 127);
+      8: begin
+        // Two block rows joined into one
+        int unsigned row = rng.range(0, first.size() - 2);
+        matrix.last[first[row]+weight[row]-1] = 1'b0;
+      end
+      9: matrix.last[matrix.count() - 1] = 1'b0;
+      10: matrix.column[first[0] + 1] = matrix.column[first[0]];
+      11: begin
+        // Column nb - 1 taken out of every block row that holds it
+        int unsigned gone = matrix.nb - 1;
+        foreach (first[i]) begin
+          for (int e = first[i]; e < first[i] + weight[i]; e++) begin
+            if (matrix.column[e] != gone) continue;
+            for (int unsigned c = 0; c < gone; c++) begin
+              bit taken = 1'b0;
+              for (int f = first[i]; f < first[i] + weight[i]; f++) if (matrix.column[f] == c) taken = 1'b1;
+              if (!taken) begin
+                matrix.column[e] = c;
+                break;
+              end
+            end
+          end
+        end
+      end
+      default: matrix.k0[rng.range(0, 3)] = rng.range(matrix.n(), 65535);
+    endcase
+  endfunction
+
+  // An LDPC descriptor whose first failing check is the one given
+  function kfec_ref_desc ldpc_invalid(kfec_ref_check_e check, int unsigned kind);
+    kfec_ref_ldpc_code matrix = code(random_code_name());
+    kfec_ref_desc d = one_block(matrix, 0, matrix.n(), rng.range(0, 3), et_flags(ET_CRC),
+                                rng.range(1, 8));
+    case (check)
+      CHECK_LDPC_TABLE_ADDR:
+      d.set_ldpc_table_addr(env.alloc(256, 8) + 64'(rng.range(1, 7)));
+      CHECK_LDPC_TABLE: begin
+        kfec_ref_ldpc_code broken = matrix.copy();
+        break_table(broken, kind);
+        broken.name = $sformatf("%s broken by kind %0d", matrix.name, kind);
+        d.ldpc_code = broken;
+      end
+      CHECK_LDPC_C: d.c = rng.chance(50) ? 0 : rng.range(17, 255);
+      CHECK_LDPC_C_MINUS: d.c_minus = rng.range(1, 255);
+      CHECK_LDPC_FILLER: d.filler = rng.range(64, 255);
+      CHECK_LDPC_RV: d.rv = rng.range(4, 255);
+      CHECK_LDPC_SIZES: d.tb_size = d.tb_size + rng.range(1, 7);
+      CHECK_LDPC_MULTI_BLOCK: begin
+        // Two blocks of K = 96 whose sizes add up, for a TB that fits one
+        d = ldpc_desc(code("r12_z8"), 80, 0, 0, 0, 200, 0, 0, rng.range(1, 32), 0, 2);
+        d.c = 2;
+        d.filler = rng.range(48, 63);
+        d.tb_size = 2 * 96 - 48 - d.filler;
+      end
+      CHECK_LDPC_FIRST_BLOCK: begin
+        // K = 80 with F = 56 in sixteen blocks: the sizes add up, but block 0 holds only
+        // filler and CRC
+        kfec_ref_ldpc_code tiny = kfec_ref_ldpc_code::random_dual_diagonal(8, 14, 4);
+        tiny.name = "Z=8 kb=10";
+        d = kfec_ref_ldpc_job::build(tiny, 16 * 56 - 56, 0, 0, 0, 200, 0, 0, rng.range(1, 32), 0, 2);
+        d.c = 16;
+        d.filler = 56;
+      end
+      CHECK_LDPC_MAX_ITER: d.max_iter = rng.chance(50) ? 0 : rng.range(9, 255);
+      CHECK_LDPC_ET_MODE: d.flags = d.flags | 32'h6;
+      default: begin
+        d = ldpc_desc(matrix, matrix.k() - 16, 16, KFEC_REF_CRC16, 0, matrix.n(), 0, 0,
+                      rng.range(1, 32), 0, 4);
+        d.flags = et_flags(ET_CRC);
+      end
+    endcase
+    return d;
+  endfunction
+
+  // Every LDPC check failing alone, table faults of every kind, a bus error on a table read,
+  // and valid LDPC jobs between them that must still find a table buffer.
+  task automatic test_ldpc_desc_errors();
+    kfec_tb_job jobs[$];
+    env.setup(2, 4, 4);
+    stress();
+    env.start_service(rng.chance(50));
+    for (int check = CHECK_LDPC_TABLE_ADDR; check <= CHECK_LDPC_ET_CRC; check++) begin
+      int unsigned kinds = (check == CHECK_LDPC_TABLE) ? 13 : 1;
+      for (int unsigned kind = 0; kind < kinds; kind++) begin
+        kfec_ref_desc d = ldpc_invalid(kfec_ref_check_e'(check), kind);
+        kfec_tb_job job;
+        kfec_ref_ldpc_code other = code(random_code_name());
+        kfec_tb_log::check(d.validate() == check, $sformatf(
+                           "invalid LDPC descriptor fails %s, not %s",
+                           kfec_ref_check_text(d.validate()),
+                           kfec_ref_check_text(kfec_ref_check_e'(check))
+                           ));
+        job = env.prepare(d);
+        kfec_tb_log::check(job.model.cqe.status == KFEC_REF_STATUS_DESC_ERROR, $sformatf(
+                           "model gives status %0d for %s", job.model.cqe.status, job.model.message));
+        env.submit(rng.range(0, 1), job);
+        jobs.push_back(job);
+        if (rng.chance(50)) begin
+          job = clean_ldpc_job(one_block(other, 0, other.n(), 0, et_flags(ET_CRC), 8));
+          env.submit(rng.range(0, 1), job);
+          jobs.push_back(job);
+        end
+      end
+    end
+    // A bus error on the header or on an entry beat
+    repeat (2) begin
+      kfec_ref_ldpc_code matrix = code(random_code_name());
+      kfec_tb_job job = clean_ldpc_job(one_block(matrix, 0, matrix.n(), 0, et_flags(ET_CRC), 8));
+      longint unsigned at = job.table_addr + 8 * rng.range(0, (job.table_len - 1) / 8);
+      job.expect_fetch_error = 1;
+      job.expect_sent = 0;
+      env.axi.inject(at, at + 1, 1, 0, rng.chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR,
+                     RD_CLIENT_DESC);
+      env.submit(0, job);
+      jobs.push_back(job);
+    end
+    repeat (3) begin
+      kfec_ref_ldpc_code matrix = code(random_code_name());
+      kfec_tb_job job = clean_ldpc_job(one_block(matrix, 0, matrix.n(), 0, et_flags(ET_CRC), 8));
+      env.submit(rng.range(0, 1), job);
+      jobs.push_back(job);
+    end
+    finish();
+    foreach (jobs[i])
+      kfec_tb_log::check(jobs[i].done, $sformatf("%s did not complete", jobs[i].describe()));
+  endtask
+
   // DISPATCH
   task automatic run(string name);
     case (name)
@@ -717,6 +872,7 @@ class kfec_tb_ldpc_tests extends kfec_tb_audit_logmap_tests;
       "ldpc_mixed": test_ldpc_mixed();
       "ldpc_tables": test_ldpc_tables();
       "ldpc_copies": test_ldpc_copies();
+      "ldpc_desc_errors": test_ldpc_desc_errors();
       default: super.run(name);
     endcase
   endtask
