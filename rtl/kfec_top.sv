@@ -324,11 +324,8 @@ module kfec_top
   logic                                fetch_busy;
 
   // LDPC CODE TABLES
-  // The receive path has no LDPC decoder yet, so a table buffer claim is granted at once with
-  // buffer 0, and the entry writes, frees and job releases are not taken.
   logic                                ldpc_fetch_alloc_ready;
   logic             [LDPC_TABLE_W-1:0] ldpc_fetch_alloc_index;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                                fetch_ldpc_alloc_valid;
   logic             [       TAG_W-1:0] fetch_ldpc_alloc_tag;
   logic                                fetch_ldpc_entry_wr_en;
@@ -338,10 +335,6 @@ module kfec_top
   logic                                fetch_ldpc_free;
   logic             [LDPC_TABLE_W-1:0] fetch_ldpc_free_index;
   logic             [    NUM_TAGS-1:0] job_retire;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign ldpc_fetch_alloc_ready = 1'b1;
-  assign ldpc_fetch_alloc_index = '0;
 
   // JOB RELEASE
   // The scheduler frees a tag in the cycle that the write response of its completion entry
@@ -425,6 +418,17 @@ module kfec_top
       .clk_i                      (clk_i),
       .rst_ni                     (rst_n),
       .job_kill_i                 (job_kill),
+      .job_retire_i               (job_retire),
+      .fetch_ldpc_alloc_valid_i   (fetch_ldpc_alloc_valid),
+      .ldpc_fetch_alloc_ready_o   (ldpc_fetch_alloc_ready),
+      .fetch_ldpc_alloc_tag_i     (fetch_ldpc_alloc_tag),
+      .ldpc_fetch_alloc_index_o   (ldpc_fetch_alloc_index),
+      .fetch_ldpc_entry_wr_en_i   (fetch_ldpc_entry_wr_en),
+      .fetch_ldpc_entry_wr_table_i(fetch_ldpc_entry_wr_table),
+      .fetch_ldpc_entry_wr_index_i(fetch_ldpc_entry_wr_index),
+      .fetch_ldpc_entry_wr_i      (fetch_ldpc_entry_wr),
+      .fetch_ldpc_free_i          (fetch_ldpc_free),
+      .fetch_ldpc_free_index_i    (fetch_ldpc_free_index),
       .fetch_rx_job_valid_i       (fetch_rx_job_valid),
       .rx_fetch_job_ready_o       (rx_fetch_job_ready),
       .fetch_rx_job_i             (fetch_rx_job),
