@@ -8,6 +8,7 @@ module kfec_ldpc_cnu
     localparam int unsigned FIFO_AW    = $clog2(FIFO_DEPTH)
 ) (
     input logic clk_i,
+    input logic rst_ni,
     // block
     input logic [LDPC_Z_W-1:0] ctrl_cnu_z_i,
     input logic [MAX_Z-1:0] ctrl_cnu_lane_mask_i,  // lanes below Z
@@ -16,6 +17,9 @@ module kfec_ldpc_cnu
     input logic chan_cnu_wr_en_i,
     input logic [LDPC_NB_W-1:0] chan_cnu_wr_column_i,
     input logic [MAX_Z-1:0][LDPC_APP_W-1:0] chan_cnu_wr_data_i,
+    // table walk, which also reads the edge signs
+    input logic sched_table_rd_en_i,
+    input logic [LDPC_CIRC_W-1:0] sched_table_rd_index_i,
     // Each stage takes only some fields of the edge record.
     /* verilator lint_off UNUSEDSIGNAL */
     // issue
@@ -55,6 +59,9 @@ module kfec_ldpc_cnu
   kfec_ldpc_msg_t   [    MAX_Z-1:0] msg_rd_data;
   kfec_ldpc_msg_t   [    MAX_Z-1:0] msg_wr_data;
   logic             [    MAX_Z-1:0] sign_rd_data;
+  logic                             sign_rd_valid_q;
+  logic             [    MAX_Z-1:0] sign_q;  // old signs of the circulant waiting to issue
+  logic             [    MAX_Z-1:0] s1_sign_q;
   logic             [    MAX_Z-1:0] sign_wr_data;
   kfec_ldpc_q_t     [    MAX_Z-1:0] fifo_wr_data;
   kfec_ldpc_q_t     [    MAX_Z-1:0] fifo_rd_data;
@@ -134,19 +141,44 @@ module kfec_ldpc_cnu
       .wr_data_i(msg_wr_data)
   );
 
-  kfec_ldpc_ram #(
-      .DEPTH (LDPC_CIRC_MAX),
-      .LANES (MAX_Z),
-      .LANE_W(1)
+  // The edge signs are deep enough for SRAM macros, whose output comes late in the cycle.
+  // The signs of a circulant are read with its table entry and registered, so they wait
+  // with the entry through any stall and reach stage 1 from a flop.
+  kfec_ram_2p #(
+      .DEPTH(LDPC_CIRC_MAX),
+      .WIDTH(MAX_Z)
   ) u_sign_ram (
       .clk_i    (clk_i),
-      .rd_en_i  (sched_mem_rd_en_i),
-      .rd_addr_i(sched_mem_rd_edge_i.circ),
+      .rd_en_i  (sched_table_rd_en_i),
+      .rd_addr_i(sched_table_rd_index_i),
       .rd_data_o(sign_rd_data),
       .wr_en_i  (sched_cnu_wb_valid_i),
       .wr_addr_i(sched_cnu_wb_edge_i.circ),
-      .wr_data_i(sign_wr_data)
+      .wr_data_i(sign_wr_data),
+      .wr_mask_i({MAX_Z{1'b1}})
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sign_rd_valid_q <= 1'b0;
+    end else begin
+      sign_rd_valid_q <= sched_table_rd_en_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sign_rd_valid_q) begin
+      sign_q <= sign_rd_data;
+    end
+  end
+
+  // The issue can come in the cycle after the read, with the signs still at the RAM
+  // output, and stage 1 can stall, so the signs move into stage 1 with the issue.
+  always_ff @(posedge clk_i) begin
+    if (sched_mem_rd_en_i) begin
+      s1_sign_q <= sign_rd_valid_q ? sign_rd_data : sign_q;
+    end
+  end
 
   kfec_ldpc_ram #(
       .DEPTH (FIFO_DEPTH),
@@ -181,7 +213,7 @@ module kfec_ldpc_cnu
           : msg_rd_data[r].min1;
       if (ctrl_cnu_first_iter_i) begin
         old_msg[r] = '0;
-      end else if (sign_rd_data[r]) begin
+      end else if (s1_sign_q[r]) begin
         old_msg[r] = -message_t'(magnitude);
       end else begin
         old_msg[r] = message_t'(magnitude);

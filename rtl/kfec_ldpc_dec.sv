@@ -89,7 +89,7 @@ module kfec_ldpc_dec
   logic                                                   crc_hd_rd_en;
   logic                                                   crc_hd_rd_copy;
   logic             [      HD_ADDR_W-1:0]                 crc_hd_rd_addr;
-  logic             [      HD_WORD_W-1:0]                 hd_rd_data;
+  logic             [      HD_WORD_W-1:0]                 hd_crc_rd_data;
   logic                                                   hd_rd_busy;
 
   // TABLE
@@ -262,6 +262,9 @@ module kfec_ldpc_dec
       .FIFO_DEPTH(FIFO_DEPTH)
   ) u_cnu (
       .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .sched_table_rd_en_i    (sched_table_rd_en),
+      .sched_table_rd_index_i (sched_table_rd_index),
       .ctrl_cnu_z_i           (ctrl_z),
       .ctrl_cnu_lane_mask_i   (ctrl_lane_mask),
       .ctrl_cnu_first_iter_i  (ctrl_first_iter),
@@ -310,11 +313,10 @@ module kfec_ldpc_dec
       .out_dec_hd_rd_copy_i (out_dec_hd_rd_copy_i),
       .out_dec_hd_rd_addr_i (out_dec_hd_rd_addr_i),
       .dec_out_hd_rd_valid_o(dec_out_hd_rd_valid_o),
-      .hd_rd_data_o         (hd_rd_data),
+      .dec_out_hd_rd_data_o (dec_out_hd_rd_data_o),
+      .hd_crc_rd_data_o     (hd_crc_rd_data),
       .hd_rd_busy_o         (hd_rd_busy)
   );
-
-  assign dec_out_hd_rd_data_o = hd_rd_data;
 
   // EARLY-TERMINATION CRC
   kfec_ldpc_crc_chk u_crc_chk (
@@ -330,7 +332,7 @@ module kfec_ldpc_dec
       .crc_mem_hd_rd_en_o  (crc_hd_rd_en),
       .crc_mem_hd_rd_copy_o(crc_hd_rd_copy),
       .crc_mem_hd_rd_addr_o(crc_hd_rd_addr),
-      .mem_crc_hd_rd_data_i(hd_rd_data),
+      .mem_crc_hd_rd_data_i(hd_crc_rd_data),
       .crc_ctrl_busy_o     (crc_ctrl_busy),
       .crc_ctrl_done_o     (crc_ctrl_done),
       .crc_ctrl_pass_o     (crc_ctrl_pass)

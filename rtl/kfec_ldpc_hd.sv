@@ -29,7 +29,8 @@ module kfec_ldpc_hd
     input  logic                            out_dec_hd_rd_copy_i,
     input  logic            [HD_ADDR_W-1:0] out_dec_hd_rd_addr_i,
     output logic                            dec_out_hd_rd_valid_o,
-    output logic            [HD_WORD_W-1:0] hd_rd_data_o,           // of either reader
+    output logic            [HD_WORD_W-1:0] dec_out_hd_rd_data_o,
+    output logic            [HD_WORD_W-1:0] hd_crc_rd_data_o,       // held until its next read
     output logic                            hd_rd_busy_o
 );
 
@@ -88,7 +89,8 @@ module kfec_ldpc_hd
   logic [           2:0]                out_valid_q;
   logic [BANK_BIT_W-1:0]                rd_bank_s1_q;
   logic [ HD_WORD_W-1:0]                rd_data_s2_q;
-  logic [ HD_WORD_W-1:0]                rd_data_s3_q;
+  logic [ HD_WORD_W-1:0]                out_data_s3_q;
+  logic [ HD_WORD_W-1:0]                crc_data_s3_q;
 
   // STAGE 1
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -219,6 +221,7 @@ module kfec_ldpc_hd
     end
   end
 
+  // Each reader has its own data register, which the CRC check reads for two cycles.
   always_ff @(posedge clk_i) begin
     if (rd_en) begin
       rd_bank_s1_q <= rd_addr[BANK_BIT_W-1:0];
@@ -226,13 +229,17 @@ module kfec_ldpc_hd
     if (rd_valid_s1_q) begin
       rd_data_s2_q <= bank_rd_data[rd_bank_s1_q];
     end
-    if (rd_valid_s2_q) begin
-      rd_data_s3_q <= rd_data_s2_q;
+    if (out_valid_q[1]) begin
+      out_data_s3_q <= rd_data_s2_q;
+    end
+    if (rd_valid_s2_q && !out_valid_q[1]) begin
+      crc_data_s3_q <= rd_data_s2_q;
     end
   end
 
   assign dec_out_hd_rd_valid_o = out_valid_q[2];
-  assign hd_rd_data_o          = rd_data_s3_q;
+  assign dec_out_hd_rd_data_o  = out_data_s3_q;
+  assign hd_crc_rd_data_o      = crc_data_s3_q;
   assign hd_rd_busy_o          = rd_valid_s1_q || rd_valid_s2_q || rd_valid_s3_q;
 
 endmodule
