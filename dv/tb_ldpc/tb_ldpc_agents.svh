@@ -32,7 +32,7 @@ class tb_scoreboard;
   endfunction
 
   // Distance of the output to every iteration's copy
-  function void localise(tb_block blk, bit [HD_WORD_W-1:0] words[$]);
+  function void localise(tb_block blk, bit [HD_WORD_W-1:0] words[$], int unsigned first_word);
     kfec_ref_ldpc_dec full = new();
     string verdicts = "";
 
@@ -49,7 +49,8 @@ class tb_scoreboard;
     kfec_tb_log::info({"  model CRC and syndrome per iteration:", verdicts});
     for (int t = 0; t < full.trace_decision.size(); t++) begin
       int differ = 0;
-      for (int i = 0; i < int'(blk.code.code.k()) && i / HD_WORD_W < words.size(); i++) begin
+      for (int i = first_word * HD_WORD_W; i < int'(blk.code.code.k()) && i / HD_WORD_W < words.size();
+           i++) begin
         if (words[i/HD_WORD_W][i%HD_WORD_W] != full.trace_decision[t][i]) differ++;
       end
       kfec_tb_log::info($sformatf("  output vs model copy of iteration %0d: %0d bits differ",
@@ -57,7 +58,8 @@ class tb_scoreboard;
     end
   endfunction
 
-  function void check(kfec_dec_out_t out, bit [HD_WORD_W-1:0] words[$], longint unsigned cycle);
+  function void check(kfec_dec_out_t out, bit [HD_WORD_W-1:0] words[$], int unsigned first_word,
+                      longint unsigned cycle);
     tb_block blk;
     int unsigned k;
     int first_bad;
@@ -117,14 +119,14 @@ class tb_scoreboard;
       kfec_tb_log::error($sformatf("%s: %0d iterations, et_crc_pass %0d, expected %0d %0d",
                                    blk.describe(), out.half_iters, out.et_crc_pass,
                                    blk.model.iterations, blk.model.et_crc_pass));
-      localise(blk, words);
+      localise(blk, words, first_word);
     end else begin
       kfec_tb_log::checks++;
     end
 
     // DECISIONS
     first_bad = -1;
-    for (int i = 0; i < int'(k) && i < int'(words.size()) * HD_WORD_W; i++) begin
+    for (int i = first_word * HD_WORD_W; i < int'(k) && i < int'(words.size()) * HD_WORD_W; i++) begin
       if (words[i/HD_WORD_W][i%HD_WORD_W] !== blk.model.decisions[i]) begin
         first_bad = i;
         break;
@@ -136,10 +138,10 @@ class tb_scoreboard;
         break;
       end
     end
-    compared_bits += k;
+    compared_bits += k - first_word * HD_WORD_W;
     if (first_bad >= 0) begin
       int unsigned mismatches = 0;
-      for (int i = 0; i < int'(k); i++) begin
+      for (int i = first_word * HD_WORD_W; i < int'(k); i++) begin
         if (words[i/HD_WORD_W][i%HD_WORD_W] !== blk.model.decisions[i]) mismatches++;
       end
       failure_case(blk, $sformatf("d[%0d]=%0d (copy of iteration %0d)", first_bad,
@@ -149,7 +151,7 @@ class tb_scoreboard;
                    cycle);
       kfec_tb_log::error($sformatf("%s: decision %0d differs (%0d bits)", blk.describe(),
                                    first_bad, mismatches));
-      localise(blk, words);
+      localise(blk, words, first_word);
     end else begin
       kfec_tb_log::checks++;
     end
@@ -458,6 +460,7 @@ endclass
 // COPY HELD BY THE MONITOR
 class tb_held;
   kfec_dec_out_t out;
+  int unsigned first;
   bit [HD_WORD_W-1:0] data[$];
   int unsigned delay;
 endclass
@@ -532,11 +535,14 @@ class tb_monitor;
   endtask
 
   // Every word of a copy in address order, with random gaps between requests.
-  task read_copy(bit copy, int unsigned words, output bit [HD_WORD_W-1:0] data[$]);
+  // Words before the first are not read and come back as zero.
+  task read_copy(bit copy, int unsigned first, int unsigned words,
+                 output bit [HD_WORD_W-1:0] data[$]);
     read_port.get(1);
     responses.delete();
     request_cycles.delete();
-    for (int w = 0; w < int'(words); w++) begin
+    for (int w = 0; w < int'(first); w++) responses.push_back('0);
+    for (int w = first; w < int'(words); w++) begin
       while (rng.chance(settings.read_gap_percent)) begin
         vif.out_dec_hd_rd_en <= 1'b0;
         vif.out_dec_hd_rd_addr <= HD_ADDR_W'(rng.next());
@@ -571,7 +577,7 @@ class tb_monitor;
       end
       if (settings.release_delay_max > 0) begin
         bit [HD_WORD_W-1:0] again[$];
-        read_copy(held[0].out.copy, held[0].data.size(), again);
+        read_copy(held[0].out.copy, held[0].first, held[0].data.size(), again);
         rereads++;
         foreach (again[w]) begin
           if (again[w] != held[0].data[w]) begin
@@ -610,8 +616,11 @@ class tb_monitor;
       end
       copy = new();
       copy.out = out;
-      read_copy(out.copy, (int'(out.k) + HD_WORD_W - 1) / HD_WORD_W, copy.data);
-      scoreboard.check(out, copy.data, cycle);
+
+      // The output unit starts at the word of the first bit after the filler, or at zero.
+      copy.first = rng.chance(50) ? out.filler / HD_WORD_W : 0;
+      read_copy(out.copy, copy.first, (int'(out.k) + HD_WORD_W - 1) / HD_WORD_W, copy.data);
+      scoreboard.check(out, copy.data, copy.first, cycle);
       copy.delay = rng.range(0, settings.release_delay_max);
       held.push_back(copy);
     end

@@ -243,6 +243,62 @@ class tb_env;
     return stimulus.add_code(kfec_ref_ldpc_code::random_dual_diagonal(z, nb, mb), 1'b1);
   endfunction
 
+  // Block of given channel values
+  function tb_block block_of(tb_code entry, int lambda[], kfec_et_mode_e et_mode,
+                             int unsigned max_iter, string label);
+    tb_block blk = new();
+    blk.label = label;
+    blk.code = entry;
+    blk.crc_sel = CRC_SEL_NONE;
+    blk.crc_poly = KFEC_REF_CRC24B;
+    blk.et_mode = et_mode;
+    blk.max_iter = max_iter;
+    blk.lambda = lambda;
+    blk.source = "directed LLRs";
+    blk.run_model();
+    return blk;
+  endfunction
+
+  // Blocks whose checks all hold after an iteration in which an APP write changed a sign, so
+  // that the zero-syndrome stop must wait. Random channel blocks almost never give one, so
+  // they are drawn on a small code with one value per block column and a few exceptions.
+  function void sign_only_blocks(ref tb_block list[$], input int unsigned wanted);
+    kfec_ref_ldpc_code compact = new();
+    tb_code entry;
+    int unsigned found = 0;
+    compact.name = "Z = 8, five columns";
+    compact.z  = 8;
+    compact.nb = 5;
+    compact.mb = 4;
+    compact.add_row('{0, 1, 2}, '{3, 0, 7});
+    compact.add_row('{0, 3}, '{1, 5});
+    compact.add_row('{1, 4, 0}, '{2, 6, 0});
+    compact.add_row('{2, 3, 4, 0}, '{4, 0, 1, 7});
+    compact.default_k0();
+    entry = stimulus.add_code(compact, 1'b0);
+    for (int attempt = 0; attempt < 20000 && found < wanted; attempt++) begin
+      int lambda[] = new[compact.n()];
+      int column_value[5];
+      tb_block blk;
+      foreach (column_value[c]) column_value[c] = int'(stimulus.rng.range(0, 63)) - 32;
+      foreach (lambda[p]) begin
+        lambda[p] = column_value[p/8];
+        if (attempt % 2 == 1 && stimulus.rng.chance(25)) lambda[p] = int'(stimulus.rng.range(0, 63)) - 32;
+      end
+      blk = block_of(entry, lambda, ET_HARD, 8, "checks held while a sign changed");
+      for (int t = 0; t + 1 < blk.model.iterations + 1 && t < 8; t++) begin
+        if (blk.model.trace_checks_held[t] && !blk.model.trace_signs_kept[t] &&
+            t + 1 < int'(blk.max_iter)) begin
+          list.push_back(blk);
+          found++;
+          break;
+        end
+      end
+    end
+    kfec_tb_log::check(found == wanted, $sformatf(
+                       "%0d of %0d blocks whose checks held while a sign changed", found, wanted));
+  endfunction
+
   // TESTS
   // Every committed code, its own order and shuffled, noisy and random LLRs
   task test_test_codes();
@@ -333,6 +389,8 @@ class tb_env;
     list.push_back(search(high, CRC_SEL_TB, ET_CRC, 8, 3.0, 2, 2, "CRC stop at 2, long check"));
     list.push_back(stimulus.make(short_check, 0, CRC_SEL_CB, ET_CRC, 8, 0.0, "CRC stop at 1, Z = 27", 1'b1));
     list.push_back(search(short_check, CRC_SEL_TB, ET_CRC, 8, 3.5, 1, 1, "CRC stop at 1, Z = 27, noisy"));
+    sign_only_blocks(list, 6);
+
     // Each CRC stop at 1 again with fixed iteration counts, so that a count that differs
     // shows whether the decisions of the first iteration differ too.
     for (int i = list.size() - 1; i >= 0; i--) begin
@@ -551,6 +609,38 @@ class tb_env;
                                 scoreboard.killed_blocks, scoreboard.compared_blocks));
   endtask
 
+  // Kills at random points of blocks in CRC mode with copies held, each followed by a block
+  // of another job
+  task test_kill_sweep();
+    int unsigned count = (blocks_plusarg > 0) ? blocks_plusarg : 12;
+    tb_code high = code_of_shape(96, 24, 4);
+    tb_code half = code_of_shape(96, 24, 12);
+    settings.release_delay_max = 1500;
+    settings.out_stall_percent = 40;
+    for (int unsigned n = 0; n < count; n++) begin
+      tb_code entry = (n % 2 == 0) ? high : half;
+      tb_job victim = single(search(entry, CRC_SEL_TB, ET_CRC, 8, (n % 2 == 0) ? 2.6 : 1.2, 3, 8,
+                                    "killed"));
+      tb_job after = random_job(stimulus.random_code(1'b1), "after a kill", 1);
+      longint unsigned delay;
+      victim.blocks[0].killed = 1'b1;
+      queue_job(victim);
+      queue_job(after);
+      while (loader.sent < queued_blocks - 1) @(posedge vif.clk_i);
+      delay = stimulus.rng.range(0, 900);
+      repeat (delay) @(posedge vif.clk_i);
+      victim.blocks[0].kill_cycle = vif.cycle;
+      kill_on(victim.tag);
+      while (victim.blocks[0].out_cycle == 0) @(posedge vif.clk_i);
+      kill_off(victim.tag);
+      kfec_tb_log::check(victim.blocks[0].out_cycle - victim.blocks[0].kill_cycle <= KILL_LIMIT,
+                         $sformatf("killed block handed out %0d cycles after the kill",
+                                   victim.blocks[0].out_cycle - victim.blocks[0].kill_cycle));
+      kfec_tb_log::debug($sformatf("kill %0d cycles after acceptance", delay));
+      drain(queued_blocks);
+    end
+  endtask
+
   // Reset with a decoded block waiting and in mid-block, then accesses from the first cycle
   task test_reset();
     tb_code entry = code_of_shape(96, 24, 12);
@@ -696,6 +786,7 @@ class tb_env;
       "tables_alternate": test_tables_alternate();
       "table_lifetime": test_table_lifetime();
       "kill": test_kill();
+      "kill_sweep": test_kill_sweep();
       "reset": test_reset();
       "throughput": test_throughput();
       "stall": test_stall();
