@@ -17,6 +17,7 @@ The package ``kfec_ref_pkg`` (``dv/ref``) holds bit-true classes for:
 - the Viterbi decoder
 - descriptor validation and whole jobs
 - a seeded BPSK/AWGN channel with the test demodulator
+- the LDPC code table, an LDPC encoder by GF(2) elimination, the layered min-sum decoder and LDPC rate recovery
 
 The model uses exact integers and asserts the specification's metric bounds, so a breach of a bound fails the test that caused it. ``dv/tb_ref`` checks the model against known answers and against NumPy implementations (``dv/ref/check_model.py``, ``dv/tb_ref/check_viterbi.py``).
 
@@ -30,6 +31,7 @@ testbench           what it checks
 ``tb_turbo_dec``    the turbo decoder core against the model, decision by decision and half-iteration count, fed by a model of the decoder side of the LLR buffer. It also checks the QPP generators at one and two addresses per cycle, and interleaver pairs outside the table with and without a permutation.
 ``tb_siso``         one radix-4 engine over whole segments against a step-by-step model of the specification's recursions, built from the branch and tail functions of the reference model. Every extrinsic and decision is compared, with and without NII read back, over both codes, input gaps, full-scale inputs, and clears and resets in flight.
 ``tb_viterbi``      the Viterbi decoder against the model, bit by bit
+``tb_ldpc``         the LDPC decoder against the model, decision by decision and iteration count, fed through the real LLR buffer, with the descriptor fetch's table ports and the output unit played by the testbench
 ``tb_dma``          gather and scatter at any byte address and length, bus errors, kill, descriptor fetch and validation
 ``tb_plat``         registers, queue states, dispatch, completion order, interrupts
 ``tb_power``        the power controller alone: accept and exit, deny on each work flag, the drain of the register port, a doorbell at the last open edge, ``qactive_o``, and random work, port traffic and request timing
@@ -181,6 +183,61 @@ Other loader cases are covered by earlier tests:
 - filler in block 0 with C > 1 by ``dec_filler``
 - a Q-channel request under a HARQ write-back by ``q_harq_burst`` and ``qchannel_harq``
 - a reset during a HARQ write-back, an LLR gather and the iterations by ``dec_reset``
+
+LDPC decoder
+------------
+
+``tb_ldpc`` loads each block's channel values into the real LLR buffer through its loader port, position ``p = c Z + r`` in bank ``r mod 8`` at offset ``c ceil(Z/8) + (r >> 3)``. Lanes past ``Z`` in the last word of a column and the parity-2 field get random values, since the decoder must read neither. The testbench writes each job's table into a buffer it was granted, sends the job's blocks, and reads every output copy in natural order, sometimes from the word of the first bit after the filler. A copy is held for a random time and read again before its release, and it must not have changed. Every test compares each block's decisions, iteration count and CRC flag with the model, with random output backpressure and a cycle watchdog.
+
+Channel values come from codewords of the encoder through BPSK, AWGN and the model's rate recovery at a random ``E``, ``k0``, column count and sometimes a combine, or are drawn at random, some at the limits and some zero. The committed test codes are read from ``dv/tests/cases/ldpc``. Random tables are drawn at every limit, either with a dual-diagonal parity part that encodes or as any valid table.
+
+The testbench holds the table buffers as the fetch sees them. A grant of a buffer whose job may still send blocks fails, and so does a ready that stays low 16 cycles after the testbench has seen a buffer freed. The specification gives no such latency, so 16 cycles is the testbench's allowance.
+
+========================  =====  ================================================================================
+test                      seed   what it checks
+========================  =====  ================================================================================
+``test_codes``            1      every committed test code, in its own order and with its block rows and entries
+                                 shuffled, at random LLRs and noisy codewords in every mode
+``random_tables``         2      30 random tables at random Z, nb, mb and row weights (``random_tables_more``:
+                                 60 more, seed 15)
+``orders``                3      tables in which every layer reads a block column that the layer before it
+                                 writes (the last layer counting as before the first), and tables with no such
+                                 overlap
+``et_modes``              4      early termination off, by TB and CB CRC and by zero syndrome, a stop at every
+                                 count from 1 to 7, no stop, a CRC pass at the last iteration, CRC stops after
+                                 iteration 1 where the check outlasts an iteration, and blocks whose checks all
+                                 hold in an iteration that changed a sign
+``max_iter``              5      max_iter 1 to 8 with early termination off, by CRC and by zero syndrome
+``z_limits``              6      Z = 8 and Z = 96
+``hold_crc``              7      K = 1,920 at rate 5/6 in CRC mode, stops after iterations 2 to 6, copies held
+                                 up to 4,000 cycles, output ready low 60 % of the time
+``tables_alternate``      8      two tables used alternately, then three jobs with different tables back to back
+``table_lifetime``        9      a buffer freed by the fetch's free, by a kill and by a retire of a job that sent
+                                 no block, by its last block, and by a kill in mid-block while the buffer is
+                                 granted again and rewritten, each reused with another table
+``kill``                  10     a kill in mid-block and one at acceptance, with blocks behind each
+``kill_sweep``            14     kills at random points of CRC-mode blocks with copies held
+``reset``                 11     reset with a decoded block waiting and in mid-block, a table grant and LLR writes
+                                 from the first cycle after reset, no ready or valid in reset
+``throughput``            12     the decoder time figure below
+``stall``                 13     output ready low 80 % of the time, read gaps, releases up to 3,000 cycles late,
+                                 gaps between LLR and entry writes and between records
+========================  =====  ================================================================================
+
+===============================  ==============================================================  =========================================
+figure                           how it is measured                                              command
+===============================  ==============================================================  =========================================
+LDPC decoder time                N = 2,304, rate 1/2, Z = 96 (``r12_z96``), eight fixed          ``make test TB=ldpc TEST=throughput``
+                                 iterations, from the code-block handshake to the output valid,
+                                 channel copy included. The target is 2,400 cycles.
+===============================  ==============================================================  =========================================
+
+The model is tested in ``tb_ref``:
+
+- ``ref_ldpc_codes``: every committed code and 200 random tables pass the table checks, the memory image and the text format read back unchanged, the encoder's words satisfy every check and a flipped bit fails one, and each rule of the table check refuses a table that breaks only it
+- ``ref_ldpc_decode``: two decodes of a Z = 8 code worked by hand (signs, rounding, the 5-bit cap and the APP saturation), and noiseless blocks of every committed code and 60 random codes through rate recovery, which decode to the data in every mode
+- ``ref_ldpc_rate``: the walk with wrap and filler, saturation of bytes and sums, combine, the HARQ layout and offsets, and the bank places for every Z
+- ``ref_ldpc_numpy``: 300 random blocks and 8 blocks whose checks hold in an iteration that changed a sign, against the NumPy fixed-point decoder of ``dv/perf/float_ldpc.py`` (decisions, count, CRC flag and APP), and the image of every committed code against the code generator's
 
 Cover points
 ------------
