@@ -133,7 +133,7 @@ module kfec_rx_output
   logic              [            2:0]                b1_shift;
   logic              [BIT_COUNT_W-1:0]                b1_count;
   logic                                               b1_tb;
-  logic              [BIT_COUNT_W-1:0]                b1_tb_count;  // TB bits of the byte
+  logic              [BIT_COUNT_W-1:0]                b1_tb_bits;  // TB bits of the byte
   logic              [BIT_COUNT_W-1:0]                b1_pack;
   logic                                               b1_pop;
 
@@ -142,7 +142,7 @@ module kfec_rx_output
   logic              [            7:0]                b2_data_q;
   logic              [BIT_COUNT_W-1:0]                b2_count_q;
   logic                                               b2_tb_q;
-  logic              [BIT_COUNT_W-1:0]                b2_tb_count_q;
+  logic              [BIT_COUNT_W-1:0]                b2_tb_bits_q;
   logic              [BIT_COUNT_W-1:0]                b2_pack_q;
   logic                                               b2_init_cb_q;
   logic                                               b2_init_tb_q;
@@ -387,9 +387,9 @@ module kfec_rx_output
       ? BIT_COUNT_W'(blk_q.k[2:0]) : BIT_COUNT_W'(8) - BIT_COUNT_W'(b1_shift);
   assign b1_tb = (byte_q < byte_tb_end);
   assign bit_next = K_W'({byte_q, 3'b000}) + K_W'(b1_shift);
-  assign b1_tb_count = !b1_tb ? '0
+  assign b1_tb_bits = !b1_tb ? '0
       : (bit_tb_end - bit_next < K_W'(b1_count)) ? BIT_COUNT_W'(bit_tb_end - bit_next) : b1_count;
-  assign b1_pack = (pay_left_q < A_W'(b1_tb_count)) ? BIT_COUNT_W'(pay_left_q) : b1_tb_count;
+  assign b1_pack = (pay_left_q < A_W'(b1_tb_bits)) ? BIT_COUNT_W'(pay_left_q) : b1_tb_bits;
   assign b1_pop = byte_q[0] || (byte_q == byte_end - BYTE_IDX_W'(1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -414,13 +414,13 @@ module kfec_rx_output
 
   always_ff @(posedge clk_i) begin
     if (b1_fire) begin
-      b2_data_q     <= b1_byte >> b1_shift;
-      b2_count_q    <= b1_count;
-      b2_tb_q       <= b1_tb;
-      b2_tb_count_q <= b1_tb_count;
-      b2_pack_q     <= b1_pack;
-      b2_init_cb_q  <= (byte_q == first_byte_q);
-      b2_init_tb_q  <= (byte_q == first_byte_q) && blk_q.first;
+      b2_data_q    <= b1_byte >> b1_shift;
+      b2_count_q   <= b1_count;
+      b2_tb_q      <= b1_tb;
+      b2_tb_bits_q <= b1_tb_bits;
+      b2_pack_q    <= b1_pack;
+      b2_init_cb_q <= (byte_q == first_byte_q);
+      b2_init_tb_q <= (byte_q == first_byte_q) && blk_q.first;
     end
   end
 
@@ -448,7 +448,7 @@ module kfec_rx_output
       .len_i       (job_q.tb_crc_len),
       .data_valid_i(b2_use && b2_tb_q),
       .data_i      (b2_data_q),
-      .data_count_i(b2_tb_count_q),
+      .data_count_i(b2_tb_bits_q),
       .crc_o       (tb_crc),
       .zero_o      (tb_crc_zero)
   );
