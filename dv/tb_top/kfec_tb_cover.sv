@@ -240,6 +240,8 @@ module kfec_tb_cover (
 
     if (!desc_by_tag.exists(sw_tag)) return;
     desc = desc_by_tag[sw_tag];
+    // An LDPC job's block size is in its code table, which this monitor does not follow.
+    if (desc.ldpc()) return;
     if (table_by_tag.exists(sw_tag) && status != KFEC_REF_STATUS_DESC_ERROR) begin
       logmap_table_cover.sample(table_index_by_tag[sw_tag], table_by_tag[sw_tag][25:24]);
       table_by_tag.delete(sw_tag);
