@@ -1,5 +1,5 @@
 // LDPC DECODE TESTS
-class kfec_tb_ldpc_tests extends kfec_tb_audit_logmap_tests;
+class kfec_tb_ldpc_tests extends kfec_tb_ldpc_front_tests;
   localparam string CODE_DIR = "dv/tests/cases/ldpc";
   localparam int unsigned CODE_COUNT = 34;
   localparam int unsigned ET_SYNDROME = 2;
