@@ -30,8 +30,8 @@ module kfec_ldpc_layer_formal
   // The entries hold their initial values, so the solver picks the table. Block rows end
   // at entries with the last flag, the last entry ends one, no block row takes a block
   // column twice and none has more than WEIGHT circulants, as the descriptor check ensures.
-  logic             [  LDPC_CIRC_W-1:0] count_q;
-  kfec_ldpc_entry_t [   CIRCULANTS-1:0] table_q;
+  logic             [LDPC_CIRC_W-1:0] count_q;
+  kfec_ldpc_entry_t [ CIRCULANTS-1:0] table_q;
 
   always_ff @(posedge clk_i) begin
     count_q <= count_q;
@@ -61,16 +61,16 @@ module kfec_ldpc_layer_formal
   end
 
   // UNIT
-  logic                                  busy;
-  logic                                  start;
-  logic                                  table_rd_en;
-  logic             [  LDPC_CIRC_W-1:0]  table_rd_index;
-  kfec_ldpc_entry_t                      entry_q;
-  logic                                  issue;
-  kfec_ldpc_edge_t                       issue_edge;
-  logic                                  wb_valid;
-  kfec_ldpc_edge_t                       wb_edge;
-  logic             [           NB-1:0]  pending;
+  logic                               busy;
+  logic                               start;
+  logic                               table_rd_en;
+  logic             [LDPC_CIRC_W-1:0] table_rd_index;
+  kfec_ldpc_entry_t                   entry_q;
+  logic                               issue;
+  kfec_ldpc_edge_t                    issue_edge;
+  logic                               wb_valid;
+  kfec_ldpc_edge_t                    wb_edge;
+  logic             [         NB-1:0] pending;
 
   assign start = start_i && !busy && !flush_i;
 
@@ -116,13 +116,13 @@ module kfec_ldpc_layer_formal
   // In table order, the read of a block column must see every write of every earlier edge
   // on that column, so no read may meet a read of the same column not yet written back.
   // Reads must follow the table order and writes the read order, edge by edge.
-  logic [NB-1:0][OPEN_W-1:0] open_q;
-  logic [LDPC_CIRC_W-1:0]    reads_q;
-  logic [LDPC_CIRC_W-1:0]    writes_q;
-  logic                      flushed_q;
-  logic [             7:0]   iterations_q;
-  logic                      busy_q;
-  logic [             3:0]   idle_q;  // busy cycles without a read or a write
+  logic [         NB-1:0][OPEN_W-1:0] open_q;
+  logic [LDPC_CIRC_W-1:0]             reads_q;
+  logic [LDPC_CIRC_W-1:0]             writes_q;
+  logic                               flushed_q;
+  logic [            7:0]             iterations_q;
+  logic                               busy_q;
+  logic [            3:0]             idle_q;  // busy cycles without a read or a write
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -173,7 +173,8 @@ module kfec_ldpc_layer_formal
       a_write_has_read : assert (!(wb_valid && open_q[NB_AW'(wb_edge.column)] != OPEN_W'(1)));
       a_pending_shadow : assert (!(issue && pending[NB_AW'(issue_edge.column)]));
       a_read_order : assert (!(issue && (issue_edge.circ != reads_q)));
-      a_read_entry : assert (!(issue && ((issue_edge.column != table_q[reads_q].column)
+      a_read_entry :
+      assert (!(issue && ((issue_edge.column != table_q[reads_q].column)
           || (issue_edge.last != table_q[reads_q].last))));
       a_write_order : assert (!(wb_valid && (wb_edge.circ != writes_q)));
       a_reads_bounded : assert (!(issue && (reads_q >= count_q)));
@@ -184,8 +185,8 @@ module kfec_ldpc_layer_formal
       c_two_iterations : cover (iterations_q == 8'd2);
       c_hazard_stall : cover (u_sched.entry_valid_q && pending[NB_AW'(entry_q.column)] && busy);
       c_fifo_full : cover (u_sched.fifo_full && u_sched.s2_valid_q);
-      c_layer_wait : cover (u_sched.s2_valid_q && u_sched.s2_edge_q.first && u_sched.acc_done_q
-          && !u_sched.xfer);
+      c_layer_wait :
+      cover (u_sched.s2_valid_q && u_sched.s2_edge_q.first && u_sched.acc_done_q && !u_sched.xfer);
     end
   end
 

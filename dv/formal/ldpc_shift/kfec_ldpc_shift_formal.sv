@@ -5,15 +5,15 @@ module kfec_ldpc_shift_formal #(
     localparam int unsigned AMOUNT_W = $clog2(LANES + 1)
 ) (
     input logic                           clk_i,
-    input logic [LANES-1:0][   WIDTH-1:0] data_i,
+    input logic [   LANES-1:0][WIDTH-1:0] data_i,
     input logic [AMOUNT_W-1:0]            z_i,
     input logic [AMOUNT_W-1:0]            amount_i,
     input logic [AMOUNT_W-1:0]            lane_i
 );
 
-  logic [LANES-1:0][WIDTH-1:0] shifted;
-  logic [  AMOUNT_W:0]         source_wide;
-  logic [AMOUNT_W-1:0]         source;
+  logic [   LANES-1:0][WIDTH-1:0] shifted;
+  logic [  AMOUNT_W:0]            source_wide;
+  logic [AMOUNT_W-1:0]            source;
 
   kfec_ldpc_shift #(
       .LANES   (LANES),
