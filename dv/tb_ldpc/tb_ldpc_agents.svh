@@ -184,7 +184,7 @@ class tb_tables;
   function void clear();
     foreach (held_tag[i]) held_tag[i] = -1;
     foreach (last_sent[i]) last_sent[i] = 1'b0;
-    free_since = 0;
+    free_since = vif.cycle;
   endfunction
 
   // A buffer the decoder may already have freed

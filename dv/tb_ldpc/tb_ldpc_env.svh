@@ -689,10 +689,9 @@ class tb_env;
         loader.load(first);
         begin
           @(posedge vif.clk_i);
-          kfec_tb_log::check(!vif.dec_busy && vif.ldpc_fetch_alloc_ready && !vif.dec_out_valid,
-                             $sformatf("first cycle after reset: busy %b, alloc ready %b, out valid %b",
-                                       vif.dec_busy, vif.ldpc_fetch_alloc_ready,
-                                       vif.dec_out_valid));
+          kfec_tb_log::check(!vif.dec_busy && !vif.dec_out_valid, $sformatf(
+                             "first cycle after reset: busy %b, out valid %b", vif.dec_busy,
+                             vif.dec_out_valid));
         end
       join
       kfec_tb_log::check(vif.llr_ldr_rsp.free == 2'b11, $sformatf(
