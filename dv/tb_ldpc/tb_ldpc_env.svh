@@ -199,8 +199,8 @@ class tb_env;
                            int unsigned max_iter, real ebn0_db, int want_low, int want_high,
                            string label);
     tb_block blk;
-    for (int attempt = 0; attempt < 80; attempt++) begin
-      blk = stimulus.make(entry, 0, crc_sel, mode, max_iter, ebn0_db + 0.1 * (attempt % 25), label);
+    for (int attempt = 0; attempt < 120; attempt++) begin
+      blk = stimulus.make(entry, 0, crc_sel, mode, max_iter, ebn0_db + 0.1 * (attempt % 40), label);
       if (blk.model.iterations >= want_low && blk.model.iterations <= want_high) return blk;
     end
     kfec_tb_log::info($sformatf("%s: no block with %0d to %0d iterations found, using the last",
@@ -462,8 +462,10 @@ class tb_env;
     for (int n = 0; n < 8; n++) queue_job(random_job((n % 2 == 0) ? a : b, "alternate", 1));
     foreach (three[i]) three[i] = stimulus.random_code(i != 1);
     foreach (three[i]) queue_job(random_job(three[i], "three back to back", 2));
+    queue_job(random_job(a, "sixteen blocks", C_MAX));
+    queue_job(random_job(b, "after sixteen blocks", 1));
     drain(queued_blocks);
-    kfec_tb_log::check(tables.grants == 11, $sformatf("%0d table grants for 11 jobs", tables.grants));
+    kfec_tb_log::check(tables.grants == 13, $sformatf("%0d table grants for 13 jobs", tables.grants));
   endtask
 
   // Table lifetime: a buffer freed by the fetch's free, by kill, by retire and by its last
@@ -628,6 +630,17 @@ class tb_env;
       queue_job(after);
       while (loader.sent < queued_blocks - 1) @(posedge vif.clk_i);
       delay = stimulus.rng.range(0, 900);
+      if (n % 3 == 1) begin
+        // A job of another path, with no table buffer, killed and retired meanwhile
+        bit [TAG_W-1:0] other;
+        take_tag(other);
+        repeat (delay / 2) @(posedge vif.clk_i);
+        kill_on(other);
+        repeat (stimulus.rng.range(1, 40)) @(posedge vif.clk_i);
+        kill_off(other);
+        retire(other);
+        delay = delay / 2;
+      end
       repeat (delay) @(posedge vif.clk_i);
       victim.blocks[0].kill_cycle = vif.cycle;
       kill_on(victim.tag);
@@ -639,6 +652,31 @@ class tb_env;
       kfec_tb_log::debug($sformatf("kill %0d cycles after acceptance", delay));
       drain(queued_blocks);
     end
+  endtask
+
+  // CRC stops after iteration 1 on codes of four layers, whose check outlasts an iteration,
+  // with the output's reads at random times
+  task test_crc_first();
+    int unsigned count = (blocks_plusarg > 0) ? blocks_plusarg : 24;
+    tb_code codes[4];
+    codes[0] = code_of_shape(96, 24, 4);
+    codes[1] = code_of_shape(27, 24, 4);
+    codes[2] = code_of_shape(57, 24, 4);
+    codes[3] = test_codes[0];
+    foreach (test_codes[i]) begin
+      if (test_codes[i].code.z == 96 && test_codes[i].code.mb == 4 &&
+          test_codes[i] != codes[0]) codes[3] = test_codes[i];
+    end
+    for (int unsigned n = 0; n < count; n++) begin
+      tb_code entry = codes[n%4];
+      kfec_crc_sel_e crc_sel = stimulus.rng.chance(50) ? CRC_SEL_TB : CRC_SEL_CB;
+      int unsigned max_iter = stimulus.rng.range(2, 8);
+      tb_block blk;
+      if (n % 3 == 0) blk = stimulus.make(entry, 0, crc_sel, ET_CRC, max_iter, 0.0, "CRC stop at 1", 1'b1);
+      else blk = search(entry, crc_sel, ET_CRC, max_iter, 3.0, 1, 1, "CRC stop at 1, noisy");
+      queue_job(single(blk));
+    end
+    drain(queued_blocks);
   endtask
 
   // Reset with a decoded block waiting and in mid-block, then accesses from the first cycle
@@ -786,6 +824,7 @@ class tb_env;
       "table_lifetime": test_table_lifetime();
       "kill": test_kill();
       "kill_sweep": test_kill_sweep();
+      "crc_first": test_crc_first();
       "reset": test_reset();
       "throughput": test_throughput();
       "stall": test_stall();
