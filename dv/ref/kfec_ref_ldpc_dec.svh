@@ -35,6 +35,11 @@ class kfec_ref_ldpc_dec;
   bit trace_signs_kept[];  // no APP write changed a sign
   int app[];  // APP at the end of the last iteration run
 
+  // SATURATION COUNTS, FOR COVERAGE
+  int unsigned q_saturated;  // Q values clamped to +-127
+  int unsigned app_saturated;  // APP writes clamped to +-127
+  int unsigned magnitude_capped;  // scaled magnitudes capped at 31
+
   function void set_block(kfec_ref_ldpc_code code, int unsigned filler, int crc_sel,
                           bit [23:0] crc_poly, int et_mode, int max_iter);
     this.code = code;
@@ -91,6 +96,7 @@ class kfec_ref_ldpc_dec;
         position[k] = code.column[e] * z + (r + code.shift[e]) % z;
         v[k] = app[position[k]];
         q[k] = sat(v[k] - message[e*z+r]);
+        if (q[k] != v[k] - message[e*z+r]) q_saturated++;
         magnitude = (q[k] < 0) ? -q[k] : q[k];
         sign_product ^= (q[k] < 0);
         check_sum ^= (v[k] < 0);
@@ -110,8 +116,10 @@ class kfec_ref_ldpc_dec;
         int magnitude = scaled((k == index) ? min2 : min1);
         bit negative = sign_product ^ (q[k] < 0);
         int updated;
+        if (((3 * ((k == index) ? min2 : min1) + 2) >> 2) > MAG_MAX) magnitude_capped++;
         message[e*z+r] = negative ? -magnitude : magnitude;
         updated = sat(q[k] + message[e*z+r]);
+        if (updated != q[k] + message[e*z+r]) app_saturated++;
         if ((updated < 0) != (v[k] < 0)) signs_kept = 1'b0;
         app[position[k]] = updated;
       end
@@ -137,6 +145,9 @@ class kfec_ref_ldpc_dec;
     trace_signs_kept = new[max_iter];
     iterations = max_iter;
     et_crc_pass = 1'b0;
+    q_saturated = 0;
+    app_saturated = 0;
+    magnitude_capped = 0;
 
     for (int t = 1; t <= max_iter; t++) begin
       bit checks_held = 1'b1;

@@ -12,6 +12,9 @@ class tb_scoreboard;
   int unsigned iterations_seen[int];
   int unsigned crc_stops;
   int unsigned syndrome_stops;
+  int unsigned blocks_q_saturated;  // compared blocks in which the model clamped a Q value
+  int unsigned blocks_app_saturated;
+  int unsigned blocks_capped;
   longint unsigned last_progress;
   mailbox #(tb_block) finished;  // last blocks of jobs, for the retire agent
 
@@ -109,6 +112,9 @@ class tb_scoreboard;
 
     // ITERATIONS AND CRC FLAG
     iterations_seen[blk.model.iterations]++;
+    if (blk.model.q_saturated > 0) blocks_q_saturated++;
+    if (blk.model.app_saturated > 0) blocks_app_saturated++;
+    if (blk.model.magnitude_capped > 0) blocks_capped++;
     if (blk.model.et_crc_pass) crc_stops++;
     if (blk.et_mode == ET_HARD && blk.model.iterations < blk.max_iter) syndrome_stops++;
     if (out.half_iters != HALF_ITER_W'(blk.model.iterations) ||

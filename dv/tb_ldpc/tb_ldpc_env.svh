@@ -315,6 +315,9 @@ class tb_env;
     drain(queued_blocks);
     kfec_tb_log::info($sformatf("%0d committed codes, %0d blocks compared", test_codes.size(),
                                 scoreboard.compared_blocks));
+    kfec_tb_log::check(scoreboard.blocks_q_saturated > 0 && scoreboard.blocks_app_saturated > 0 &&
+                           scoreboard.blocks_capped > 0,
+                       "no compared block reached a Q, APP or magnitude limit");
   endtask
 
   // Random valid tables at random Z, nb, mb and row weights
@@ -841,6 +844,10 @@ class tb_env;
       end
       kfec_tb_log::info($sformatf("iterations used (count:blocks)%s; %0d CRC stops, %0d syndrome stops",
                                   counts, scoreboard.crc_stops, scoreboard.syndrome_stops));
+      kfec_tb_log::info($sformatf(
+                        "compared blocks in which the model clamped a Q value: %0d, an APP write: %0d, capped a magnitude at 31: %0d",
+                        scoreboard.blocks_q_saturated, scoreboard.blocks_app_saturated,
+                        scoreboard.blocks_capped));
     end
     kfec_tb_log::info($sformatf(
                       "%0d blocks compared (%0d decisions), %0d killed, %0d table grants, %0d retires, %0d checks, %0d errors",
