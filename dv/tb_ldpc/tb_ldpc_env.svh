@@ -197,11 +197,14 @@ class tb_env;
   // Draws blocks from ebn0_db upwards until the model's iteration count is in range.
   function tb_block search(tb_code entry, kfec_crc_sel_e crc_sel, kfec_et_mode_e mode,
                            int unsigned max_iter, real ebn0_db, int want_low, int want_high,
-                           string label);
+                           string label, bit need_pass = 1'b0);
     tb_block blk;
-    for (int attempt = 0; attempt < 120; attempt++) begin
+    for (int attempt = 0; attempt < 200; attempt++) begin
       blk = stimulus.make(entry, 0, crc_sel, mode, max_iter, ebn0_db + 0.1 * (attempt % 40), label);
-      if (blk.model.iterations >= want_low && blk.model.iterations <= want_high) return blk;
+      if (blk.model.iterations >= want_low && blk.model.iterations <= want_high &&
+          (blk.model.et_crc_pass || !need_pass)) begin
+        return blk;
+      end
     end
     kfec_tb_log::info($sformatf("%s: no block with %0d to %0d iterations found, using the last",
                                 label, want_low, want_high));
@@ -383,7 +386,10 @@ class tb_env;
     end
     list.push_back(search(entry, CRC_SEL_CB, ET_CRC, 4, -1.0, 4, 4, "CRC never passes"));
     list.push_back(search(entry, CRC_SEL_NONE, ET_HARD, 3, -1.0, 3, 3, "syndrome never holds"));
-    list.push_back(search(high, CRC_SEL_TB, ET_CRC, 3, 2.0, 3, 3, "CRC at the last iteration"));
+    list.push_back(search(high, CRC_SEL_TB, ET_CRC, 3, 2.0, 3, 3, "CRC pass at the last iteration",
+                          1'b1));
+    list.push_back(search(entry, CRC_SEL_CB, ET_CRC, 2, 1.0, 2, 2, "CRC pass at the last iteration",
+                          1'b1));
     list.push_back(stimulus.make(entry, 0, CRC_SEL_NONE, ET_CRC, 2, 0.0, "CRC mode without a CRC", 1'b1));
 
     // A check longer than an iteration: K = 1,920 and 540 at rate 5/6 with four layers
