@@ -504,6 +504,30 @@ class kfec_ref_ldpc_code;
     return random_valid(z, kb + mb, mb, $urandom_range(WEIGHT_MAX, WEIGHT_MIN));
   endfunction
 
+  // nb = 24 and mb rows of one weight, the columns taken in turn, random shifts: 96
+  // circulants at mb = 12 and weight 8, rows of 20 at mb = 4
+  static function kfec_ref_ldpc_code at_limits(int unsigned z, int unsigned mb,
+                                               int unsigned weight);
+    kfec_ref_ldpc_code code = new();
+    int unsigned next = 0;
+    code.name = $sformatf("limits mb=%0d weight=%0d", mb, weight);
+    code.z  = z;
+    code.nb = NB_MAX;
+    code.mb = mb;
+    for (int unsigned i = 0; i < mb; i++) begin
+      kfec_ref_ints_t columns;
+      kfec_ref_ints_t shifts;
+      for (int unsigned j = 0; j < weight; j++) begin
+        columns.push_back((next + j) % NB_MAX);
+        shifts.push_back($urandom_range(z - 1, 0));
+      end
+      next = (next + weight) % NB_MAX;
+      code.add_row(columns, shifts);
+    end
+    for (int i = 0; i < 4; i++) code.k0[i] = $urandom_range(code.n() - 1, 0);
+    return code;
+  endfunction
+
   // Consecutive layers share no block column, the last and the first included: the even
   // rows use one half of the columns and the odd rows the other, each row with a parity
   // column of its own, so the code still encodes.

@@ -437,6 +437,16 @@ class tb_env;
         queue_job(random_job(entry, $sformatf("Z=%0d", zs[i]), 2));
       end
     end
+
+    // 96 circulants at Z = 96, and four rows of 20 at Z = 8
+    for (int n = 0; n < 2; n++) begin
+      tb_code entry;
+      stimulus.seed_model();
+      entry = stimulus.add_code((n == 0) ? kfec_ref_ldpc_code::at_limits(96, 12, 8) :
+                                    kfec_ref_ldpc_code::at_limits(8, 4, 20), 1'b0);
+      kfec_tb_log::check(entry.code.check() == "", {entry.code.describe(), ": ", entry.code.check()});
+      queue_job(random_job(entry, "at the limits", 2));
+    end
     drain(queued_blocks);
   endtask
 

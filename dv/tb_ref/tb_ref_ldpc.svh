@@ -129,11 +129,11 @@
       check_ldpc_encoder(full, 3);
     end
     begin
-      kfec_ref_ldpc_code full = ldpc_limit_code(96, 12, 8);
+      kfec_ref_ldpc_code full = kfec_ref_ldpc_code::at_limits(96, 12, 8);
       expect_true(full.count() == 96 && full.check() == "", $sformatf("%s: %s", full.describe(),
                                                                      full.check()));
       check_ldpc_formats(full);
-      full = ldpc_limit_code(8, 4, 20);
+      full = kfec_ref_ldpc_code::at_limits(8, 4, 20);
       expect_true(full.count() == 80 && full.check() == "", $sformatf("%s: %s", full.describe(),
                                                                      full.check()));
       check_ldpc_formats(full);
@@ -142,30 +142,6 @@
     $display("LDPC codes: %0d committed, %0d random tables with %0d distinct circulant counts",
              paths.size(), random_count, shapes.size());
   endtask
-
-  // nb = 24 and mb rows of the given weight, each column placed in turn, random shifts: 96
-  // circulants at mb = 12 and weight 8, rows of 20 at mb = 4.
-  function automatic kfec_ref_ldpc_code ldpc_limit_code(int unsigned z, int unsigned mb,
-                                                        int unsigned weight);
-    kfec_ref_ldpc_code code = new();
-    int unsigned next = 0;
-    code.name = $sformatf("limits mb=%0d weight=%0d", mb, weight);
-    code.z  = z;
-    code.nb = 24;
-    code.mb = mb;
-    for (int unsigned i = 0; i < mb; i++) begin
-      kfec_ref_ints_t columns;
-      kfec_ref_ints_t shifts;
-      for (int unsigned j = 0; j < weight; j++) begin
-        columns.push_back((next + j) % 24);
-        shifts.push_back($urandom_range(z - 1, 0));
-      end
-      next = (next + weight) % 24;
-      code.add_row(columns, shifts);
-    end
-    for (int i = 0; i < 4; i++) code.k0[i] = $urandom_range(code.n() - 1, 0);
-    return code;
-  endfunction
 
   // Each rule of the table check refuses a table that breaks only it.
   task automatic test_ldpc_check_rules();
@@ -575,9 +551,9 @@
       enc = new(codes[i]);
       encoders.push_back(enc);
     end
-    codes.push_back(ldpc_limit_code(96, 12, 8));
+    codes.push_back(kfec_ref_ldpc_code::at_limits(96, 12, 8));
     encoders.push_back(null);
-    codes.push_back(ldpc_limit_code(8, 4, 20));
+    codes.push_back(kfec_ref_ldpc_code::at_limits(8, 4, 20));
     encoders.push_back(null);
     for (int n = 0; n < 24; n++) begin
       kfec_ref_ldpc_code code = kfec_ref_ldpc_code::random_any(n % 3 != 2,
