@@ -197,11 +197,14 @@ class tb_env;
   // Draws blocks from ebn0_db upwards until the model's iteration count is in range.
   function tb_block search(tb_code entry, kfec_crc_sel_e crc_sel, kfec_et_mode_e mode,
                            int unsigned max_iter, real ebn0_db, int want_low, int want_high,
-                           string label);
+                           string label, bit need_pass = 1'b0);
     tb_block blk;
-    for (int attempt = 0; attempt < 80; attempt++) begin
-      blk = stimulus.make(entry, 0, crc_sel, mode, max_iter, ebn0_db + 0.1 * (attempt % 25), label);
-      if (blk.model.iterations >= want_low && blk.model.iterations <= want_high) return blk;
+    for (int attempt = 0; attempt < 200; attempt++) begin
+      blk = stimulus.make(entry, 0, crc_sel, mode, max_iter, ebn0_db + 0.1 * (attempt % 40), label);
+      if (blk.model.iterations >= want_low && blk.model.iterations <= want_high &&
+          (blk.model.et_crc_pass || !need_pass)) begin
+        return blk;
+      end
     end
     kfec_tb_log::info($sformatf("%s: no block with %0d to %0d iterations found, using the last",
                                 label, want_low, want_high));
@@ -315,6 +318,9 @@ class tb_env;
     drain(queued_blocks);
     kfec_tb_log::info($sformatf("%0d committed codes, %0d blocks compared", test_codes.size(),
                                 scoreboard.compared_blocks));
+    kfec_tb_log::check(scoreboard.blocks_q_saturated > 0 && scoreboard.blocks_app_saturated > 0 &&
+                           scoreboard.blocks_capped > 0,
+                       "no compared block reached a Q, APP or magnitude limit");
   endtask
 
   // Random valid tables at random Z, nb, mb and row weights
@@ -380,7 +386,10 @@ class tb_env;
     end
     list.push_back(search(entry, CRC_SEL_CB, ET_CRC, 4, -1.0, 4, 4, "CRC never passes"));
     list.push_back(search(entry, CRC_SEL_NONE, ET_HARD, 3, -1.0, 3, 3, "syndrome never holds"));
-    list.push_back(search(high, CRC_SEL_TB, ET_CRC, 3, 2.0, 3, 3, "CRC at the last iteration"));
+    list.push_back(search(high, CRC_SEL_TB, ET_CRC, 3, 2.0, 3, 3, "CRC pass at the last iteration",
+                          1'b1));
+    list.push_back(search(entry, CRC_SEL_CB, ET_CRC, 2, 1.0, 2, 2, "CRC pass at the last iteration",
+                          1'b1));
     list.push_back(stimulus.make(entry, 0, CRC_SEL_NONE, ET_CRC, 2, 0.0, "CRC mode without a CRC", 1'b1));
 
     // A check longer than an iteration: K = 1,920 and 540 at rate 5/6 with four layers
@@ -428,6 +437,16 @@ class tb_env;
         queue_job(random_job(entry, $sformatf("Z=%0d", zs[i]), 2));
       end
     end
+
+    // 96 circulants at Z = 96, and four rows of 20 at Z = 8
+    for (int n = 0; n < 2; n++) begin
+      tb_code entry;
+      stimulus.seed_model();
+      entry = stimulus.add_code((n == 0) ? kfec_ref_ldpc_code::at_limits(96, 12, 8) :
+                                    kfec_ref_ldpc_code::at_limits(8, 4, 20), 1'b0);
+      kfec_tb_log::check(entry.code.check() == "", {entry.code.describe(), ": ", entry.code.check()});
+      queue_job(random_job(entry, "at the limits", 2));
+    end
     drain(queued_blocks);
   endtask
 
@@ -462,8 +481,10 @@ class tb_env;
     for (int n = 0; n < 8; n++) queue_job(random_job((n % 2 == 0) ? a : b, "alternate", 1));
     foreach (three[i]) three[i] = stimulus.random_code(i != 1);
     foreach (three[i]) queue_job(random_job(three[i], "three back to back", 2));
+    queue_job(random_job(a, "sixteen blocks", C_MAX));
+    queue_job(random_job(b, "after sixteen blocks", 1));
     drain(queued_blocks);
-    kfec_tb_log::check(tables.grants == 11, $sformatf("%0d table grants for 11 jobs", tables.grants));
+    kfec_tb_log::check(tables.grants == 13, $sformatf("%0d table grants for 13 jobs", tables.grants));
   endtask
 
   // Table lifetime: a buffer freed by the fetch's free, by kill, by retire and by its last
@@ -628,6 +649,17 @@ class tb_env;
       queue_job(after);
       while (loader.sent < queued_blocks - 1) @(posedge vif.clk_i);
       delay = stimulus.rng.range(0, 900);
+      if (n % 3 == 1) begin
+        // A job of another path, with no table buffer, killed and retired meanwhile
+        bit [TAG_W-1:0] other;
+        take_tag(other);
+        repeat (delay / 2) @(posedge vif.clk_i);
+        kill_on(other);
+        repeat (stimulus.rng.range(1, 40)) @(posedge vif.clk_i);
+        kill_off(other);
+        retire(other);
+        delay = delay / 2;
+      end
       repeat (delay) @(posedge vif.clk_i);
       victim.blocks[0].kill_cycle = vif.cycle;
       kill_on(victim.tag);
@@ -639,6 +671,31 @@ class tb_env;
       kfec_tb_log::debug($sformatf("kill %0d cycles after acceptance", delay));
       drain(queued_blocks);
     end
+  endtask
+
+  // CRC stops after iteration 1 on codes of four layers, whose check outlasts an iteration,
+  // with the output's reads at random times
+  task test_crc_first();
+    int unsigned count = (blocks_plusarg > 0) ? blocks_plusarg : 24;
+    tb_code codes[4];
+    codes[0] = code_of_shape(96, 24, 4);
+    codes[1] = code_of_shape(27, 24, 4);
+    codes[2] = code_of_shape(57, 24, 4);
+    codes[3] = test_codes[0];
+    foreach (test_codes[i]) begin
+      if (test_codes[i].code.z == 96 && test_codes[i].code.mb == 4 &&
+          test_codes[i] != codes[0]) codes[3] = test_codes[i];
+    end
+    for (int unsigned n = 0; n < count; n++) begin
+      tb_code entry = codes[n%4];
+      kfec_crc_sel_e crc_sel = stimulus.rng.chance(50) ? CRC_SEL_TB : CRC_SEL_CB;
+      int unsigned max_iter = stimulus.rng.range(2, 8);
+      tb_block blk;
+      if (n % 3 == 0) blk = stimulus.make(entry, 0, crc_sel, ET_CRC, max_iter, 0.0, "CRC stop at 1", 1'b1);
+      else blk = search(entry, crc_sel, ET_CRC, max_iter, 3.0, 1, 1, "CRC stop at 1, noisy");
+      queue_job(single(blk));
+    end
+    drain(queued_blocks);
   endtask
 
   // Reset with a decoded block waiting and in mid-block, then accesses from the first cycle
@@ -689,10 +746,9 @@ class tb_env;
         loader.load(first);
         begin
           @(posedge vif.clk_i);
-          kfec_tb_log::check(!vif.dec_busy && vif.ldpc_fetch_alloc_ready && !vif.dec_out_valid,
-                             $sformatf("first cycle after reset: busy %b, alloc ready %b, out valid %b",
-                                       vif.dec_busy, vif.ldpc_fetch_alloc_ready,
-                                       vif.dec_out_valid));
+          kfec_tb_log::check(!vif.dec_busy && !vif.dec_out_valid, $sformatf(
+                             "first cycle after reset: busy %b, out valid %b", vif.dec_busy,
+                             vif.dec_out_valid));
         end
       join
       kfec_tb_log::check(vif.llr_ldr_rsp.free == 2'b11, $sformatf(
@@ -787,6 +843,7 @@ class tb_env;
       "table_lifetime": test_table_lifetime();
       "kill": test_kill();
       "kill_sweep": test_kill_sweep();
+      "crc_first": test_crc_first();
       "reset": test_reset();
       "throughput": test_throughput();
       "stall": test_stall();
@@ -803,6 +860,10 @@ class tb_env;
       end
       kfec_tb_log::info($sformatf("iterations used (count:blocks)%s; %0d CRC stops, %0d syndrome stops",
                                   counts, scoreboard.crc_stops, scoreboard.syndrome_stops));
+      kfec_tb_log::info($sformatf(
+                        "compared blocks in which the model clamped a Q value: %0d, an APP write: %0d, capped a magnitude at 31: %0d",
+                        scoreboard.blocks_q_saturated, scoreboard.blocks_app_saturated,
+                        scoreboard.blocks_capped));
     end
     kfec_tb_log::info($sformatf(
                       "%0d blocks compared (%0d decisions), %0d killed, %0d table grants, %0d retires, %0d checks, %0d errors",

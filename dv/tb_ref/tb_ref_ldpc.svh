@@ -128,6 +128,16 @@
       expect_true(full.check() == "", $sformatf("%s: %s", full.describe(), full.check()));
       check_ldpc_encoder(full, 3);
     end
+    begin
+      kfec_ref_ldpc_code full = kfec_ref_ldpc_code::at_limits(96, 12, 8);
+      expect_true(full.count() == 96 && full.check() == "", $sformatf("%s: %s", full.describe(),
+                                                                     full.check()));
+      check_ldpc_formats(full);
+      full = kfec_ref_ldpc_code::at_limits(8, 4, 20);
+      expect_true(full.count() == 80 && full.check() == "", $sformatf("%s: %s", full.describe(),
+                                                                     full.check()));
+      check_ldpc_formats(full);
+    end
     test_ldpc_check_rules();
     $display("LDPC codes: %0d committed, %0d random tables with %0d distinct circulant counts",
              paths.size(), random_count, shapes.size());
@@ -541,6 +551,10 @@
       enc = new(codes[i]);
       encoders.push_back(enc);
     end
+    codes.push_back(kfec_ref_ldpc_code::at_limits(96, 12, 8));
+    encoders.push_back(null);
+    codes.push_back(kfec_ref_ldpc_code::at_limits(8, 4, 20));
+    encoders.push_back(null);
     for (int n = 0; n < 24; n++) begin
       kfec_ref_ldpc_code code = kfec_ref_ldpc_code::random_any(n % 3 != 2,
                                                                (n % 4 == 0) ? 8 : (n % 4 == 1) ? 96 : 0);
