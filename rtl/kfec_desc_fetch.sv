@@ -439,10 +439,8 @@ module kfec_desc_fetch
       unique case (state_q)
         FETCH_COLLECT: if (check_start) state_q <= FETCH_CHECK;
         FETCH_CHECK: begin
-          if (check_done) begin
-            if (!decide) state_q <= FETCH_HEADER;
-            else state_q <= (status == STATUS_OK) ? FETCH_OFFER : FETCH_COLLECT;
-          end
+          if (check_done) state_q <= (status == STATUS_OK) ? FETCH_OFFER : FETCH_COLLECT;
+          if (check_done && !decide) state_q <= FETCH_HEADER;
         end
         FETCH_HEADER: if (hdr_start) state_q <= FETCH_HEADER_CHECK;
         FETCH_HEADER_CHECK: begin
