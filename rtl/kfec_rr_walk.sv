@@ -108,17 +108,6 @@ module kfec_rr_walk
     return (row > last_row) ? last_row : row;
   endfunction
 
-  // Next LDPC position on the circular buffer, which wraps from the end of the codeword to
-  // the first position after the filler.
-  function automatic kfec_ldpc_pos_t ldpc_circle_next(
-      kfec_ldpc_pos_t pos, logic [LDPC_NB_W-1:0] nb, logic [LDPC_Z_W-1:0] z,
-      logic [LDPC_W_W-1:0] width, kfec_ldpc_pos_t wrap);
-    if ((pos.column == nb - LDPC_NB_W'(1)) && (pos.row == z - LDPC_Z_W'(1))) begin
-      return wrap;
-    end
-    return ldpc_pos_next(pos, z, width);
-  endfunction
-
   // CONTROL
   walk_state_e state_q;
   walk_state_e state_d;
@@ -195,88 +184,13 @@ module kfec_rr_walk
   logic turbo_take_one;
   logic step_two;  // walker passes both candidates
 
-  // LDPC START
-  // The start position max(k0, F) and the first position after the filler, F, are split
-  // into column and row by subtracting Z once per cycle, at most nb - 1 times.
-  logic [LDPC_N_W-1:0] start_rem_q;
-  kfec_ldpc_pos_t start_pos_q;
-  logic [LDPC_N_W-1:0] fill_rem_q;
-  kfec_ldpc_pos_t fill_pos_q;
-  logic [LDPC_W_W-1:0] width_q;  // W = ceil(Z/8)
-  logic start_more;
-  logic fill_more;
+  // LDPC WALKER
   logic start_ready;
-  kfec_ldpc_pos_t start_pos;
-  kfec_ldpc_pos_t fill_pos;
-
-  // LDPC WALKER
-  kfec_ldpc_pos_t lpos_q;
-  kfec_ldpc_pos_t lpos_one;  // position after lpos_q
-  kfec_ldpc_pos_t lpos_two;
-  logic [LDPC_BANK_W-1:0] lbank_zero;
-  logic [LDPC_BANK_W-1:0] lbank_one;
+  kfec_ldpc_pos_t [WALK_LANES-1:0] ldpc_pos;
+  logic ldpc_lanes_apart;
+  logic [WALK_LANES-1:0][LDPC_BANK_W-1:0] ldpc_bank;
+  logic ldpc_step;
   logic ldpc_take_both;
-
-  // LDPC START
-  assign start_more  = (start_rem_q >= LDPC_N_W'(block_i.code.z));
-  assign fill_more   = (fill_rem_q >= LDPC_N_W'(block_i.code.z));
-  assign start_ready = !block_i.ldpc || (!start_more && !fill_more);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      start_rem_q <= '0;
-      start_pos_q <= '0;
-      fill_rem_q  <= '0;
-      fill_pos_q  <= '0;
-      width_q     <= '0;
-    end else if (walk_prepare_i) begin
-      start_rem_q <= (block_i.code.k0 < LDPC_N_W'(block_i.filler)) ? LDPC_N_W'(block_i.filler)
-          : block_i.code.k0;
-      start_pos_q <= '0;
-      fill_rem_q <= LDPC_N_W'(block_i.filler);
-      fill_pos_q <= '0;
-      width_q <= ldpc_width(block_i.code.z);
-    end else if (block_i.ldpc) begin
-      if (start_more) begin
-        start_rem_q        <= start_rem_q - LDPC_N_W'(block_i.code.z);
-        start_pos_q.column <= start_pos_q.column + LDPC_NB_W'(1);
-        start_pos_q.base   <= start_pos_q.base + LLR_OFFSET_W'(width_q);
-      end
-      if (fill_more) begin
-        fill_rem_q        <= fill_rem_q - LDPC_N_W'(block_i.code.z);
-        fill_pos_q.column <= fill_pos_q.column + LDPC_NB_W'(1);
-        fill_pos_q.base   <= fill_pos_q.base + LLR_OFFSET_W'(width_q);
-      end
-    end
-  end
-
-  always_comb begin
-    start_pos     = start_pos_q;
-    start_pos.row = LDPC_Z_W'(start_rem_q);
-    fill_pos      = fill_pos_q;
-    fill_pos.row  = LDPC_Z_W'(fill_rem_q);
-  end
-
-  // LDPC WALKER
-  // Positions run in codeword order from the start, and the end of the codeword wraps to F
-  // in the first block (to 0 elsewhere), so the filler is never visited. Consecutive
-  // positions differ in bank except across a column end when Z mod 8 is 1, or across the
-  // wrap.
-  assign lpos_one = ldpc_circle_next(lpos_q, block_i.code.nb, block_i.code.z, width_q, fill_pos);
-  assign lpos_two = ldpc_circle_next(lpos_one, block_i.code.nb, block_i.code.z, width_q, fill_pos);
-  assign lbank_zero = lpos_q.row[LDPC_BANK_W-1:0];
-  assign lbank_one = lpos_one.row[LDPC_BANK_W-1:0];
-  assign ldpc_take_both = gen_q && (lbank_zero != lbank_one) && !stage_collide && !last_pick;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lpos_q <= '0;
-    end else if (run_start) begin
-      lpos_q <= start_pos;
-    end else if (advance && gen_q && block_i.ldpc) begin
-      lpos_q <= ldpc_take_both ? lpos_two : lpos_one;
-    end
-  end
 
   // CHANNEL POSITION
   // Row r and column c of the channel matrix of the next pick, and for each
@@ -552,6 +466,36 @@ module kfec_rr_walk
     end
   end
 
+  // LDPC WALKER
+  // The LDPC walk has its own position counters and takes the channel position and the
+  // pipeline of the turbo walk.
+  assign ldpc_step = advance && gen_q && block_i.ldpc;
+
+  kfec_rr_ldpc_walk u_ldpc_walk (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ldpc_i       (block_i.ldpc),
+      .z_i          (block_i.code.z),
+      .nb_i         (block_i.code.nb),
+      .k0_i         (block_i.code.k0),
+      .filler_i     (block_i.filler),
+      .prepare_i    (walk_prepare_i),
+      .ready_o      (start_ready),
+      .load_i       (run_start),
+      .step_i       (ldpc_step),
+      .step_both_i  (ldpc_take_both),
+      .lane_pos_o   (ldpc_pos),
+      .lanes_apart_o(ldpc_lanes_apart)
+  );
+
+  always_comb begin
+    for (int unsigned l = 0; l < WALK_LANES; l++) begin
+      ldpc_bank[l] = ldpc_pos[l].row[LDPC_BANK_W-1:0];
+    end
+  end
+
+  assign ldpc_take_both   = gen_q && ldpc_lanes_apart && !stage_collide && !last_pick;
+
   // CHANNEL POSITION
   // Column c holds R0 + 1 LLRs when c < Rm and R0 otherwise; its rows
   // alternate between the banks, starting in bank c mod 2.
@@ -646,10 +590,10 @@ module kfec_rr_walk
     // An LDPC pick carries its buffer word in the index: banks 4 to 7 are the parity-1
     // field of the parity banks.
     if (block_i.ldpc) begin
-      pick[0].stream = lbank_zero[BANK_W] ? STREAM_PAR1 : STREAM_SYS;
-      pick[0].index  = {lbank_zero[BANK_W-1:0], ldpc_offset(lpos_q.base, lpos_q.row)};
-      pick[1].stream = lbank_one[BANK_W] ? STREAM_PAR1 : STREAM_SYS;
-      pick[1].index  = {lbank_one[BANK_W-1:0], ldpc_offset(lpos_one.base, lpos_one.row)};
+      for (int unsigned l = 0; l < WALK_LANES; l++) begin
+        pick[l].stream = ldpc_bank[l][BANK_W] ? STREAM_PAR1 : STREAM_SYS;
+        pick[l].index  = {ldpc_bank[l][BANK_W-1:0], ldpc_offset(ldpc_pos[l].base, ldpc_pos[l].row)};
+      end
     end
   end
 

@@ -193,7 +193,7 @@ bind kfec_rr_walk kfec_rr_walk_checker #(
     .half_k_q     (half_k_q),
     .ldpc         (block_i.ldpc),
     .code         (block_i.code),
-    .lpos_q       (lpos_q),
+    .lpos_q       (ldpc_pos[0]),
     .run_start    (run_start),
     .gen_q        (gen_q),
     .e_count_q    (e_count_q),

@@ -4,6 +4,7 @@
 rtl/kfec_rx_pkg.sv
 rtl/kfec_rr_gather.sv
 rtl/kfec_rr_stage.sv
+rtl/kfec_rr_ldpc_walk.sv
 rtl/kfec_rr_walk.sv
 rtl/kfec_rr_harq.sv
 rtl/kfec_rate_recovery.sv
