@@ -15,6 +15,7 @@ module kfec_ldpc_sched_checker
     input logic                   sched_ctrl_busy_o,
     input logic                   issue,
     input logic [  LDPC_NB_W-1:0] issue_column,
+    input logic [ LDPC_POS_W-1:0] issue_pos,
     input logic                   wb_valid_q,
     input logic [  LDPC_NB_W-1:0] wb_column,
     input logic [     MAX_NB-1:0] pending_q,
@@ -108,6 +109,12 @@ module kfec_ldpc_sched_checker
         ctrl_sched_count_i
     );
 
+  // The layer FIFO holds a whole block row, so the table check's row limit is needed here.
+  a_row_weight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    issue |-> issue_pos < LDPC_POS_W'(LDPC_WEIGHT_MAX))
+  else $error("block row with more than %0d circulants", LDPC_WEIGHT_MAX);
+
   // ITERATION
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
@@ -142,6 +149,7 @@ bind kfec_ldpc_sched kfec_ldpc_sched_checker #(
     .sched_ctrl_busy_o (sched_ctrl_busy_o),
     .issue             (issue),
     .issue_column      (issue_edge.column),
+    .issue_pos         (issue_edge.pos),
     .wb_valid_q        (wb_valid_q),
     .wb_column         (wb_edge_q.column),
     .pending_q         (pending_q),
