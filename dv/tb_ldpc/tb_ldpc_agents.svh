@@ -176,6 +176,7 @@ class tb_tables;
   int held_tag[LDPC_NUM_TABLES];  // -1 when free
   bit last_sent[NUM_TAGS];  // the job of the tag has handed its last block to the decoder
   longint unsigned free_since;  // cycle the testbench last saw a buffer become free
+  string free_reason;
   int unsigned grants;
   int unsigned frees_seen[string];
   bit checking = 1'b1;
@@ -222,6 +223,7 @@ class tb_tables;
       if (held_tag[i] == int'(tag)) begin
         held_tag[i] = -1;
         free_since = vif.cycle;
+        free_reason = why;
         frees_seen[why]++;
         kfec_tb_log::debug($sformatf("table buffer %0d of tag %0d free by %s", i, tag, why));
       end
@@ -232,6 +234,7 @@ class tb_tables;
     if (held_tag[index] >= 0) begin
       held_tag[index] = -1;
       free_since = vif.cycle;
+      free_reason = why;
       frees_seen[why]++;
     end
   endfunction
@@ -317,8 +320,8 @@ class tb_tables;
       end else if (!vif.ldpc_fetch_alloc_ready && !reported_leak &&
                    vif.cycle > free_since + settings.free_latency) begin
         kfec_tb_log::error($sformatf(
-                           "ldpc_fetch_alloc_ready_o low %0d cycles after a buffer was freed (held by tags %0d, %0d)",
-                           vif.cycle - free_since, held_tag[0], held_tag[1]));
+                           "ldpc_fetch_alloc_ready_o low %0d cycles after a buffer was freed by %s (held by tags %0d, %0d)",
+                           vif.cycle - free_since, free_reason, held_tag[0], held_tag[1]));
         reported_leak = 1'b1;
       end
     end
@@ -520,12 +523,7 @@ class tb_monitor;
         valid_before = 1'b0;
         continue;
       end
-      if (vif.dec_out_valid && !valid_before) begin
-        valid_rise = vif.cycle;
-        if (scoreboard.expected.size() > 0 && scoreboard.expected[0].last) begin
-          tables.release_tag(scoreboard.expected[0].tag, "last block decoded");
-        end
-      end
+      if (vif.dec_out_valid && !valid_before) valid_rise = vif.cycle;
       valid_before = vif.dec_out_valid && !vif.out_dec_ready;
       if (vif.dec_out_hd_rd_valid) begin
         if (request_cycles.size() == 0) begin
@@ -613,6 +611,9 @@ class tb_monitor;
       if (!(vif.dec_out_valid && vif.out_dec_ready)) continue;
       out   = vif.dec_out_block;
       cycle = vif.cycle;
+
+      // A job's table buffer is free once its last block has been handed to the output.
+      if (out.last) tables.release_tag(out.tag, "last block handed out");
       if (scoreboard.expected.size() > 0) scoreboard.expected[0].valid_cycle = valid_rise;
       vif.out_dec_ready <= 1'b0;
       handed_out++;
