@@ -274,6 +274,44 @@ class kfec_ref_ldpc_code;
     return 1'b1;
   endfunction
 
+  // One line of the test-code text format, already split into words
+  protected function bit parse_line(kfec_ref_strings_t list, ref bit have[string]);
+    if (list[0] == "z" || list[0] == "nb" || list[0] == "mb") begin
+      if (list.size() != 2 || !is_number(list[1])) return 1'b0;
+      if (list[0] == "z") z = list[1].atoi();
+      else if (list[0] == "nb") nb = list[1].atoi();
+      else mb = list[1].atoi();
+      have[list[0]] = 1'b1;
+      return 1'b1;
+    end
+    if (list[0] == "k0") begin
+      if (list.size() != 5) return 1'b0;
+      for (int i = 0; i < 4; i++) begin
+        if (!is_number(list[i+1])) return 1'b0;
+        k0[i] = list[i+1].atoi();
+      end
+      have["k0"] = 1'b1;
+      return 1'b1;
+    end
+    if (list[0] == "row") begin
+      kfec_ref_ints_t columns;
+      kfec_ref_ints_t shifts;
+      if (list.size() < 2) return 1'b0;
+      for (int i = 1; i < list.size(); i++) begin
+        int colon = -1;
+        for (int c = 0; c < list[i].len(); c++) if (list[i][c] == ":") colon = c;
+        if (colon < 1 || colon == list[i].len() - 1) return 1'b0;
+        if (!is_number(list[i].substr(0, colon - 1))) return 1'b0;
+        if (!is_number(list[i].substr(colon + 1, list[i].len() - 1))) return 1'b0;
+        columns.push_back(list[i].substr(0, colon - 1).atoi());
+        shifts.push_back(list[i].substr(colon + 1, list[i].len() - 1).atoi());
+      end
+      add_row(columns, shifts);
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Reads a table in the test-code text format. Every line must parse, and the error says
   // which did not.
   function bit read_file(string path, output string error);
@@ -293,45 +331,13 @@ class kfec_ref_ldpc_code;
       kfec_ref_strings_t list = words(line);
       line_number++;
       if (list.size() == 0) continue;
-      if (list[0] == "z" || list[0] == "nb" || list[0] == "mb") begin
-        if (list.size() != 2 || !is_number(list[1])) break;
-        if (list[0] == "z") z = list[1].atoi();
-        else if (list[0] == "nb") nb = list[1].atoi();
-        else mb = list[1].atoi();
-        have[list[0]] = 1'b1;
-      end else if (list[0] == "k0") begin
-        if (list.size() != 5) break;
-        for (int i = 0; i < 4; i++) begin
-          if (!is_number(list[i+1])) error = "bad k0";
-          k0[i] = list[i+1].atoi();
-        end
-        if (error != "") break;
-        have["k0"] = 1'b1;
-      end else if (list[0] == "row") begin
-        kfec_ref_ints_t columns;
-        kfec_ref_ints_t shifts;
-        for (int i = 1; i < list.size(); i++) begin
-          int colon = -1;
-          for (int c = 0; c < list[i].len(); c++) if (list[i][c] == ":") colon = c;
-          if (colon < 1 || colon == list[i].len() - 1 ||
-              !is_number(list[i].substr(0, colon - 1)) ||
-              !is_number(list[i].substr(colon + 1, list[i].len() - 1))) begin
-            error = "bad entry";
-            break;
-          end
-          columns.push_back(list[i].substr(0, colon - 1).atoi());
-          shifts.push_back(list[i].substr(colon + 1, list[i].len() - 1).atoi());
-        end
-        if (error != "" || columns.size() == 0) break;
-        add_row(columns, shifts);
-      end else begin
+      if (!parse_line(list, have)) begin
+        error = $sformatf("%s line %0d does not parse: %s", path, line_number, line);
         break;
       end
-      line = "";
     end
-    if (!$feof(fd) && line != "") begin
-      error = $sformatf("%s line %0d does not parse: %s", path, line_number, line);
-    end else if (!(have.exists("z") && have.exists("nb") && have.exists("mb") && have.exists("k0"))) begin
+    if (error == "" &&
+        !(have.exists("z") && have.exists("nb") && have.exists("mb") && have.exists("k0"))) begin
       error = $sformatf("%s lacks z, nb, mb or k0", path);
     end
     $fclose(fd);

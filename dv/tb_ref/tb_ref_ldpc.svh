@@ -80,6 +80,24 @@
                 "%s: text round trip %s", code.describe(), error));
   endfunction
 
+  // A line that does not parse, first or last, or a missing field refuses the file.
+  task automatic test_ldpc_bad_text();
+    string bad[4] = '{"z 8\nnb 5\nmb 4\nk0 0 8 16 24\nrow 0:1 1:2\nrow 0:1 x:2\n",
+                      "z 8\nnb 5\nmb 4\nk0 0 8 16 24\nrow 0:1 1:2\nrows 1:1\n",
+                      "z 8\nnb five\nmb 4\nk0 0 8 16 24\nrow 0:1 1:2\n",
+                      "z 8\nmb 4\nk0 0 8 16 24\nrow 0:1 1:2 # no nb\n"};
+    foreach (bad[i]) begin
+      kfec_ref_ldpc_code code = new();
+      string path = $sformatf("%s/ldpc_bad_%0d_%0d.txt", out_dir, seed, i);
+      string error;
+      int fd = $fopen(path, "w");
+      $fwrite(fd, "%s", bad[i]);
+      $fclose(fd);
+      expect_true(!code.read_file(path, error) && error != "", $sformatf(
+                  "malformed LDPC code text %0d read without an error", i));
+    end
+  endtask
+
   task automatic test_ldpc_codes();
     kfec_ref_strings_t paths = ldpc_code_paths();
     int unsigned random_count = 200;
@@ -139,6 +157,7 @@
       check_ldpc_formats(full);
     end
     test_ldpc_check_rules();
+    test_ldpc_bad_text();
     $display("LDPC codes: %0d committed, %0d random tables with %0d distinct circulant counts",
              paths.size(), random_count, shapes.size());
   endtask
