@@ -853,6 +853,20 @@ class tb_env;
       kfec_tb_log::error($sformatf("%0d blocks sent but never handed out",
                                    scoreboard.expected.size()));
     end
+
+    // IDLE AT THE END
+    // Every copy is released and every job retired, so the decoder has no work left.
+    begin
+      int unsigned waited = 0;
+      while (vif.dec_busy && waited < 100) begin
+        @(posedge vif.clk_i);
+        waited++;
+      end
+      kfec_tb_log::check(!vif.dec_busy, "dec_busy_o still high 100 cycles after the last job retired");
+      kfec_tb_log::check(vif.ldpc_fetch_alloc_ready && tables.free_count() == LDPC_NUM_TABLES,
+                         "table buffers not both free at the end");
+      kfec_tb_log::check(vif.llr_ldr_rsp.free == 2'b11, "an LLR half still claimed at the end");
+    end
     begin
       string counts = "";
       foreach (scoreboard.iterations_seen[t]) begin
