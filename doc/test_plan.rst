@@ -187,9 +187,11 @@ Other loader cases are covered by earlier tests:
 LDPC decoder
 ------------
 
-``tb_ldpc`` loads each block's channel values into the real LLR buffer through its loader port, position ``p = c Z + r`` in bank ``r mod 8`` at offset ``c ceil(Z/8) + (r >> 3)``. Lanes past ``Z`` in the last word of a column and the parity-2 field get random values, since the decoder must read neither. The testbench writes each job's table into a buffer it was granted, sends the job's blocks, and reads every output copy in natural order, sometimes from the word of the first bit after the filler. A copy is held for a random time and read again before its release, and it must not have changed. Every test compares each block's decisions, iteration count and CRC flag with the model, with random output backpressure and a cycle watchdog.
+``tb_ldpc`` loads each block's channel values into the real LLR buffer through its loader port, position ``p = c Z + r`` in bank ``r mod 8`` at offset ``c ceil(Z/8) + (r >> 3)``. Lanes past ``Z`` in the last word of a column and the parity-2 field get random values, since the decoder must read neither. The testbench writes each job's table into a buffer it was granted, sends the job's blocks, and reads every output copy in natural order, sometimes from the word of the first bit after the filler. A copy is held for a random time and read again before its release, and it must not have changed. Every test compares each block's decisions, iteration count and CRC flag with the model, with random output backpressure and a cycle watchdog, and ends with the decoder idle and both table buffers and LLR halves free.
 
 Channel values come from codewords of the encoder through BPSK, AWGN and the model's rate recovery at a random ``E``, ``k0``, column count and sometimes a combine, or are drawn at random, some at the limits and some zero. The committed test codes are read from ``dv/tests/cases/ldpc``. Random tables are drawn at every limit, either with a dual-diagonal parity part that encodes or as any valid table.
+
+``test_codes`` also requires compared blocks in which the model clamps a Q value, an APP write and a scaled magnitude at their limits.
 
 The testbench holds the table buffers as the fetch sees them. A grant of a buffer whose job may still send blocks fails, and so does a ready that stays low 16 cycles after the testbench has seen a buffer freed. The specification gives no such latency, so 16 cycles is the testbench's allowance.
 
@@ -211,12 +213,16 @@ test                      seed   what it checks
 ``z_limits``              6      Z = 8 and Z = 96
 ``hold_crc``              7      K = 1,920 at rate 5/6 in CRC mode, stops after iterations 2 to 6, copies held
                                  up to 4,000 cycles, output ready low 60 % of the time
-``tables_alternate``      8      two tables used alternately, then three jobs with different tables back to back
+``tables_alternate``      8      two tables used alternately, three jobs with different tables back to back,
+                                 and a job of 16 code blocks
 ``table_lifetime``        9      a buffer freed by the fetch's free, by a kill and by a retire of a job that sent
                                  no block, by its last block, and by a kill in mid-block while the buffer is
                                  granted again and rewritten, each reused with another table
 ``kill``                  10     a kill in mid-block and one at acceptance, with blocks behind each
-``kill_sweep``            14     kills at random points of CRC-mode blocks with copies held
+``kill_sweep``            14     kills at random points of CRC-mode blocks with copies held, and a kill and a
+                                 retire of a tag that holds no table while a block decodes
+``crc_first``             16     CRC stops after iteration 1 on codes of four block rows, where the check
+                                 outlasts an iteration, with the output's reads at random times
 ``reset``                 11     reset with a decoded block waiting and in mid-block, a table grant and LLR writes
                                  from the first cycle after reset, no ready or valid in reset
 ``throughput``            12     the decoder time figure below
