@@ -243,7 +243,7 @@ The model is tested in ``tb_ref``:
 - ``ref_ldpc_codes``: every committed code and 200 random tables pass the table checks, the memory image and the text format read back unchanged, the encoder's words satisfy every check and a flipped bit fails one, and each rule of the table check refuses a table that breaks only it
 - ``ref_ldpc_decode``: two decodes of a Z = 8 code worked by hand (signs, rounding, the 5-bit cap and the APP saturation), and noiseless blocks of every committed code and 60 random codes through rate recovery, which decode to the data in every mode
 - ``ref_ldpc_rate``: the walk with wrap and filler, saturation of bytes and sums, combine, the HARQ layout and offsets, and the bank places for every Z
-- ``ref_ldpc_numpy``: 300 random blocks and 8 blocks whose checks hold in an iteration that changed a sign, against the NumPy fixed-point decoder of ``dv/perf/float_ldpc.py`` (decisions, count, CRC flag and APP), and the image of every committed code against the code generator's
+- ``ref_ldpc_numpy`` and ``ref_ldpc_numpy_seed20``: 300 random blocks each and 8 blocks whose checks hold in an iteration that changed a sign, against the NumPy fixed-point decoder of ``dv/perf/float_ldpc.py`` (decisions, count, CRC flag and APP), and the image of every committed code against the code generator's
 
 Cover points
 ------------
