@@ -216,7 +216,8 @@ test                    seed   what it checks
                                positions add again with saturation, with random magnitudes up to 127 and noise
 ``ldpc_filler``         1304   F up to 63 in code block 0, with one block and with two to four blocks
 ``ldpc_multi_block``    1305   C of 2 to 16 with CRC24B per block, e0 and e1 on both sides of N, CRC early
-                               termination per block, and noisy jobs with failing CB CRCs
+                               termination per block, noisy jobs with failing CB CRCs, and ``STAT_JOBS``,
+                               ``STAT_CBS`` and ``STAT_HALF_ITERS``, which must add the iterations of the entries
 ``ldpc_two_blocks``     1306   A = 2,000 with a 24-bit TB CRC on a rate-1/2 Z = 87 table of the families' shape,
                                which must give C = 2 and F = 16
 ``ldpc_harq_chain``     1307   new data at rv 0, then combines at rv 2 and rv 1 on the same buffer, noisy, with
@@ -236,7 +237,10 @@ test                    seed   what it checks
 ``ldpc_copies``         1315   rate 5/6, K = 1,920 in CRC mode with blocks that stop after two to seven
                                iterations, while W and B of the output are held back
 ``ldpc_desc_errors``    1316   every LDPC descriptor check failing alone, thirteen kinds of table fault, and a bus
-                               error on a header or entry beat of a table, between valid LDPC jobs
+                               error on a header or entry beat of a table, between valid LDPC jobs, then the
+                               statistics of both queues against the entries
+``ldpc_crc_stop``       1317   a noiseless job of one and one of two code blocks for every committed test code in
+                               CRC mode, each block of which must stop after one iteration and report it
 ======================  =====  ======================================================================================
 
 The job model adds LDPC decode jobs (``dv/ref/kfec_ref_job.svh``, ``dv/ref/kfec_ref_ldpc_job.svh``) to the bit-level LDPC classes: the table read and its checks, segmentation with ``K+ = kb Z``, rate recovery and HARQ per code block at ``harq_addr + r pad8(N)``, the layered decoder with the job's early-termination mode and the CRC it selects, and the decode output. The completion carries the sum of the iterations used in ``half_iters``.

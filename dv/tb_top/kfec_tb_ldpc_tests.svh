@@ -170,6 +170,30 @@ class kfec_tb_ldpc_tests extends kfec_tb_ldpc_front_tests;
     return $sformatf("%s, table %s", job.model.message, job.desc.ldpc_code.describe());
   endfunction
 
+  // STATISTICS
+  // STAT_JOBS, STAT_CBS and STAT_HALF_ITERS of every queue against the completion entries of a
+  // test that starts from reset and whose entries all have defined fields. An LDPC entry counts
+  // iterations in half_iters, and the counter must add exactly that.
+  task automatic check_ldpc_stats(kfec_tb_job jobs[$]);
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      int unsigned entries = 0;
+      int unsigned blocks = 0;
+      int unsigned iterations = 0;
+      if (!env.queues[q].configured) continue;
+      foreach (jobs[i]) begin
+        if (jobs[i].queue != int'(q) || !jobs[i].done) continue;
+        entries++;
+        blocks += jobs[i].cqe_bytes[11];
+        iterations += {jobs[i].cqe_bytes[9], jobs[i].cqe_bytes[8]};
+      end
+      env.reg_expect(queue_reg(q, Q_STAT_FIRST), entries, '1, $sformatf("STAT_JOBS of queue %0d", q));
+      env.reg_expect(queue_reg(q, Q_STAT_FIRST + 12'h4), blocks, '1,
+                     $sformatf("STAT_CBS of queue %0d", q));
+      env.reg_expect(queue_reg(q, Q_STAT_FIRST + 12'h10), iterations, '1,
+                     $sformatf("STAT_HALF_ITERS of queue %0d", q));
+    end
+  endtask
+
   // NOISELESS DECODE OF EVERY TEST CODE
   // Every committed table at rv 0 to 3, E from N - F to 1.25 N so that every position is
   // sent, random filler, all three early-termination modes. +part=0 and +part=1 take the
@@ -305,6 +329,7 @@ class kfec_tb_ldpc_tests extends kfec_tb_ldpc_front_tests;
     end
     kfec_tb_log::info($sformatf("%0d of %0d multi-block jobs with failing CB CRCs", fails, jobs.size()));
     finish();
+    check_ldpc_stats(jobs);
   endtask
 
   // THE TRANSPORT BLOCK OF TWO CODE BLOCKS
@@ -853,6 +878,49 @@ class kfec_tb_ldpc_tests extends kfec_tb_ldpc_front_tests;
     finish();
     foreach (jobs[i])
       kfec_tb_log::check(jobs[i].done, $sformatf("%s did not complete", jobs[i].describe()));
+    check_ldpc_stats(jobs);
+  endtask
+
+  // CRC STOP AFTER THE FIRST ITERATION
+  // Noiseless blocks of every committed test code in CRC mode, whose first decision copy passes
+  // its CRC: every block must stop after one iteration and report it. One block and two blocks
+  // per code, at most two to eight iterations. A line per job names the table and both counts.
+  task automatic test_ldpc_crc_stop();
+    string names[$];
+    kfec_tb_job jobs[$];
+    check_code_folder();
+    code_names(names);
+    env.setup(2, 4, 4);
+    stress();
+    env.start_service();
+    foreach (names[i]) begin
+      kfec_ref_ldpc_code matrix = code(names[i]);
+      for (int unsigned c = 1; c <= 2; c++) begin
+        kfec_ref_desc d;
+        kfec_tb_job job;
+        if (c == 1) begin
+          d = one_block(matrix, rng.chance(50) ? 0 : rng.range(1, largest_filler(matrix)),
+                        matrix.n(), 0, et_flags(ET_CRC), rng.range(2, 8));
+        end else begin
+          int unsigned filler = rng.range(0, largest_filler(matrix, 24));
+          d = ldpc_desc(matrix, 2 * (matrix.k() - 24) - filler, 0, 0, matrix.n(), matrix.n(), 1,
+                        0, rng.range(1, 32), et_flags(ET_CRC), rng.range(2, 8));
+        end
+        job = clean_ldpc_job(d);
+        kfec_tb_log::check(job.model.cqe.half_iters == c, $sformatf(
+                           "model: %0d iterations for %0d noiseless blocks of %s",
+                           job.model.cqe.half_iters, c, names[i]));
+        env.submit(rng.range(0, 1), job);
+        jobs.push_back(job);
+      end
+    end
+    finish();
+    foreach (jobs[i])
+      kfec_tb_log::info($sformatf("CRC stop: %s C=%0d max_iter=%0d: %0d iterations, model %0d%s",
+                                  jobs[i].desc.ldpc_code.name, jobs[i].desc.c,
+                                  jobs[i].desc.max_iter, jobs[i].half_iters,
+                                  jobs[i].model.cqe.half_iters,
+                                  (jobs[i].half_iters == jobs[i].model.cqe.half_iters) ? "" : " DIFFERS"));
   endtask
 
   // DISPATCH
@@ -873,6 +941,7 @@ class kfec_tb_ldpc_tests extends kfec_tb_ldpc_front_tests;
       "ldpc_tables": test_ldpc_tables();
       "ldpc_copies": test_ldpc_copies();
       "ldpc_desc_errors": test_ldpc_desc_errors();
+      "ldpc_crc_stop": test_ldpc_crc_stop();
       default: super.run(name);
     endcase
   endtask
