@@ -199,10 +199,14 @@ class tb_env;
                            int unsigned max_iter, real ebn0_db, int want_low, int want_high,
                            string label, bit need_pass = 1'b0);
     tb_block blk;
+    bit stopped;
     for (int attempt = 0; attempt < 200; attempt++) begin
       blk = stimulus.make(entry, 0, crc_sel, mode, max_iter, ebn0_db + 0.1 * (attempt % 40), label);
+      stopped = blk.model.et_crc_pass ||
+          (mode == ET_HARD && blk.model.trace_checks_held[blk.model.iterations-1] &&
+           blk.model.trace_signs_kept[blk.model.iterations-1]);
       if (blk.model.iterations >= want_low && blk.model.iterations <= want_high &&
-          (blk.model.et_crc_pass || !need_pass)) begin
+          (stopped || !need_pass)) begin
         return blk;
       end
     end
@@ -422,7 +426,10 @@ class tb_env;
     tb_code entry = code_of_shape(96, 24, 12);
     for (int unsigned m = 1; m <= 8; m++) begin
       queue_job(single(stimulus.make(entry, 0, CRC_SEL_TB, ET_OFF, m, 1.0, "off")));
-      queue_job(single(search(entry, CRC_SEL_TB, ET_CRC, m, 0.8, m, m, "CRC mode at the limit")));
+      queue_job(single(search(entry, CRC_SEL_TB, ET_CRC, m, 0.8, m, m, "CRC pass at the limit",
+                              1'b1)));
+      queue_job(single(search(entry, CRC_SEL_NONE, ET_HARD, m, 0.8, m, m,
+                              "syndrome stop at the limit", 1'b1)));
       queue_job(single(stimulus.make(entry, 0, CRC_SEL_NONE, ET_HARD, m, 0.4, "syndrome")));
     end
     drain(queued_blocks);
