@@ -9,16 +9,17 @@ Kupang-FEC is one synchronous block on one clock near 64 MHz, with one active-lo
                                    │ dispatch: strict priority, CQ credits, four tags
                                    ▼
                              kfec_desc_fetch (read, validate, expand)
-                             │                    │
-                RX path      ▼                    ▼      TX path
-          kfec_rate_recovery (loader)        kfec_tx_seg (TB CRC, segmentation, CB CRC)
-                 │ LLR buffer, two halves          ▼
-          kfec_turbo_dec ─ kfec_viterbi      kfec_turbo_enc / kfec_cc_enc
-          (kfec_iter_ctrl, 2 x kfec_siso,          ▼
-           kfec_qpp_agen, kfec_turbo_mem)    kfec_rate_match
-                 ▼                                 │
-          kfec_rx_output (CB CRC, TB CRC, pack)    │
-                 ▼                                 ▼
+                             kfec_ldpc_table_check (LDPC code tables)
+                             │                 │                    │
+                RX path      ▼                 │ code tables        ▼      TX path
+          kfec_rate_recovery (loader)          │                kfec_tx_seg (TB CRC, segmentation, CB CRC)
+                 │ LLR buffer, two halves      ▼                    ▼
+          kfec_turbo_dec ─ kfec_viterbi ─ kfec_ldpc_dec         kfec_turbo_enc / kfec_cc_enc
+          (kfec_iter_ctrl, 2 x kfec_siso, (kfec_ldpc_sched,         ▼
+           kfec_qpp_agen, kfec_turbo_mem)  kfec_ldpc_cnu)       kfec_rate_match
+                 ▼                                                  │
+          kfec_rx_output (CB CRC, TB CRC, pack)                     │
+                 ▼                                                  ▼
               kfec_dma_rd / kfec_dma_wr (AXI4 manager, eight bursts each way)
 
 We keep the design an in-order pipeline. The dispatcher picks the lowest-numbered enabled queue that has a descriptor and a free completion slot, gives the job one of four in-flight tags, and hands it to the descriptor fetch unit. Valid transmit and receive jobs run side by side in their paths. The completion writer retires tags in dispatch order, so the jobs of one queue complete in the order they were submitted. A tag is reused only after its completion entry has its write response, so no stage can still hold it.
@@ -32,12 +33,13 @@ unit                   job
 register file          AXI4-Lite registers, queue state machines, ring indices (``kfec_csr``)
 queues                 dispatch, tags, kill vector, result table, completion writer (``kfec_queue_sched``)
 interrupt              coalescing by count and timer, W1C status, level output (``kfec_irq``)
-descriptor fetch       64-byte fetch, validation, job record (``kfec_desc_fetch``)
+descriptor fetch       64-byte fetch, validation, LDPC code-table read and check, job record (``kfec_desc_fetch``, ``kfec_ldpc_table_check``)
 DMA                    read and write engines with byte realignment and bus-error handling (``kfec_dma_rd``, ``kfec_dma_wr``)
 transmit path          TB gather, CRC, segmentation, encoders, rate matcher, packing (``kfec_tx_path``)
-receive path           loader with HARQ combining, LLR buffer, turbo decoder, output (``kfec_rx_path``)
+receive path           loader with HARQ combining, LLR buffer, the three decoders, output (``kfec_rx_path``)
 turbo decoder          two max-log-MAP engines, QPP banking, memories, iteration control (``kfec_turbo_dec``)
 Viterbi decoder        64 ACS, tail-biting, three passes (``kfec_viterbi``)
+LDPC decoder           layered min-sum over 96 lanes, code-table buffers, decision copies (``kfec_ldpc_dec``)
 power                  Q-channel, clock gates, SRAM enables (``kfec_power_ctrl``)
 =====================  ====================================================================
 
@@ -50,12 +52,25 @@ The two engines are the only AXI4 manager. Each client has a fixed AXI ID, so it
 
 A bus error fails the job of the burst's tag. The engines stop issuing for the tag, finish every burst already issued, end the client's requests with an error flag, and report the address to the queues. A queue abort raises the kill bit of each of the queue's tags, which the engines and every stage treat the same way. Each stage drops a killed job at its next step but still passes the job's end downstream, so that exactly one result reaches the completion writer.
 
+Descriptor fetch
+----------------
+
+The fetch keeps two dispatches. It reads the descriptor at the head as one 64-byte burst on read client 0 and may already request the one behind it, whose beats then wait in the read engine until the head has gone to its path. Beats of one client return in request order.
+
+An LDPC decode descriptor that passes its own checks is followed by its code table, read on the same client. The fetch requests the 16-byte header first and checks it against the descriptor in ``kfec_ldpc_table_check``. Two stages form ``N = nb Z``, ``kb Z`` and ``C kb Z`` and test the code limits, the four ``k0`` against ``N`` and the segmentation with ``K+ = kb Z``. A header that fails completes the job with DESC_ERROR, and no entry is read. Otherwise the fetch claims a table buffer in the LDPC decoder with the job's tag, and only after the grant does it request exactly ``2 circulants`` bytes of entries, which the read engine splits into bursts of at most 16 beats.
+
+An entry beat holds four entries. The table check takes a whole beat in one cycle, chaining the four entries through the weight and the column mask of the open block row, and keeps the count of closed block rows and the mask of every column seen. The buffer has one write port, so the fetch writes one entry per cycle and takes the next beat in the cycle that writes the last entry of the one before. The verdict is complete once the last beat has been checked and written. A job that passes goes to the receive path with its table index, the code, ``k0`` of its redundancy version and ``k_plus = kb Z``. A failed check or a bus error on a header or entry beat completes the job, and the fetch frees a claimed buffer in the cycle of the result.
+
+The two table buffers live in the LDPC decoder (``kfec_ldpc_table``), 96 entries each, and each carries the tag of the job that claimed it. A buffer is freed by the fetch after a failed table, by the hand-out of the last code block of its job, by the kill or the retirement of its tag, or by reset, whichever comes first. Retirement is the cycle in which the write response of the tag's completion entry arrives. The decoder stops reading a buffer when its tag is killed, so a freed buffer can be claimed again at once. While both buffers are held, the fetch waits for a grant after the header, and every descriptor behind the job waits with it. The jobs that hold buffers are already past the fetch and free them without software action.
+
+From the check of an LDPC descriptor until its entry request is taken, the fetch requests no descriptor, so the table beats are not queued behind a look-ahead read. A look-ahead read that was requested earlier cannot be taken back. When the header request is taken, the fetch therefore moves its request pointer back to the descriptor behind the head, drops the beats of the look-ahead read, which arrive ahead of the header, and requests that descriptor again behind the table. A bus error on the dropped read stays with the descriptor, whose job then completes with BUS_ERROR. The log-MAP table copy is taken with the first beat that the fetch collects, so a descriptor read again takes its copy at the second read. Descriptors behind turbo, convolutional and encode jobs are not read twice.
+
 Receive path
 ------------
 
 The loader works one code block at a time. It waits for the next half of the LLR input buffer, gathers the block's LLR bytes into a staging RAM, clears the half or loads it from the HARQ buffer, and walks the circular buffer. Each selected position reads its LLR from the staging RAM at the channel-interleaved position and adds it, with saturation, into the buffer at the de-interleaved position. It then writes the buffer back to the HARQ region and hands the half to the decoder with a code-block record. A HARQ gather is not issued while an earlier HARQ write-back still waits for its write response, because AXI4 does not order a read behind a write to the same address.
 
-The LLR buffer has two halves, so the next block loads while the current one decodes. Each half holds a systematic memory and a parity memory (``{Lp2, Lp1}`` per position), each in four banks, and twelve tail values in flops. Position ``k`` lies in segment half ``h = [k >= M]``, with ``M = K/2`` for turbo and ``ceil(K/2)`` for convolutional blocks, at index ``i = k - hM``, which is bank ``2h + (i mod 2)`` at offset ``i >> 1``. Every bank has one read and one write port, used by whichever of the loader and the decoder owns the half. Read data for both is registered inside the buffer after the half select, two cycles after the read. A bank holds a quarter of the larger of the turbo and the convolutional maximum K, so a build with a reduced turbo K still takes every convolutional block.
+The LLR buffer has two halves, so the next block loads while the current one decodes. Each half holds a systematic memory and a parity memory (``{Lp2, Lp1}`` per position), each in four banks, and twelve tail values in flops. Position ``k`` lies in segment half ``h = [k >= M]``, with ``M = K/2`` for turbo and ``ceil(K/2)`` for convolutional blocks, at index ``i = k - hM``, which is bank ``2h + (i mod 2)`` at offset ``i >> 1``. Every bank has one read and one write port, used by whichever of the loader and the decoder owns the half. Read data for both is registered inside the buffer after the half select, two cycles after the read. A bank holds a quarter of the larger of the turbo and the convolutional maximum K, and at least the 288 offsets of the largest LDPC codeword, so a build with a reduced turbo K still takes every convolutional and LDPC block.
 
 A clear writes all eight banks of the half at once, ``ceil(M/2)`` offsets in all (``K/4`` cycles for turbo), and the tail flops two per cycle alongside. The last offset of an odd convolutional ``M`` is included, because the walk need not touch every position and a parity LLR of an earlier job would otherwise stay. The HARQ gather and the write-back move two positions per cycle, ``k`` and ``k + 1`` in banks ``2h`` and ``2h + 1`` at one offset (``M`` is even for turbo). That is six bytes of the HARQ region per cycle, and the tail follows at two values per cycle. Each takes about ``(K + 12)/2`` cycles.
 
@@ -66,6 +81,16 @@ The staging RAM holds one block in two banks, chosen by ``(r + c) mod 2`` of the
 The gather finds the bank of each byte without tracking rows and columns. The bank of channel position ``n`` is ``n mod 2``, flipped once after every column of even length. The even columns all have the same length (the first ``Rm`` columns of ``R0 + 1`` when ``R0`` is odd, the others of ``R0`` when it is even). After its own division of ``E`` by ``cols`` and one product ``Rm (R0 + 1)``, both sequential and run while the read request goes out, the gather keeps the next flip and the flip step. A beat of eight bytes meets at most four flips and holds at most five LLRs of one bank, so each bank's packing register of twelve LLRs never overflows. It writes a word whenever eight are ready, and the last partial words after the last beat.
 
 A read-modify-write reads both memories in one cycle and writes the sum two cycles later. A position comes back to the walk no sooner than 24 cycles later and a parity word no sooner than 8, so nothing needs forwarding. An interlock still holds a pick whose buffer word has a write pending. The walk's checker asserts that no read meets a pending write, that the two picks of a cycle use different banks of both memories, and that no pair is taken across a staging-bank collision. Parity words are written with a mask, so a write of ``Lp1`` leaves ``Lp2`` of the same word alone.
+
+An LDPC block uses the same gather, staging RAM, channel de-interleaver and read-modify-write pipeline, with its own position counters (``kfec_rr_ldpc_walk``) in place of the sub-block interleaver. Its circular buffer is the codeword. The walk starts at ``max(k0, F)``, where ``F`` is zero past block 0, steps through the positions in order, and wraps from ``N - 1`` to ``F``, so the filler positions of block 0 are never selected. Codeword position ``p = c Z + r`` lies in bank ``r mod 8`` at offset ``c W + (r >> 3)``, with ``W = ceil(Z/8)``. Banks 0 to 3 are the systematic banks, and banks 4 to 7 are the parity-1 field of parity banks 0 to 3, written with a mask. The parity-2 field and the tail are not used. The counters hold the column, the row and the base ``c W``, so no position needs a multiply or a divide.
+
+The start position and ``F`` are split into column and row by subtracting ``Z`` once per cycle, at most ``nb - 1`` times, from the cycle that starts the clear or the HARQ gather of the half. Both take longer than that, so the split is done before the walk can start. Two consecutive positions lie in rows ``r`` and ``r + 1`` of one column, which are different banks, so the walk takes two per cycle. It takes one when the pair crosses a column end with ``Z mod 8 = 1``, crosses the wrap into a bank that the position before it uses, straddles a staging-bank collision, or when one pick is left.
+
+Every buffer word holds one LDPC position, so a word comes back only when the walk has gone once around the codeword, after ``N - F`` picks. The limits give ``N - F >= mb Z + 1 >= 33``, so a position comes back at least 16 cycles after its first visit at two picks per cycle. The interlock holds a pick only while its word is in the two stages between the read and the write, so it never stalls an LDPC walk, and nothing is forwarded.
+
+The HARQ region of block ``r`` starts at ``harq_addr + r pad8(N)`` and holds the block's ``N`` LLRs in codeword order. A new-data block clears all eight banks of its half at one offset per cycle, ``nb W`` cycles in all, and writes +31 into the filler positions. A combine block gathers the ``N`` bytes in codeword order, two positions per cycle unless they share a bank, and loads the filler positions as +31 whatever the region holds. After the walk the write-back reads the buffer in the same order, two positions per cycle, and writes ``pad8(N)`` bytes, zero-padded, for new data and for combine. The gather still waits for every earlier write-back response.
+
+The code-block record of an LDPC block carries the code, the table index and the early-termination fields. The decoder select of the receive path sends each record to the decoder that its flags name. It offers a record only when neither other decoder holds a block, by which time that decoder has released its half and read its last LLR. The decoder side of the LLR buffer follows the decoder that took the latest block. A block of a dropped LDPC job still goes to the LDPC decoder, because the output unit expects it from there, with one iteration and early termination off. While an LDPC job runs, the loader, the LDPC decoder, the LLR buffer and the output unit have their clocks.
 
 Turbo decoder
 ~~~~~~~~~~~~~
@@ -83,6 +108,74 @@ The iteration controller runs up to ``2 max_iter`` half-iterations and checks ea
 Both hard-decision copies of one parity share a two-port RAM, copy ``c`` at words ``{c, a}``, which maps to one 512 x 16 SRAM macro per parity. Word ``a`` holds offsets ``8a`` to ``8a + 7`` of both segment halves, half 0 in the low byte. The two engines write one offset of opposite halves per parity in every cycle, so their decisions go in as one write with a bit mask. A natural-order read of a 16-bit word reads one word of both RAMs and registers it before any logic. Below the split word ``K/32`` the word is the half-0 byte. From the split on, half 1 is offset by ``s = (K/4) mod 8`` pair indices, so the low ``s`` bits of each natural word come from the word before it, which the same reader fetched last and keeps in flops. The split word and the two after it take those bits from flops written beside the RAM instead, because a reader may start there (the first word read is ``F >> 4``, at most 3). A reader therefore reads in natural order without gaps in its own stream, which the memory checker asserts, and the read latency stays three cycles.
 
 The CRC check and the decode output share the read port of the two RAMs. The output reads first and the CRC check waits, and the checker asserts one reader per cycle. The copies lie in separate address ranges, and a copy handed to the output or under a CRC check is never the one being written, so a read never meets a write of its own copy.
+
+LDPC decoder
+~~~~~~~~~~~~
+
+The decoder runs layered normalized min-sum on 96 lanes, one circulant per cycle, and lane ``r`` serves check row ``r`` of the layer. Its parts are these:
+
+=====================  ====================================================================
+part                   job
+=====================  ====================================================================
+control                channel copy, iterations, early termination, copy choice, hand-out (``kfec_ldpc_ctrl``)
+code tables            two table buffers with their tags, claim and free (``kfec_ldpc_table``)
+channel copy           LLR buffer half into the APP memory, eight values per cycle (``kfec_ldpc_chan``)
+layer scheduler        table walk, hazards, layer hand-over, write-back order (``kfec_ldpc_sched``)
+lanes                  shifter, old messages, Q, minima, write-back, and their memories (``kfec_ldpc_cnu``, ``kfec_ldpc_shift``)
+decision copies        two copies in natural order, read port (``kfec_ldpc_hd``)
+CRC check              early-termination CRC of a copy, eight bits per cycle (``kfec_ldpc_crc_chk``)
+=====================  ====================================================================
+
+A circulant goes through these steps:
+
+* table read: the scheduler reads the entry (column, shift, last flag), and the edge signs of the circulant are read from the sign memory at the same index and registered;
+* issue: the APP word of the block column and the message word of the layer are read;
+* stage 1: the APP word is cyclically shifted, and the old message of each lane is formed from the stored minimum, second minimum and position and the edge sign (zero in the first iteration);
+* stage 2: each lane forms ``Q = sat(v - R)`` and updates its sign product, minimum, second minimum, position and the parity of the APP signs read, and ``Q`` goes into the layer FIFO with the sign of ``v``;
+* hand-over: after the layer's last circulant the minima are scaled by 0.75 (rounding half up, capped at 31) into the message memory and a register for the write-back;
+* write-back: one circulant per cycle in read order, each lane adds the new message to ``Q`` from the FIFO with saturation, and the APP word, the new edge signs and, for an information column, the decisions are written.
+
+The table RAM's output register is the entry register, so the next entry is read while the current one issues. The shifter is two logarithmic shifters and a lane select, and handles any ``Z`` up to 96: for a shift ``a``, lane ``r < Z - a`` takes lane ``r + a`` of one shifter, and the other lanes take lane ``r + a - Z`` of the other. Its proof covers every ``Z``, shift and lane.
+
+The write-back does not shift a word back. A stored APP word keeps the rotation of the circulant that wrote it last, lane ``r`` holding row ``(r + s) mod Z``, and the scheduler keeps that shift per block column. A read then shifts by the difference ``(s_new - s_stored) mod Z``. The channel copy writes natural order and clears the stored shifts, and the decision copies undo the rotation on their 1-bit path. This saves a 96 x 8-bit shifter on the write path.
+
+There is no forwarding. A block column is marked pending when a circulant of it issues and cleared when its write-back is done, and a circulant whose column is pending waits, with its entry held in the table RAM's output register. A layer of ``d`` circulants issues in ``d`` cycles when no column waits. With the write-back free, its first write comes four cycles after its last issue, and the write-back then takes one column per cycle in table order. When nothing waits, the column at position ``j`` of a layer that started issuing in cycle 0 can therefore be read again from cycle ``d + 4 + j``. The next layer starts issuing in cycle ``d`` and takes its own weight in cycles, unless it reaches a column that an earlier layer has still to write, where its issue waits for that write. A read of the column at position ``j`` of the layer before therefore waits unless it comes at position ``j + 4`` or later of its own layer. Consecutive block rows that share a column, as a dual-diagonal parity part makes them, mostly pay this wait in every iteration. The table order is software's means to reduce it, and any order decodes correctly. The write-back holds the minima of one layer, so a finished layer hands over only when the write-back of the layer before has reached its last column, and the next layer's first circulant holds stage 2 until then. The layer FIFO holds 24 entries, the row limit of 20 plus four, and a full FIFO also holds stage 2. One iteration ends when the last write-back and the last decision write are done, and the next one starts after that.
+
+At the start of a block the channel copy reads the half one offset per cycle, eight LLRs at a time (rows ``8j`` to ``8j + 7`` of a column, in the four systematic banks and the parity-1 fields of the four parity banks), ``nb W`` reads in all, 288 at the limits. It writes each column word into the APP memory when the column's last read returns, with the lanes at or above ``Z`` zero. Layered decoding never reads the channel values again, so the half goes back to the loader in the cycle after the copy ends, and the loader fills it with the next block while this one iterates.
+
+Decisions are written as each information column (``c < kb``) is written back. Two cycles later a 1-bit shifter has turned the lanes into natural order and the ``Z`` bits from bit ``c Z`` are written into up to seven 16-bit words, each in a different one of eight banks, with a bit mask. The write of column ``kb - 1`` also clears the rest of its last word. A column written by several layers is written each time, and every column appears in some block row, so the copy ends the iteration with the signs that the iteration leaves. The output unit and the CRC check read 16-bit words in natural order with a latency of three cycles, the output unit first, and each has its own data register.
+
+Two copies alternate by iteration, and a copy is never written while the output unit holds it or the CRC check reads it. An iteration that would write a copy that the output unit still holds does not start until the output unit releases it. In CRC mode the copy of iteration ``t`` is checked while iteration ``t + 1`` runs, a 16-bit word every two cycles and eight bits per cycle into the CRC, from bit ``F`` to bit ``K - 1``. Iteration ``t + 1`` cannot end before that verdict, so iteration ``t + 2``, which writes the copy of iteration ``t`` again, always starts after it. The wait is needed because a check of ``K`` bits takes about ``K/8`` cycles, which can be more than an iteration of a code with few block rows, and a passing verdict must hand out the bits that were checked. The decoder's checker asserts that no decision is written into a held copy or a copy under check.
+
+At each iteration boundary the control decides, in this order:
+
+* a passing CRC verdict ends the block with the copy checked, also in the middle of the next iteration, which is abandoned;
+* a kill of the block's tag ends it;
+* after ``max_iter`` iterations it ends, once a check still open has given its verdict;
+* in zero-syndrome mode it ends when no layer of the iteration had a lane below ``Z`` with odd parity and no write-back changed the sign of the APP value that its circulant read;
+* otherwise the next iteration starts when its copy is free.
+
+The iterations used go out in the half-iteration field of the decoded-block record. A kill during an iteration flushes the scheduler, the lane pipeline and the decision writes at once, because the tag's table buffer is freed with the kill and can be rewritten by the fetch in the next cycles. The block is then handed out with its last complete copy, or a free copy if no iteration has run, and the output unit drops the bits of a killed job. The channel copy is never cut short, so the half is always released as usual. The hand-out of a job's last block frees its table buffer.
+
+The memories are wide and shallow, and the lanes need a whole word in one cycle. ``kfec_ldpc_ram`` cuts each lane memory into slices of 16 lanes that stay at or below the RAM wrapper's 4,096-bit limit, so they are flops with a clock gate per word, opened only in the cycle that writes it. The edge signs are one array above the limit, which the wrapper maps to SRAM macros. Their read data comes late in the cycle, so they are read with the table entry, a cycle or more ahead of the issue, and reach stage 1 from a register.
+
+=================  ====================================================  ===================================================
+memory             size                                                  built as
+=================  ====================================================  ===================================================
+APP                24 block columns x 96 lanes x 8 bits (18,432 bits)    flops, six slices of 24 x 128 bits, a gate per word
+check messages     12 block rows x 96 lanes x 15 bits (17,280 bits)      flops, six slices of 12 x 240 bits, a gate per word
+edge signs         96 circulants x 96 bits (9,216 bits)                  three 256 x 32 SRAM macros
+layer FIFO         24 entries x 96 lanes x 9 bits (20,736 bits)          flops, six slices of 24 x 144 bits, a gate per word
+decision copies    8 banks x 32 words x 16 bits (4,096 bits)             flops, a gate per word
+code tables        2 x 96 entries x 13 bits (2,496 bits)                 flops, a gate per four words
+=================  ====================================================  ===================================================
+
+A message word holds the scaled minimum, the scaled second minimum and the position of the minimum, five bits each. A layer FIFO entry holds ``Q`` and the sign of the APP value read, for the zero-syndrome test. A copy takes 15 rows of each decision bank, 1,920 bits.
+
+Decode output
+~~~~~~~~~~~~~
+
+The output unit takes blocks in job order, each from the decoder of its job (turbo, Viterbi or LDPC) as the loader's job record names it. It reads an LDPC copy as it reads a turbo copy, in natural order from the word that holds bit ``F``, and releases it when the block's last read has returned. An LDPC ``K = kb Z`` need not be a multiple of 8. The last byte of such a block holds ``K mod 8`` bits, and when ``C > 1`` the CB CRC starts inside a byte. The CB CRC takes every bit from ``F`` to ``K - 1``, while the TB CRC and the payload take only the bits of that byte below ``K - 24``.
 
 Transmit path
 -------------
@@ -124,17 +217,18 @@ transmit path        its busy flag, a job offer, a TB beat, a coded-bit write do
 loader               its busy flag, a job offer, an LLR or HARQ beat, a HARQ write done, any kill
 turbo decoder        its busy flag (including the output's hard-decision reads in flight), a code-block record, an output read or release, any kill
 Viterbi decoder      its busy flag (including the bit-memory reads in flight), a code-block record, an output read or release, any kill
-decode output        its busy flag, a decoded block from either decoder, a hard-bit write done, any kill
-LLR buffer           the loader's, the turbo decoder's or the Viterbi decoder's clock enable
+LDPC decoder         its busy flag (a block in hand, hard-decision reads in flight, a table buffer held), a code-block record, an output read or release, a claim, entry write or free from the fetch, any retirement, any kill
+decode output        its busy flag, a decoded block from any of the three decoders, a hard-bit write done, any kill
+LLR buffer           the clock enable of the loader or of any decoder
 ===================  ============================================================================
 
-The decoder select of the receive path sits on the LLR buffer's clock. The register bank, the scheduler with its completion writer, and the statistics wake on their own accesses and work, inside ``kfec_csr`` and ``kfec_queue_sched``. A kill lasts until the job's completion entry is issued, so waking every unit on any kill costs a few hundred cycles per abort and saves a per-tag match in each unit.
+The decoder select of the receive path sits on the LLR buffer's clock. The LDPC decoder's clock also runs while it holds a table buffer, so that it sees the kill or retirement that frees the buffer. It therefore runs through an LDPC job from the table claim on, even while the loader works on the first block. While the receive path holds only LDPC jobs, the turbo and Viterbi clocks stay off except on a kill. The register bank, the scheduler with its completion writer, and the statistics wake on their own accesses and work, inside ``kfec_csr`` and ``kfec_queue_sched``. A kill lasts until the job's completion entry is issued, so waking every unit on any kill costs a few hundred cycles per abort and saves a per-tag match in each unit.
 
-Arrays at or below the wrapper's macro threshold are flops, and each word, or a small group of words, has its own ``kfec_clock_gate`` opened only in the cycle that writes it, with the write mask selecting bits inside the word. The group size balances the gate's own clock pin against the flops it clocks, so every array of the design has one gate per word. The window LIFOs (two engines of 32 entries of 124 bits) then clock one entry per cycle instead of all 32.
+Arrays at or below the wrapper's macro threshold are flops, and each word, or a small group of words, has its own ``kfec_clock_gate`` opened only in the cycle that writes it, with the write mask selecting bits inside the word. The group size balances the gate's own clock pin against the flops it clocks. Every array of the design then has one gate per word, except the LDPC code-table buffers (192 words of 13 bits), which have one per four words. The window LIFOs (two engines of 32 entries of 124 bits) then clock one entry per cycle instead of all 32.
 
 Every SRAM macro sits on its unit's gated clock. The macros have no retention pin, so their low-power state is memory enable low with the clock stopped. The RAM wrappers hold the enable low in every cycle without an access, and the gate stops the clock when the unit has no work.
 
-``kfec_clock_gate_checker`` is bound once per unit clock and asserts that no output of the unit changes between two cycles in which its enable is low. With the real gate in simulation this holds by construction for outputs driven by the unit's flops, so it mainly guards outputs decoded from the unit's state and inputs. Outputs that follow the inputs of another unit alone are left out of its vector.
+``kfec_clock_gate_checker`` is bound on the unit clocks of the fetch, the two DMA engines, the transmit path, the loader, the turbo and Viterbi decoders and the output unit, and asserts that no output of the unit changes between two cycles in which its enable is low. The LDPC decoder's clock has no such checker, and the output unit's list leaves out its LDPC read and release outputs. With the real gate in simulation this holds by construction for outputs driven by the unit's flops, so it mainly guards outputs decoded from the unit's state and inputs. Outputs that follow the inputs of another unit alone are left out of its vector.
 
 Budgets
 -------
@@ -142,8 +236,10 @@ Budgets
 ========================================  ===========================================================================
 target                                    how it is met
 ========================================  ===========================================================================
-64 MHz at the slow corner                 RAM outputs registered (the LLR buffer's inside the buffer, after its half select), ACS loops of one add and two compare-select levels, pipelined LLR trees, and CRC 8 bits per cycle
+64 MHz at the slow corner                 RAM outputs registered (the LLR buffer's inside the buffer, after its half select), ACS loops of one add and two compare-select levels, pipelined LLR trees, and CRC 8 bits per cycle. In the LDPC decoder the shifter and the minima sit in separate stages, and the edge-sign macros are read with the table entry
 K = 6,144, 8 iterations, 52,000 cycles    16 half-iterations of 1,536 step pairs plus window latency and drain, each within 1,620 cycles
 the same, 28,000 cycles (radix-4 budget)  as above, with the loader and the DMA hidden behind decoding
 loader, K = 6,144, 24,000 cycles          clear in ``K/4`` cycles, HARQ gather and write-back two positions per cycle, walk two positions per cycle where the banks allow
+LDPC decoder alone, 2,400 cycles          for ``N = 2,304`` at rate 1/2, ``Z = 96``, eight fixed iterations, channel copy included: the copy in 288 reads of eight LLRs, one circulant per cycle with each layer's write-back under the next layer's reads, a wait only where a read meets a column that an earlier layer has still to write or a layer waits to hand over, and no CRC check with early termination off
+LDPC back to back, 4,000 cycles           per block of the same code, new data and combine, DMA included: the half goes back after the channel copy, so the LLR gather, walk and HARQ traffic of the next block run while this one iterates, at up to two positions per cycle, and the output unit drains a copy while the next block decodes
 ========================================  ===========================================================================

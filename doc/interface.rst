@@ -91,7 +91,7 @@ Every write with a full strobe is accepted. All four registers reset to ``0x0100
 
 A turbo decode job whose descriptor has ``flags[3]`` set is decoded in log-MAP mode with the table of ``LOGMAP0`` to ``LOGMAP3`` that ``flags[5:4]`` selects. The descriptor fetch copies that register into the job in the copy cycle, which is the cycle in which it takes the descriptor's first eight bytes (``opcode`` and ``flags``) from the read engine. The job keeps its copy to the end, and later writes never change it. A register write takes effect at the clock edge at which its write response becomes valid, and ``s_axil_bvalid_o`` is first high two cycles after the cycle of the later of the write's ``AW`` and ``W`` handshakes. A job sees exactly the writes whose ``s_axil_bvalid_o`` was first high in the copy cycle or in an earlier cycle.
 
-The copy cycle is the fourth cycle after the cycle in which the first beat of the descriptor's read burst (``rid`` 0) is accepted on ``m_axi_r``, when no other read data is waiting in the block and the descriptor fetch holds no earlier descriptor. Otherwise it is later, because the read engine may pass on beats of other reads first and the fetch takes a descriptor only after the job before it has gone to its path. It always comes before ``SQ_HEAD`` moves past the descriptor and before the first read of the job's LLRs.
+The copy cycle is the fourth cycle after the cycle in which the first beat of the descriptor's read burst (``rid`` 0) is accepted on ``m_axi_r``, when no other read data is waiting in the block and the descriptor fetch holds no earlier descriptor. Otherwise it is later, because the read engine may pass on beats of other reads first and the fetch takes a descriptor only after the job before it has gone to its path. A descriptor whose read was already requested when the fetch requests the code table of the LDPC decode job ahead of it has the beats of that read dropped and is read again behind the table. Its copy cycle then follows the first beat of the second read by the same rule. It always comes before ``SQ_HEAD`` moves past the descriptor and before the first read of the job's LLRs.
 
 Software cannot know when a queued descriptor will be read. To use another table for new jobs, it writes a register that no queued descriptor selects, and only then submits the descriptors that select it. Once ``SQ_HEAD`` has moved past every descriptor that selects a register, a write to that register no longer reaches any of their jobs.
 
