@@ -128,14 +128,18 @@ CRC check              early-termination CRC of a copy, eight bits per cycle (``
 
 A circulant goes through these steps:
 
-* table read: the scheduler reads the entry (column, shift, last flag), and the edge signs of the circulant are read from the sign memory at the same index and registered;
-* issue: the APP word of the block column and the message word of the layer are read;
-* stage 1: the APP word is cyclically shifted, and the old message of each lane is formed from the stored minimum, second minimum and position and the edge sign (zero in the first iteration);
-* stage 2: each lane forms ``Q = sat(v - R)`` and updates its sign product, minimum, second minimum, position and the parity of the APP signs read, and ``Q`` goes into the layer FIFO with the sign of ``v``;
-* hand-over: after the layer's last circulant the minima are scaled by 0.75 (rounding half up, capped at 31) into the message memory and a register for the write-back;
-* write-back: one circulant per cycle in read order, each lane adds the new message to ``Q`` from the FIFO with saturation, and the APP word, the new edge signs and, for an information column, the decisions are written.
+===========  ===========================================================================================
+step         what happens
+===========  ===========================================================================================
+table read   the scheduler reads the entry (column, shift, last flag), and the circulant's edge signs are read from the sign memory at the same index and registered
+issue        the APP word of the block column and the message word of the layer are read
+stage 1      the APP word is cyclically shifted, and each lane forms its old message from the stored minimum, second minimum and position and the edge sign (zero in the first iteration)
+stage 2      each lane forms ``Q = sat(v - R)`` and updates its sign product, minimum, second minimum, position and the parity of the APP signs read, and ``Q`` goes into the layer FIFO with the sign of ``v``
+hand-over    after the layer's last circulant the minima are scaled by 0.75 (rounding half up, capped at 31) into the message memory and a register for the write-back
+write-back   one circulant per cycle in read order, each lane adds its new message to ``Q`` from the FIFO with saturation, and the APP word, the new edge signs and, for an information column, the decisions are written
+===========  ===========================================================================================
 
-The table RAM's output register is the entry register, so the next entry is read while the current one issues. The shifter is two logarithmic shifters and a lane select, and handles any ``Z`` up to 96: for a shift ``a``, lane ``r < Z - a`` takes lane ``r + a`` of one shifter, and the other lanes take lane ``r + a - Z`` of the other. Its proof covers every ``Z``, shift and lane.
+The table RAM's output register is the entry register, so the next entry is read while the current one issues. The shifter is two logarithmic shifters and a lane select, and handles any ``Z`` up to 96: for a shift ``a``, lane ``r < Z - a`` takes lane ``r + a`` of one shifter, and the other lanes take lane ``r + a - Z`` of the other. Its formal proof (``make formal PROOF=ldpc_shift``) covers every ``Z``, shift and lane.
 
 The write-back does not shift a word back. A stored APP word keeps the rotation of the circulant that wrote it last, lane ``r`` holding row ``(r + s) mod Z``, and the scheduler keeps that shift per block column. A read then shifts by the difference ``(s_new - s_stored) mod Z``. The channel copy writes natural order and clears the stored shifts, and the decision copies undo the rotation on their 1-bit path. This saves a 96 x 8-bit shifter on the write path.
 
@@ -149,11 +153,11 @@ Two copies alternate by iteration, and a copy is never written while the output 
 
 At each iteration boundary the control decides, in this order:
 
-* a passing CRC verdict ends the block with the copy checked, also in the middle of the next iteration, which is abandoned;
-* a kill of the block's tag ends it;
-* after ``max_iter`` iterations it ends, once a check still open has given its verdict;
-* in zero-syndrome mode it ends when no layer of the iteration had a lane below ``Z`` with odd parity and no write-back changed the sign of the APP value that its circulant read;
-* otherwise the next iteration starts when its copy is free.
+* A passing CRC verdict ends the block with the copy checked, also in the middle of the next iteration, which is abandoned.
+* A kill of the block's tag ends it.
+* After ``max_iter`` iterations it ends, once a check still open has given its verdict.
+* In zero-syndrome mode it ends when no layer of the iteration had a lane below ``Z`` with odd parity and no write-back changed the sign of the APP value that its circulant read.
+* Otherwise the next iteration starts when its copy is free.
 
 The iterations used go out in the half-iteration field of the decoded-block record. A kill during an iteration flushes the scheduler, the lane pipeline and the decision writes at once, because the tag's table buffer is freed with the kill and can be rewritten by the fetch in the next cycles. The block is then handed out with its last complete copy, or a free copy if no iteration has run, and the output unit drops the bits of a killed job. The channel copy is never cut short, so the half is always released as usual. The hand-out of a job's last block frees its table buffer.
 
