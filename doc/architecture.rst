@@ -232,7 +232,7 @@ Arrays at or below the wrapper's macro threshold are flops, and each word, or a 
 
 Every SRAM macro sits on its unit's gated clock. The macros have no retention pin, so their low-power state is memory enable low with the clock stopped. The RAM wrappers hold the enable low in every cycle without an access, and the gate stops the clock when the unit has no work.
 
-``kfec_clock_gate_checker`` is bound on the unit clocks of the fetch, the two DMA engines, the transmit path, the loader, the turbo and Viterbi decoders and the output unit, and asserts that no output of the unit changes between two cycles in which its enable is low. The LDPC decoder's clock has no such checker, and the output unit's list leaves out its LDPC read and release outputs. With the real gate in simulation this holds by construction for outputs driven by the unit's flops, so it mainly guards outputs decoded from the unit's state and inputs. Outputs that follow the inputs of another unit alone are left out of its vector.
+``kfec_clock_gate_checker`` is bound on the unit clocks of the fetch, the two DMA engines, the transmit path, the loader, the turbo, Viterbi and LDPC decoders and the output unit, and asserts that no output of the unit changes between two cycles in which its enable is low. With the real gate in simulation this holds by construction for outputs driven by the unit's flops, so it mainly guards outputs decoded from the unit's state and inputs. Outputs that follow the inputs of another unit alone are left out of its vector.
 
 Budgets
 -------

@@ -1,7 +1,7 @@
 Known issues
 ============
 
-Each line is a target not met or not measured, or a weakness we found. Every feature of the requirements is built. A failing test stays in its ``tests.txt`` and is listed in ``dv/known_failures.txt`` as well, so that it runs and reports without failing CI. One test fails at present, ``tb_top/ldpc_crc_stop``, listed under the weaknesses below.
+Each line is a target not met or not measured, or a weakness we found. Every feature of the requirements is built. A failing test stays in its ``tests.txt`` and is listed in ``dv/known_failures.txt`` as well, so that it runs and reports without failing CI. No test fails at present.
 
 Targets not met or not measured
 -------------------------------
@@ -23,7 +23,6 @@ Targets not met or not measured
 Weaknesses
 ----------
 
-* In CRC early-termination mode an LDPC block whose first decision copy passes its CRC is now and then reported with two iterations used instead of one, and a job of several such blocks with one more than their sum (``tb_top/ldpc_crc_stop``, 2 of 68 noiseless jobs on codes with Z = 8). It shows on small codes, whose second iteration ends before the CRC check of the first copy does. The output bytes match the model in every case seen, since both copies hold the same bits there. Other seeds of the noiseless, mixed, multi-block and table tests show the same count on single jobs.
 
 * In a combine job the LLR gather and the HARQ gather share the 64-bit read port, 4,611 beats at K = 6,144 and rate 1/3, so the walk starts about 4,650 cycles into the block and the block takes 20,074 cycles to load, against 17,752 for new data (``make test TB=top TEST=loader_time``, budget 24,000).
 * The window LIFO of each engine (32 entries of 124 bits) sits in flops, under the 4,096 bits from which the RAM wrapper uses a macro, with a clock gate per entry. The hard-decision copies, which sat in 12,789 flops for the same reason, are in two 512 x 16 macros, and ``kfec_turbo_mem`` has 2,816 cells, 496 flops and 18 SRAM macros in 1.68 mm² after ``make synth TOP=kfec_turbo_mem LISTS=kfec_turbo_dec`` (103,134 cells, 12,789 flops and 16 macros in 3.15 mm² before), with setup slack +5.68 ns at the slow corner with every fanout buffered, on the NII output path as before.

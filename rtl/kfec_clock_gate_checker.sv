@@ -161,6 +161,20 @@ endmodule
     vit_busy
 })
 
+`KFEC_CLOCK_GATE_CHECK(kfec_rx_path, u_ldpc_clock_checker, rst_ni, ldpc_clk_en, {
+    ldpc_ldr_cb_ready,
+    ldpc_out_valid,
+    ldpc_out_block,
+    ldpc_out_hd_rd_valid,
+    ldpc_out_hd_rd_data,
+    ldpc_llr_claim,
+    ldpc_llr_release,
+    ldpc_llr_rd_en,
+    ldpc_fetch_alloc_ready_o,
+    ldpc_fetch_alloc_index_o,
+    ldpc_busy
+})
+
 // The ready outputs to the decoders are left out, because they follow the loader's job
 // record while the output unit waits.
 `KFEC_CLOCK_GATE_CHECK(kfec_rx_path, u_out_clock_checker, rst_ni, out_clk_en, {
@@ -171,6 +185,9 @@ endmodule
     out_vit_hd_rd_en,
     out_vit_hd_rd_addr,
     out_vit_hd_release,
+    out_ldpc_hd_rd_en,
+    out_ldpc_hd_rd_addr,
+    out_ldpc_hd_release,
     rx_dma_hard_wr_req_valid_o,
     rx_dma_hard_wr_req_o,
     rx_dma_hard_wr_beat_valid_o,
