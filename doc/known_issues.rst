@@ -23,6 +23,7 @@ Targets not met or not measured
 Weaknesses
 ----------
 
+
 * In a combine job the LLR gather and the HARQ gather share the 64-bit read port, 4,611 beats at K = 6,144 and rate 1/3, so the walk starts about 4,650 cycles into the block and the block takes 20,074 cycles to load, against 17,752 for new data (``make test TB=top TEST=loader_time``, budget 24,000).
 * The window LIFO of each engine (32 entries of 124 bits) sits in flops, under the 4,096 bits from which the RAM wrapper uses a macro, with a clock gate per entry. The hard-decision copies, which sat in 12,789 flops for the same reason, are in two 512 x 16 macros, and ``kfec_turbo_mem`` has 2,816 cells, 496 flops and 18 SRAM macros in 1.68 mm² after ``make synth TOP=kfec_turbo_mem LISTS=kfec_turbo_dec`` (103,134 cells, 12,789 flops and 16 macros in 3.15 mm² before), with setup slack +5.68 ns at the slow corner with every fanout buffered, on the NII output path as before.
 * Every natural-order read of the hard-decision copies reads both macros, and half of each read is dropped. The low bits of the three words of each copy from the split on are kept in 72 flops beside the RAM, and a reader must read its copy in natural order without gaps from where it starts, which ``kfec_turbo_mem_checker`` asserts and both readers do. ``tb_turbo_dec/hd_port_share`` always starts its reads at word 0, so a stream that starts past the split is exercised only at the top level (``dec_k40_1``), and in ``tb_top/dec_hd_port_share`` the CRC check waited only two cycles for output reads.

@@ -17,6 +17,7 @@ The package ``kfec_ref_pkg`` (``dv/ref``) holds bit-true classes for:
 - the Viterbi decoder
 - descriptor validation and whole jobs
 - a seeded BPSK/AWGN channel with the test demodulator
+- the LDPC code table, an LDPC encoder by GF(2) elimination, the layered min-sum decoder and LDPC rate recovery
 
 The model uses exact integers and asserts the specification's metric bounds, so a breach of a bound fails the test that caused it. ``dv/tb_ref`` checks the model against known answers and against NumPy implementations (``dv/ref/check_model.py``, ``dv/tb_ref/check_viterbi.py``).
 
@@ -30,6 +31,7 @@ testbench           what it checks
 ``tb_turbo_dec``    the turbo decoder core against the model, decision by decision and half-iteration count, fed by a model of the decoder side of the LLR buffer. It also checks the QPP generators at one and two addresses per cycle, and interleaver pairs outside the table with and without a permutation.
 ``tb_siso``         one radix-4 engine over whole segments against a step-by-step model of the specification's recursions, built from the branch and tail functions of the reference model. Every extrinsic and decision is compared, with and without NII read back, over both codes, input gaps, full-scale inputs, and clears and resets in flight.
 ``tb_viterbi``      the Viterbi decoder against the model, bit by bit
+``tb_ldpc``         the LDPC decoder against the model, decision by decision and iteration count, fed through the real LLR buffer, with the descriptor fetch's table ports and the output unit played by the testbench
 ``tb_dma``          gather and scatter at any byte address and length, bus errors, kill, descriptor fetch and validation
 ``tb_plat``         registers, queue states, dispatch, completion order, interrupts
 ``tb_power``        the power controller alone: accept and exit, deny on each work flag, the drain of the register port, a doorbell at the last open edge, ``qactive_o``, and random work, port traffic and request timing
@@ -103,6 +105,23 @@ loader time at K = 6,144          K = 6,144, E = 18,444, eight fixed iterations,
                                   response of the last HARQ write-back burst, taken at the
                                   AXI port, for new data at rv 0 and then a combine at rv 2
                                   on its buffer. The target is 24,000 cycles each.
+LDPC throughput with DMA          whole block, the N = 2,304, rate-1/2, Z = 96 test code,     ``make test TB=top TEST=fig_ldpc_throughput``
+                                  one code block per job, E = N, rv 0, eight fixed
+                                  iterations, ten jobs of new data and then ten combines in
+                                  one queue, memory latency 50 to 100 cycles. The figure is
+                                  the worst steady interval between completions of either
+                                  run, and the budget is 4,000 cycles.
+LDPC fixed-point loss             2,000 code blocks of that code, A = 1,128 with a 24-bit TB  ``make test TB=top TEST=fig_ldpc_fer``
+                                  CRC, E = 2,304, rv 0, eight fixed iterations, R = 1/2, at
+                                  2.385 dB (the floating-point layered min-sum 1 % point of
+                                  2.135 dB + 0.25 dB). The target is 1 %.
+LDPC early termination            the same blocks at 3.135 dB (the point + 1 dB), CRC early   ``make test TB=top TEST=fig_ldpc_et``
+                                  termination, at most eight iterations. The figure is the
+                                  mean of the iterations reported in the completion entries,
+                                  at most 3.0 and within 0.1 of the floating-point model's
+                                  2.889 at that point. Every block is decoded again from the
+                                  same LLR bytes in zero-syndrome mode, whose mean and frame
+                                  errors are reported.
 ================================  ==========================================================  =====================================================
 
 Every block of the two channel figures is also compared bit for bit with the model, and a block that passes its CRC while differing from what was sent fails the test. The channel noise and the payloads come from their own seed, so the figures do not depend on simulation timing.
@@ -184,6 +203,115 @@ Other loader cases are covered by earlier tests:
 - a Q-channel request under a HARQ write-back by ``q_harq_burst`` and ``qchannel_harq``
 - a reset during a HARQ write-back, an LLR gather and the iterations by ``dec_reset``
 
+test                    seed   what it checks
+======================  =====  ======================================================================================
+``ldpc_noiseless_*``    1301,  every committed test code at rv 0 to 3, E from N - F to 1.25 N, random filler and
+                        1302   early-termination mode, even and odd tables, against the model and the sent payload.
+                               The test fails if the test-code folder holds a table that it does not list.
+``ldpc_e_sizes``        1303   E from one bit to below N, where positions stay at zero, and from N to 4 N, where
+                               positions add again with saturation, with random magnitudes up to 127 and noise
+``ldpc_filler``         1304   F up to 63 in code block 0, with one block and with two to four blocks
+``ldpc_multi_block``    1305   C of 2 to 16 with CRC24B per block, e0 and e1 on both sides of N, CRC early
+                               termination per block, noisy jobs with failing CB CRCs, and ``STAT_JOBS``,
+                               ``STAT_CBS`` and ``STAT_HALF_ITERS``, which must add the iterations of the entries
+``ldpc_two_blocks``     1306   A = 2,000 with a 24-bit TB CRC on a rate-1/2 Z = 87 table of the families' shape,
+                               which must give C = 2 and F = 16
+``ldpc_harq_chain``     1307   new data at rv 0, then combines at rv 2 and rv 1 on the same buffer, noisy, with
+                               write responses held back 100 to 600 cycles
+``ldpc_bus_err_llr``    1308   two LDPC jobs in a row that fail on their LLR gather (HARQ gather in
+``ldpc_bus_err_harq``   1309   ``ldpc_bus_err_harq``), then four LDPC jobs with other tables over two queues, which
+                               complete only if the failed jobs gave their table buffers back
+``ldpc_abort``          1310   a queue abort while long LDPC jobs are in flight, then LDPC jobs on that queue
+``ldpc_qchannel``       1311   a Q-channel request during an LLR gather, during the iterations and during a HARQ
+                               write-back of LDPC jobs, each denied within 8 cycles
+``ldpc_reset``          1312   reset during an LLR gather, the iterations and a HARQ write-back, a register read
+                               and write in the first cycle after each, then LDPC jobs that decode
+``ldpc_mixed``          1313   turbo, convolutional and LDPC decode at random over four queues, then each pair of
+                               LDPC with another decoder back to back in both orders in one queue
+``ldpc_tables``         1314   three jobs with different tables back to back in one queue or over three, and a
+                               round where two jobs share one table
+``ldpc_copies``         1315   rate 5/6, K = 1,920 in CRC mode with blocks that stop after two to seven
+                               iterations, while W and B of the output are held back
+``ldpc_desc_errors``    1316   every LDPC descriptor check failing alone, thirteen kinds of table fault, and a bus
+                               error on a header or entry beat of a table, between valid LDPC jobs, then the
+                               statistics of both queues against the entries
+``ldpc_crc_stop``       1317   a noiseless job of one and one of two code blocks for every committed test code in
+                               CRC mode, each block of which must stop after one iteration and report it
+======================  =====  ======================================================================================
+
+The job model adds LDPC decode jobs (``dv/ref/kfec_ref_job.svh``, ``dv/ref/kfec_ref_ldpc_job.svh``) to the bit-level LDPC classes: the table read and its checks, segmentation with ``K+ = kb Z``, rate recovery and HARQ per code block at ``harq_addr + r pad8(N)``, the layered decoder with the job's early-termination mode and the CRC it selects, and the decode output. The completion carries the sum of the iterations used in ``half_iters``.
+
+The LDPC figures are merged from their shards by ``dv/merge_shards.py`` like the turbo ones. For ``fig_ldpc_et`` it takes the field that carries half-iterations for turbo as full iterations, and also fails when the mean lies more than 0.1 from the floating-point mean printed on the shard lines.
+=======
+LDPC decoder
+------------
+
+``tb_ldpc`` loads each block's channel values into the real LLR buffer through its loader port, position ``p = c Z + r`` in bank ``r mod 8`` at offset ``c ceil(Z/8) + (r >> 3)``. Lanes past ``Z`` in the last word of a column and the parity-2 field get random values, since the decoder must read neither. The testbench writes each job's table into a buffer it was granted, sends the job's blocks, and reads every output copy in natural order, sometimes from the word of the first bit after the filler. A copy is held for a random time and read again before its release, and it must not have changed. Every test compares each block's decisions, iteration count and CRC flag with the model, with random output backpressure and a cycle watchdog, and ends with the decoder idle and both table buffers and LLR halves free.
+
+Channel values come from codewords of the encoder through BPSK, AWGN and the model's rate recovery at a random ``E``, ``k0``, column count and sometimes a combine, or are drawn at random, some at the limits and some zero. The committed test codes are read from ``dv/tests/cases/ldpc``. Random tables are drawn at every limit, either with a dual-diagonal parity part that encodes or as any valid table.
+
+``test_codes`` also requires compared blocks in which the model clamps a Q value, an APP write and a scaled magnitude at their limits.
+
+The testbench holds the table buffers as the fetch sees them. A grant of a buffer whose job may still send blocks fails, and so does a ready that stays low 16 cycles after the testbench has seen a buffer freed. The specification gives no such latency, so 16 cycles is the testbench's allowance.
+
+========================  =====  ================================================================================
+test                      seed   what it checks
+========================  =====  ================================================================================
+``test_codes``            1      every committed test code, in its own order and with its block rows and entries
+                                 shuffled, at random LLRs and noisy codewords in every mode
+``random_tables``         2      30 random tables at random Z, nb, mb and row weights (``random_tables_more``:
+                                 60 more, seed 15)
+``orders``                3      tables in which every layer reads a block column that the layer before it
+                                 writes (the last layer counting as before the first), and tables with no such
+                                 overlap
+``et_modes``              4      early termination off, by TB and CB CRC and by zero syndrome, a stop at every
+                                 count from 1 to 7, no stop, a CRC pass at the last iteration, CRC stops after
+                                 iteration 1 where the check outlasts an iteration, and blocks whose checks all
+                                 hold in an iteration that changed a sign
+``max_iter``              5      max_iter 1 to 8 with early termination off, by CRC and by zero syndrome
+``z_limits``              6      Z = 8 and Z = 96
+``hold_crc``              7      K = 1,920 at rate 5/6 in CRC mode, stops after iterations 2 to 6, copies held
+                                 up to 4,000 cycles, output ready low 60 % of the time
+``tables_alternate``      8      two tables used alternately, three jobs with different tables back to back,
+                                 and a job of 16 code blocks
+``table_lifetime``        9      a buffer freed by the fetch's free, by a kill and by a retire of a job that sent
+                                 no block, by its last block, and by a kill in mid-block while the buffer is
+                                 granted again and rewritten, each reused with another table
+``kill``                  10     a kill in mid-block and one at acceptance, with blocks behind each
+``kill_sweep``            14     kills at random points of CRC-mode blocks with copies held, and a kill and a
+                                 retire of a tag that holds no table while a block decodes
+``crc_first``             16     CRC stops after iteration 1 on codes of four block rows, where the check
+                                 outlasts an iteration, with the output's reads at random times
+``reset``                 11     reset with a decoded block waiting and in mid-block, a table grant and LLR writes
+                                 from the first cycle after reset, no ready or valid in reset
+``throughput``            12     the decoder time figure below
+``stall``                 13     output ready low 80 % of the time, read gaps, releases up to 3,000 cycles late,
+                                 gaps between LLR and entry writes and between records
+========================  =====  ================================================================================
+
+===============================  ==============================================================  =========================================
+figure                           how it is measured                                              command
+===============================  ==============================================================  =========================================
+LDPC decoder time                N = 2,304, rate 1/2, Z = 96 (``r12_z96``), eight fixed          ``make test TB=ldpc TEST=throughput``
+                                 iterations, from the code-block handshake to the output valid,
+                                 channel copy included. The target is 2,400 cycles.
+===============================  ==============================================================  =========================================
+
+The model is tested in ``tb_ref``:
+
+- ``ref_ldpc_codes``: every committed code and 200 random tables pass the table checks, the memory image and the text format read back unchanged, the encoder's words satisfy every check and a flipped bit fails one, and each rule of the table check refuses a table that breaks only it
+- ``ref_ldpc_decode``: two decodes of a Z = 8 code worked by hand (signs, rounding, the 5-bit cap and the APP saturation), and noiseless blocks of every committed code and 60 random codes through rate recovery, which decode to the data in every mode
+- ``ref_ldpc_rate``: the walk with wrap and filler, saturation of bytes and sums, combine, the HARQ layout and offsets, and the bank places for every Z
+- ``ref_ldpc_numpy`` and ``ref_ldpc_numpy_seed20``: 300 random blocks each and 8 blocks whose checks hold in an iteration that changed a sign, against the NumPy fixed-point decoder of ``dv/perf/float_ldpc.py`` (decisions, count, CRC flag and APP), and the image of every committed code against the code generator's
+
+LDPC decode
+-----------
+
+The LDPC tests build every job as software would. A random TB gets its TB CRC, is segmented with ``K+ = kb Z``, filler in block 0 and a CB CRC24B per block when ``C > 1``, and each block is encoded by the model's systematic encoder. The codeword then goes through the circular-buffer walk from ``k0`` of the job's redundancy version and through the channel interleaver, and the channel LLRs are made from those bits, noiseless or through the channel model at the code's rate. The code table goes into memory at an 8-byte aligned address, now and then with its reserved bits set. The job model reads the table back from memory as the descriptor fetch does, so every job is held bit for bit against the model: output bytes, HARQ regions, completion entry and the guard bytes around both buffers. Where every codeword position but the filler is sent noiseless, the model must also return the sent payload before the job is submitted, and the design must return it too.
+
+The environment allows descriptor-ID reads only within a submission ring or within the code table of a live LDPC job, up to the beat that holds its last entry.
+
+======================  =====  ===============================================================================
 Cover points
 ------------
 

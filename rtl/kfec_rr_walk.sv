@@ -10,6 +10,7 @@ module kfec_rr_walk
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic walk_prepare_i,  // record settled, before the half is cleared or gathered
     input logic walk_start_i,
     // The walk uses the code-block fields of the record only.
     // verilator lint_off UNUSEDSIGNAL
@@ -179,7 +180,17 @@ module kfec_rr_walk
   logic last_pick;
   logic take_both;
   logic take_one;
+  logic turbo_take_both;
+  logic turbo_take_one;
   logic step_two;  // walker passes both candidates
+
+  // LDPC WALKER
+  logic start_ready;
+  kfec_ldpc_pos_t [WALK_LANES-1:0] ldpc_pos;
+  logic ldpc_lanes_apart;
+  logic [WALK_LANES-1:0][LDPC_BANK_W-1:0] ldpc_bank;
+  logic ldpc_step;
+  logic ldpc_take_both;
 
   // CHANNEL POSITION
   // Row r and column c of the channel matrix of the next pick, and for each
@@ -233,7 +244,7 @@ module kfec_rr_walk
       WALK_SETUP: state_d = drop_i ? WALK_DONE : WALK_DIVIDE;
       WALK_DIVIDE: begin
         if (drop_i) state_d = WALK_DONE;
-        else if (div_count_q == DIV_COUNT_W'(DIV_STEPS)) state_d = WALK_RUN;
+        else if ((div_count_q == DIV_COUNT_W'(DIV_STEPS)) && start_ready) state_d = WALK_RUN;
       end
       WALK_RUN: begin
         if (!gen_q && pipe_empty) state_d = WALK_DONE;
@@ -388,9 +399,11 @@ module kfec_rr_walk
   // row with an even column count.
   assign stage_collide = cols_even_q && (chan_col_q == cols_last_q);
   assign last_pick = (e_count_q == e_last_q);
-  assign take_both = cand0_valid && cand1_valid && !stage_collide && !last_pick;
-  assign take_one = (cand0_valid || cand1_valid) && !take_both;
-  assign step_two = cand1_exists && !(cand0_valid && cand1_valid && !take_both);
+  assign turbo_take_both = cand0_valid && cand1_valid && !stage_collide && !last_pick;
+  assign turbo_take_one = (cand0_valid || cand1_valid) && !turbo_take_both;
+  assign take_both = block_i.ldpc ? ldpc_take_both : turbo_take_both;
+  assign take_one = block_i.ldpc ? (gen_q && !ldpc_take_both) : turbo_take_one;
+  assign step_two = cand1_exists && !(cand0_valid && cand1_valid && !turbo_take_both);
 
   assign col_end = (row_q == last_row_q) && (!pair_q || sub_q || step_two);
 
@@ -419,7 +432,7 @@ module kfec_rr_walk
       col_q    <= col_start;
       row_q    <= row_start;
       sub_q    <= sub_start;
-    end else if (advance && gen_q) begin
+    end else if (advance && gen_q && !block_i.ldpc) begin
       if (col_end) begin
         region_q <= region_next;
         pair_q   <= pair_next;
@@ -452,6 +465,36 @@ module kfec_rr_walk
       e_count_q <= e_count_q + E_W'(1);
     end
   end
+
+  // LDPC WALKER
+  // The LDPC walk has its own position counters and takes the channel position and the
+  // pipeline of the turbo walk.
+  assign ldpc_step = advance && gen_q && block_i.ldpc;
+
+  kfec_rr_ldpc_walk u_ldpc_walk (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ldpc_i       (block_i.ldpc),
+      .z_i          (block_i.code.z),
+      .nb_i         (block_i.code.nb),
+      .k0_i         (block_i.code.k0),
+      .filler_i     (block_i.filler),
+      .prepare_i    (walk_prepare_i),
+      .ready_o      (start_ready),
+      .load_i       (run_start),
+      .step_i       (ldpc_step),
+      .step_both_i  (ldpc_take_both),
+      .lane_pos_o   (ldpc_pos),
+      .lanes_apart_o(ldpc_lanes_apart)
+  );
+
+  always_comb begin
+    for (int unsigned l = 0; l < WALK_LANES; l++) begin
+      ldpc_bank[l] = ldpc_pos[l].row[LDPC_BANK_W-1:0];
+    end
+  end
+
+  assign ldpc_take_both   = gen_q && ldpc_lanes_apart && !stage_collide && !last_pick;
 
   // CHANNEL POSITION
   // Column c holds R0 + 1 LLRs when c < Rm and R0 otherwise; its rows
@@ -543,6 +586,15 @@ module kfec_rr_walk
     pick[1].stage_bank = bank_second;
     pick[1].stage_base = chan_wrap_one ? '0 : base_plus_one[bank_second];
     pick[1].chan_row = chan_row_q + E_W'(chan_wrap_one);
+
+    // An LDPC pick carries its buffer word in the index: banks 4 to 7 are the parity-1
+    // field of the parity banks.
+    if (block_i.ldpc) begin
+      for (int unsigned l = 0; l < WALK_LANES; l++) begin
+        pick[l].stream = ldpc_bank[l][BANK_W] ? STREAM_PAR1 : STREAM_SYS;
+        pick[l].index  = {ldpc_bank[l][BANK_W-1:0], ldpc_offset(ldpc_pos[l].base, ldpc_pos[l].row)};
+      end
+    end
   end
 
   // STAGE G1, PICKS REGISTERED
@@ -571,7 +623,12 @@ module kfec_rr_walk
       g2_d[l].stage_bank = g1_q[l].stage_bank;
       g2_d[l].stage_index = g1_q[l].stage_base + STAGE_INDEX_W'(g1_q[l].chan_row >> 1);
       g2_d[l].lane = (g1_q[l].stream == STREAM_PAR2) && (g1_q[l].index < k_q);
-      if (g1_q[l].index >= k_q) begin
+      if (block_i.ldpc) begin
+        g2_d[l].lane        = 1'b0;
+        g2_d[l].word.sel    = (g1_q[l].stream == STREAM_SYS) ? LLR_SEL_SYS : LLR_SEL_PAR;
+        g2_d[l].word.bank   = g1_q[l].index[LLR_OFFSET_W+:BANK_W];
+        g2_d[l].word.offset = g1_q[l].index[LLR_OFFSET_W-1:0];
+      end else if (g1_q[l].index >= k_q) begin
         g2_d[l].word.sel    = LLR_SEL_TAIL;
         g2_d[l].word.offset = LLR_OFFSET_W'({g1_q[l].stream, 2'(g1_q[l].index - k_q)});
       end else begin

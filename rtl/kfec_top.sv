@@ -305,47 +305,81 @@ module kfec_top
   );
 
   // UNIT CLOCKS
-  logic      fetch_clk;
-  logic      fetch_clk_en;
-  logic      tx_clk;
-  logic      tx_clk_en;
-  logic      dma_rd_clk;
-  logic      dma_rd_clk_en;
-  logic      dma_wr_clk;
-  logic      dma_wr_clk_en;
+  logic                                fetch_clk;
+  logic                                fetch_clk_en;
+  logic                                tx_clk;
+  logic                                tx_clk_en;
+  logic                                dma_rd_clk;
+  logic                                dma_rd_clk_en;
+  logic                                dma_wr_clk;
+  logic                                dma_wr_clk_en;
 
   // DESCRIPTOR FETCH
-  logic      fetch_tx_job_valid;
-  logic      tx_fetch_job_ready;
-  kfec_job_t fetch_tx_job;
-  logic      fetch_rx_job_valid;
-  logic      rx_fetch_job_ready;
-  kfec_job_t fetch_rx_job;
-  logic      fetch_busy;
+  logic                                fetch_tx_job_valid;
+  logic                                tx_fetch_job_ready;
+  kfec_job_t                           fetch_tx_job;
+  logic                                fetch_rx_job_valid;
+  logic                                rx_fetch_job_ready;
+  kfec_job_t                           fetch_rx_job;
+  logic                                fetch_busy;
+
+  // LDPC CODE TABLES
+  logic                                ldpc_fetch_alloc_ready;
+  logic             [LDPC_TABLE_W-1:0] ldpc_fetch_alloc_index;
+  logic                                fetch_ldpc_alloc_valid;
+  logic             [       TAG_W-1:0] fetch_ldpc_alloc_tag;
+  logic                                fetch_ldpc_entry_wr_en;
+  logic             [LDPC_TABLE_W-1:0] fetch_ldpc_entry_wr_table;
+  logic             [ LDPC_CIRC_W-1:0] fetch_ldpc_entry_wr_index;
+  kfec_ldpc_entry_t                    fetch_ldpc_entry_wr;
+  logic                                fetch_ldpc_free;
+  logic             [LDPC_TABLE_W-1:0] fetch_ldpc_free_index;
+  logic             [    NUM_TAGS-1:0] job_retire;
+
+  // JOB RELEASE
+  // The scheduler frees a tag in the cycle that the write response of its completion entry
+  // arrives, which is the only completion write the DMA reports done on its client. A job that
+  // a failed completion write of its queue drops is freed without this pulse.
+  always_comb begin
+    job_retire = '0;
+    if (dma_client_wr_done_valid[WR_CLIENT_CQE]) begin
+      job_retire[dma_client_wr_done[WR_CLIENT_CQE].tag] = 1'b1;
+    end
+  end
 
   kfec_desc_fetch u_desc_fetch (
-      .clk_i                     (fetch_clk),
-      .rst_ni                    (rst_n),
-      .job_kill_i                (job_kill),
-      .sched_fetch_valid_i       (sched_fetch_valid),
-      .fetch_sched_ready_o       (fetch_sched_ready),
-      .sched_fetch_dispatch_i    (sched_fetch_dispatch),
-      .fetch_dma_rd_req_valid_o  (client_dma_rd_req_valid[RD_CLIENT_DESC]),
-      .dma_fetch_rd_req_ready_i  (dma_client_rd_req_ready[RD_CLIENT_DESC]),
-      .fetch_dma_rd_req_o        (client_dma_rd_req[RD_CLIENT_DESC]),
-      .dma_fetch_rd_beat_valid_i (dma_client_rd_beat_valid[RD_CLIENT_DESC]),
-      .fetch_dma_rd_beat_ready_o (client_dma_rd_beat_ready[RD_CLIENT_DESC]),
-      .dma_fetch_rd_beat_i       (dma_client_rd_beat[RD_CLIENT_DESC]),
-      .csr_fetch_logmap_i        (csr_fetch_logmap),
-      .fetch_sched_result_valid_o(fetch_sched_result_valid),
-      .fetch_sched_result_o      (fetch_sched_result),
-      .fetch_tx_job_valid_o      (fetch_tx_job_valid),
-      .tx_fetch_job_ready_i      (tx_fetch_job_ready),
-      .fetch_tx_job_o            (fetch_tx_job),
-      .fetch_rx_job_valid_o      (fetch_rx_job_valid),
-      .rx_fetch_job_ready_i      (rx_fetch_job_ready),
-      .fetch_rx_job_o            (fetch_rx_job),
-      .fetch_busy_o              (fetch_busy)
+      .clk_i                      (fetch_clk),
+      .rst_ni                     (rst_n),
+      .job_kill_i                 (job_kill),
+      .sched_fetch_valid_i        (sched_fetch_valid),
+      .fetch_sched_ready_o        (fetch_sched_ready),
+      .sched_fetch_dispatch_i     (sched_fetch_dispatch),
+      .fetch_dma_rd_req_valid_o   (client_dma_rd_req_valid[RD_CLIENT_DESC]),
+      .dma_fetch_rd_req_ready_i   (dma_client_rd_req_ready[RD_CLIENT_DESC]),
+      .fetch_dma_rd_req_o         (client_dma_rd_req[RD_CLIENT_DESC]),
+      .dma_fetch_rd_beat_valid_i  (dma_client_rd_beat_valid[RD_CLIENT_DESC]),
+      .fetch_dma_rd_beat_ready_o  (client_dma_rd_beat_ready[RD_CLIENT_DESC]),
+      .dma_fetch_rd_beat_i        (dma_client_rd_beat[RD_CLIENT_DESC]),
+      .csr_fetch_logmap_i         (csr_fetch_logmap),
+      .fetch_sched_result_valid_o (fetch_sched_result_valid),
+      .fetch_sched_result_o       (fetch_sched_result),
+      .fetch_tx_job_valid_o       (fetch_tx_job_valid),
+      .tx_fetch_job_ready_i       (tx_fetch_job_ready),
+      .fetch_tx_job_o             (fetch_tx_job),
+      .fetch_rx_job_valid_o       (fetch_rx_job_valid),
+      .rx_fetch_job_ready_i       (rx_fetch_job_ready),
+      .fetch_rx_job_o             (fetch_rx_job),
+      .fetch_busy_o               (fetch_busy),
+      .fetch_ldpc_alloc_valid_o   (fetch_ldpc_alloc_valid),
+      .ldpc_fetch_alloc_ready_i   (ldpc_fetch_alloc_ready),
+      .fetch_ldpc_alloc_tag_o     (fetch_ldpc_alloc_tag),
+      .ldpc_fetch_alloc_index_i   (ldpc_fetch_alloc_index),
+      .fetch_ldpc_entry_wr_en_o   (fetch_ldpc_entry_wr_en),
+      .fetch_ldpc_entry_wr_table_o(fetch_ldpc_entry_wr_table),
+      .fetch_ldpc_entry_wr_index_o(fetch_ldpc_entry_wr_index),
+      .fetch_ldpc_entry_wr_o      (fetch_ldpc_entry_wr),
+      .fetch_ldpc_free_o          (fetch_ldpc_free),
+      .fetch_ldpc_free_index_o    (fetch_ldpc_free_index)
   );
 
   // TRANSMIT PATH
@@ -384,6 +418,17 @@ module kfec_top
       .clk_i                      (clk_i),
       .rst_ni                     (rst_n),
       .job_kill_i                 (job_kill),
+      .job_retire_i               (job_retire),
+      .fetch_ldpc_alloc_valid_i   (fetch_ldpc_alloc_valid),
+      .ldpc_fetch_alloc_ready_o   (ldpc_fetch_alloc_ready),
+      .fetch_ldpc_alloc_tag_i     (fetch_ldpc_alloc_tag),
+      .ldpc_fetch_alloc_index_o   (ldpc_fetch_alloc_index),
+      .fetch_ldpc_entry_wr_en_i   (fetch_ldpc_entry_wr_en),
+      .fetch_ldpc_entry_wr_table_i(fetch_ldpc_entry_wr_table),
+      .fetch_ldpc_entry_wr_index_i(fetch_ldpc_entry_wr_index),
+      .fetch_ldpc_entry_wr_i      (fetch_ldpc_entry_wr),
+      .fetch_ldpc_free_i          (fetch_ldpc_free),
+      .fetch_ldpc_free_index_i    (fetch_ldpc_free_index),
       .fetch_rx_job_valid_i       (fetch_rx_job_valid),
       .rx_fetch_job_ready_o       (rx_fetch_job_ready),
       .fetch_rx_job_i             (fetch_rx_job),
