@@ -49,3 +49,86 @@ add_pdn_connect -grid {sram} -layers {Metal4 Metal5}
 add_pdn_connect -grid {sram} -layers {Metal5 TopMetal1}
 
 cut_rows
+
+# ROWS THE GRID DOES NOT REACH
+# In a pocket between macros that only one strap of a TopMetal1 pair crosses, or
+# none, a Metal1 rail gets no via, and every cell or fill cell on it would float.
+# The grid is built once here, each row on such a rail is removed, and the grid is
+# torn up again for the flow's own pdngen to rebuild without those rows.
+proc rail_vias {block} {
+  set vias {}
+  foreach net_name {VDD VSS} {
+    foreach swire [[$block findNet $net_name] getSWires] {
+      foreach box [$swire getWires] {
+        if {![$box isVia]} {
+          continue
+        }
+        set via [$box getTechVia]
+        if {$via eq "NULL"} {
+          set via [$box getBlockVia]
+        }
+        if {[[$via getBottomLayer] getName] eq "Metal1"} {
+          lappend vias [list [expr {([$box xMin] + [$box xMax]) / 2}] \
+            [expr {([$box yMin] + [$box yMax]) / 2}]]
+        }
+      }
+    }
+  }
+  return $vias
+}
+
+proc floating_rails {block} {
+  set vias [rail_vias $block]
+  set floating {}
+  foreach net_name {VDD VSS} {
+    foreach swire [[$block findNet $net_name] getSWires] {
+      foreach box [$swire getWires] {
+        if {[$box isVia] || [[$box getTechLayer] getName] ne "Metal1"} {
+          continue
+        }
+        set reached 0
+        foreach via $vias {
+          lassign $via x y
+          if {$x >= [$box xMin] && $x <= [$box xMax] && $y >= [$box yMin] && $y <= [$box yMax]} {
+            set reached 1
+            break
+          }
+        }
+        if {!$reached} {
+          lappend floating [list [$box xMin] [$box yMin] [$box xMax] [$box yMax]]
+        }
+      }
+    }
+  }
+  return $floating
+}
+
+proc on_rail {row rail} {
+  lassign $rail x0 y0 x1 y1
+  set box [$row getBBox]
+  if {[$box xMin] < $x0 || [$box xMax] > $x1} {
+    return 0
+  }
+  foreach edge [list [$box yMin] [$box yMax]] {
+    if {$edge >= $y0 && $edge <= $y1} {
+      return 1
+    }
+  }
+  return 0
+}
+
+pdngen
+set block [ord::get_db_block]
+set rails [floating_rails $block]
+set removed 0
+foreach row [$block getRows] {
+  foreach rail $rails {
+    if {[on_rail $row $rail]} {
+      odb::dbRow_destroy $row
+      incr removed
+      break
+    }
+  }
+}
+puts "pdn: [llength $rails] rails without a via, $removed rows removed"
+pdngen -ripup
