@@ -26,9 +26,9 @@ export CORE_UTILIZATION ?= 40
 export CORE_MARGIN = 20
 export PLACE_DENSITY ?= 0.60
 
-# The Viterbi butterfly wiring did not converge in detailed routing at the default
-# density, so that unit is spread over a larger core.
-ifeq ($(KFEC_TOP),kfec_viterbi)
+# Neither the Viterbi butterfly wiring nor the radix-4 engine converged in detailed
+# routing at the default density, so those units are spread over a larger core.
+ifneq ($(filter kfec_viterbi kfec_siso,$(KFEC_TOP)),)
 export CORE_UTILIZATION = 25
 export PLACE_DENSITY = 0.42
 endif
