@@ -10,6 +10,8 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
+# Extra hold margin for the repair of paths into SRAM inputs
+export PRE_CTS_TCL = $(KFEC_ROOT)/syn/hold_guard.tcl
 
 # SRAM MACROS
 # KFEC_MACROS names the macros that the elaborated design instantiates.

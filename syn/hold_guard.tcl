@@ -1,0 +1,13 @@
+# SRAM INPUT HOLD GUARD
+# The flow repairs hold after clock-tree synthesis and after global routing, both
+# times on estimated wires, and never on the extracted wires of the routed design.
+# Paths from flops into SRAM inputs lost up to 0.39 ns of hold slack between the
+# global-route estimate and extraction, while other paths kept their margin. Both
+# repair steps therefore see 0.5 ns of extra hold uncertainty at the macro clock
+# pins. The routed report times the design against the project SDC without it.
+set sram_clock_pins [get_pins -quiet \
+  -of_objects [get_cells -quiet -hierarchical -filter "is_memory == 1"] \
+  -filter "is_clock == 1"]
+if {[llength $sram_clock_pins] > 0} {
+  set_clock_uncertainty -hold 0.5 $sram_clock_pins
+}
