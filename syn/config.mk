@@ -10,6 +10,8 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
+# Extra hold margin for the repair of paths into SRAM inputs
+export PRE_CTS_TCL = $(KFEC_ROOT)/syn/hold_guard.tcl
 
 # SRAM MACROS
 # KFEC_MACROS names the macros that the elaborated design instantiates.
@@ -26,9 +28,9 @@ export CORE_UTILIZATION ?= 40
 export CORE_MARGIN = 20
 export PLACE_DENSITY ?= 0.60
 
-# The Viterbi butterfly wiring did not converge in detailed routing at the default
-# density, so that unit is spread over a larger core.
-ifeq ($(KFEC_TOP),kfec_viterbi)
+# Neither the Viterbi butterfly wiring nor the radix-4 engine converged in detailed
+# routing at the default density, so those units are spread over a larger core.
+ifneq ($(filter kfec_viterbi kfec_siso,$(KFEC_TOP)),)
 export CORE_UTILIZATION = 25
 export PLACE_DENSITY = 0.42
 endif
