@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed twice before design work, by reviewers who had no part in it and had only the requirements and the plan. They worked concrete cases through it and reported faults they could show. Each row gives the failing case, its severity, what changed, and the test or run that covers it. A test is named ``testbench/test`` as in the ``tests.txt`` files, and ``tb_<name>/<test>`` is run by ``make test TB=<name> TEST=<test>``. A test counts here only where it has been run and passes, or where the known-issues list says otherwise.
+The plan was reviewed before design work, by reviewers who had no part in it and had only the requirements and the plan. They worked concrete cases through it and reported faults they could show. Each row gives the failing case, its severity, what changed, and the test or run that covers it. A test is named ``testbench/test`` as in the ``tests.txt`` files, and ``tb_<name>/<test>`` is run by ``make test TB=<name> TEST=<test>``. A test counts here only where it has been run and passes, or where the known-issues list says otherwise.
 
 First review
 ------------
@@ -140,3 +140,51 @@ The plan for the energy work on the radix-4 decoder and for the log-MAP correcti
      - low
      - The exact largest compared distance in the first three steps from the tail vector is computed in both modes by branch and bound over every tail LLR and branch input. It is 318 in max-log mode and at most 318 in log-MAP mode with any table, so the tail vector needs no saturation and max-log mode is unchanged.
      - ``tb_ref/ref_metric_bound`` (runs ``dv/perf/metric_bound.py``, which fails at 512), ``tb_turbo_dec/logmap_tail_case``, ``tb_top/logmap_tail`` (these tail LLRs with Lsa at its limit, both modes)
+
+Engine closure and LDPC decoder
+-------------------------------
+
+The plan for closing the radix-4 engine (energy and layout) and for the QC-LDPC decoder was reviewed before design work by one reviewer who had no part in it. The review worked both plans through ordinary operation, limits, errors and mode changes, and the budgets. It also checked:
+
+- the variable-Z shifter (a down-shift by s, an up-shift by Z - s and a select on r < Z - s) exhaustively for every Z from 8 to 96 and every shift
+- a layered schedule with stalls, which gave 926 to 1,845 cycles for eight iterations of a rate-1/2 Z = 96 code, and at most 2,133 with the channel copy
+- the loader at the budget code, about 2,800 cycles for new data and 3,970 for combine
+- a floating-point layered normalized min-sum decoder on a code of the same shape
+- the energy arithmetic
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A table buffer leaks when a job's last code block never reaches the decoder. The first LLR gather of an LDPC job returns DECERR and the job completes BUS_ERROR, a second job does the same, and the next LDPC descriptor waits in the fetch for a buffer forever, with every queue behind it.
+     - high
+     - Each table buffer carries its job's tag. It is freed when the job's last code block has decoded, when the tag is killed (abort or bus error), when the tag's completion is written, or by reset, whichever comes first. A table that fails its check, or whose read fails, frees its buffer in the same cycle. ``kfec_ldpc_dec_checker`` and ``kfec_desc_fetch_checker`` assert the ownership rules.
+     - ``tb_top/ldpc_bus_err_llr``, ``tb_top/ldpc_bus_err_harq`` (two failing jobs in a row, then LDPC jobs that need both buffers), ``tb_top/ldpc_table_bus_error_1``, ``tb_top/ldpc_table_errors_1``, ``tb_top/ldpc_abort``, ``tb_top/ldpc_reset``, ``tb_ldpc/table_lifetime``, ``tb_ldpc/kill_sweep``, ``tb_dma/ldpc_errors_kill``
+   * - The CRC check can read a decision copy that the decoder is overwriting. At rate 5/6 and K = 1,920 in CRC mode the check of iteration 2's copy runs 240 cycles, iteration 4 starts writing the same copy about 124 cycles in, so the verdict mixes two iterations and a pass releases a copy other than the one checked.
+     - high
+     - The decoder waits at an iteration boundary until the CRC check and the output unit have both finished with the copy it is about to write. The decoder checker asserts that a held copy is never written.
+     - ``tb_top/ldpc_copies`` (rate 5/6, K = 1,920, CRC mode, hard-bit writes held back), ``tb_ldpc/hold_crc``, ``tb_ldpc/crc_first``
+   * - The early-termination target of 2.5 iterations is out of reach even in floating point. A floating-point layered min-sum decoder on a rate-1/2 Z = 96 code of the families' shape reaches 1 % FER at about 2.17 dB and needs 2.95 mean iterations with a CRC stop at 3.17 dB, with no block done in one iteration.
+     - medium
+     - The LDPC target is at most 3.0 mean iterations and within 0.1 of the floating-point model's mean at the same point, both reported.
+     - ``tb_top/fig_ldpc_et``, ``make float`` (floating-point mean with a CRC stop at the same point)
+   * - The turbo rule "C > 1 only when A + L_tb > 6,144" refuses LDPC transport blocks of more than one code block. A = 2,000 with a 24-bit TB CRC needs C = 2 with a Z = 87 rate-1/2 table and fails the descriptor check.
+     - medium
+     - For opcode 4 the rule is C > 1 only when A + L_tb > kb Z.
+     - ``tb_top/ldpc_two_blocks`` (A = 2,000 on a rate-1/2 Z = 87 table gives C = 2), ``tb_top/ldpc_table_errors_1`` (C = 2 refused when A + L_tb <= kb Z)
+   * - Removing the log-MAP cost alone cannot meet the energy budget. Release 1.0's 84.2 uJ over 25,043 cycles allows 215 mW, everything outside the engines draws about 60 mW, so the engines may draw about 155 mW, below the 165.8 mW of the engines before the log-MAP mode.
+     - medium
+     - The engine limit is the budget power minus everything outside the engines, recomputed after the power method was rebuilt on the netlist's own activity, and each engine sub-unit is reworked with its own limit per trellis step.
+     - ``make power`` on the netlist of commit 5f66847, by the rebuilt method: the engine limit is 130.40 mW for both engines against 78.17 mW drawn, and the energy per block 53.81 uJ against 74.24 uJ for release 1.0. The forward, backward and output parts stay above their radix-2 limits per step, and the reworked engine is not yet measured (known issues)
+
+Lower-ranked findings, each now in the design:
+
+- The 10.4 ns loop guide grown by half is the whole period, so it is a guide for synthesis and the routed layout is the judge. ``make synth TOP=kfec_siso LISTS=kfec_turbo_dec`` reports each recursion loop by name. At commit 1227fc5 the loops take 9.67 and 9.60 ns. The layout of ``kfec_siso`` has not been run on that RTL (known issues).
+- A block row is limited to 20 circulants, the size of the layer FIFO. The table check refuses a longer row (``tb_top/ldpc_table_errors_1``, ``tb_dma/ldpc_random``), and ``kfec_ldpc_sched_checker`` asserts the limit.
+- The decision copies hold natural bit order whatever rotation the APP words are stored in. ``tb_ldpc`` compares every copy in natural order against the model, from random starting words.
+- The code table is read as a header request and an entry request of at most 192 bytes, which the DMA splits into bursts of at most 16 beats. ``tb_top/ldpc_table_bus_error_1`` and ``tb_top/ldpc_table_bus_error_2`` fail header and entry beats.
+- An LDPC position can come back to the walk 16 cycles after its first visit. The walk's interlock covers it, and its checker asserts that no read meets a pending write, in ``tb_top/ldpc_e_sizes`` (E up to 4 N) and every LDPC test.

@@ -6,19 +6,18 @@ Each line is a target not met or not measured, or a weakness we found. Every fea
 Targets not met or not measured
 -------------------------------
 
-* The whole top has not been placed, so its timing after layout is not known. After synthesis (``make synth TOP=kfec_top LISTS=kfec_top``, netlist of commit bd51889) it has 441,046 cells, 31,917 flops and 79 SRAM macros in 13.03 mm². With every fanout buffered and no wires, setup slack is +5.01 ns at the slow corner and +6.13 ns at the fast one. Unbuffered, as synthesis leaves it, the slow corner shows -38.6 ns, all of it on nets with thousands of loads that the flow buffers in placement. Hold slack is -0.71 ns slow and -0.26 ns fast before clock-tree synthesis, on flop-to-SRAM-input paths. The flow's hold repair closed such paths in every routed unit except ``kfec_viterbi``.
-* The layout is not closed. ``make pnr`` lays the block out unit by unit, because the top has 441,000 cells and no size parameter would bring it under 40,000, and the turbo decoder, with two engines of 102,357 cells each, goes as its engine (``kfec_siso``) and its memories (``kfec_turbo_mem``). Every figure comes from ``syn/config.mk`` and ``syn/constraint.sdc`` as committed, on RTL that elaborates to the same design as the current commit for each unit, apart from the VERSION constant of ``kfec_csr``. The units that closed are in the README's layout table. KLayout DRC and LVS were not run.
+* The whole top has not been placed, so its timing after layout is not known. After synthesis (``make synth TOP=kfec_top LISTS=kfec_top``, netlist of commit 5f66847, before the LDPC decoder) it had 441,046 cells, 31,917 flops and 79 SRAM macros in 13.03 mm². With every fanout buffered and no wires, setup slack was +5.01 ns at the slow corner and +6.13 ns at the fast one, and hold slack -0.71 ns slow and -0.26 ns fast before clock-tree synthesis, on flop-to-SRAM-input paths. The top with the LDPC decoder has not been synthesized.
+* The layout is not closed. ``make pnr`` lays the block out unit by unit, because the top has far more than 40,000 cells and no size parameter would bring it under that, and the turbo decoder goes as its engine (``kfec_siso``) and its memories (``kfec_turbo_mem``). Every figure comes from ``syn/config.mk`` and ``syn/constraint.sdc`` as committed at the time of the run. KLayout DRC and LVS were not run.
 
-  - ``kfec_viterbi`` is a miss after its third attempt, which spread it over a larger core (``CORE_UTILIZATION`` 25 and ``PLACE_DENSITY`` 0.42 for this unit in ``syn/config.mk``) at four router threads. It routed with every net connected and no router DRC violation (23,660 nets, 23,646 cells in 327,476 um² and 2 SRAM macros) and meets setup (+4.21 ns slow, +5.44 ns fast), but misses hold by 0.190 ns at the slow corner and 0.047 ns at the fast corner, from the ACS decision flops straight into the survivor SRAM's data inputs. The flow's hold repair ran after clock-tree synthesis with a margin of 0.2 ns; the routed clock tree adds skew that it did not see. A hold buffer on those 64 data inputs, or a larger hold margin for this unit, is the likely fix, and neither was tried.
-  - ``kfec_siso``, ``kfec_turbo_mem``, ``kfec_llr_buf`` and ``kfec_rate_recovery`` are the units of the radix-4 decoder and its loader. Their first attempt did not finish. The second attempt ran on the final RTL of each unit, at most two layouts at a time with three to five router threads each. ``kfec_llr_buf`` closed, and the other three are misses after this second attempt:
-
-    - ``kfec_turbo_mem`` (2,816 cells and 18 SRAM macros) routed every net with no router DRC violation after its antenna repair, but the flow's final report stopped on a failed connectivity check of ``VSS`` (PSM-0069), from fill cells in rows that the power grid does not reach between the macros. No routed timing was reported. A floorplan that places the macros in fewer columns, or a core sized to the macros with straps over every row, is the likely fix.
-    - ``kfec_siso`` (102,357 cells with the log-MAP datapath, 64,275 nets after placement) had not finished detailed routing when these figures were taken, with 50,940 violations after its second pass (82,736 after the first). Global routing had no overflow. After global routing the slow corner showed setup slack of -0.00 ns on one endpoint and no hold violation. That endpoint closes the backward unit's beta recursion, from the window-start flag ``pair_first_s3``, which placement buffered four times, through 35 gates to the end-beta register, 15.5 ns in all. Synthesis alone timed the engine at +5.63 ns with ideal wires, so the recursion loop sits at the edge of the clock once placed. Closing the unit needs work on that loop, for example a local copy of the flag for each group of states, not only more routing time.
-    - ``kfec_rate_recovery`` routed every net (30,065) with no router DRC violation and no antenna violation, in 29,535 cells of 431,655 um² and 2 SRAM macros. Setup is met (+0.492 ns slow, +3.968 ns fast, from the kill input to the LLR-buffer request), but hold misses by 0.054 ns at the slow corner and 0.005 ns at the fast corner, from the staging word register into the address of a 2048x64 staging macro, the same kind of flop-to-SRAM-input path as in ``kfec_viterbi``.
-* ``make gate`` on the netlist of the current design passed ``tb_cells`` and the four top-level tests on the netlist in Verilator, but its ``tb_gate`` check from unknown state failed in that run, because Icarus does not read the named assignment pattern in which ``kfec_pkg`` then gave the table registers' reset value. The value is now a concatenation, and ``tb_gate`` passed when run again alone with the same commands on the same netlist, not by a second whole ``make gate``. The RTL has changed since only in the form of the table reset value, in a branch of the RAM wrappers that only the formal proofs compile, and in the way the wrappers write their macro instances, which Yosys elaborates to the same design.
-* The power figures (``make power``) are taken on the synthesized netlist before layout, so they have no clock tree and no wire load. Registers and named nets get their activity from RTL simulation of the same commit (34,677 nets matched by name), every clock-gate output gets two toggles per enabled cycle counted in that simulation, and OpenSTA propagates the activity of everything else. The combinational logic of the engines is therefore estimated, not simulated, and no gate-level activity was used to check that estimate. OpenSTA passes no activity through the SRAM macros, so their 1,081 read-data pins and the logic behind them count as idle, and every figure is low by an amount we have not measured. The split by unit places the 408,811 unnamed cells by the named cells they feed, which is a heuristic.
-* The energy per block misses its budget after two attempts. A K = 6,144 block at eight fixed iterations takes 128.5 uJ in max-log mode (328.4 mW busy over 25,072.5 cycles), against 84.2 uJ for release 1.0 measured again from its own commit by the same method (108.1 mW over 49,922.5 cycles), and 221.9 uJ in log-MAP mode (``make power``). The first attempt moved the hard-decision copies into SRAM macros (turbo memories from 63.8 to 17.4 mW) and gave every flop array a clock gate per word (window LIFOs from 63.9 to 29.7 mW), but it came with the log-MAP datapath, whose lookup logic toggled in both modes, and measured 226.7 uJ (commit e0b0a05). The second attempt isolates the lookup in max-log mode and keeps the NII compression still outside its store cycles, which took the engines from 520.1 to 268.8 mW. With the hard-decision macros but neither the word gates nor the engines' log-MAP datapath (commit b9aca9c), the design took 88.9 uJ. The engines take 82 % of busy power in max-log mode: the output unit 91.5 mW, the backward and forward units 72.2 and 69.8 mW, against 45.4, 26.1 and 24.8 mW before the log-MAP datapath. The output unit's two eight-way trees per step, which are now ``max*`` trees with three-input sums, and the folded second-level compare are the next places to look; the per-unit split is in the README.
-* CI misses its half-hour aim in both measured runs, each of a clean clone with an empty ``HOME``. On eight cores (commit bac429e) ``.ci/run`` took 2,303 s while two layouts ran beside it with eight router threads, and the mutants alone took 1,115 s, against 489 s in a run beside lighter load. On two of the eight cores (commit 8db25f5, ``taskset``, with every other process held on the other six) it took 4,066 s, of which ``make test`` took 2,388 s and the mutants 1,240 s. Both runs stay inside the two-hour limit. We have not measured an eight-core run on an otherwise idle machine for this design.
+LAYOUT_ITEMS
+  - ``kfec_ldpc_dec`` has not been laid out. After ``make synth TOP=kfec_ldpc_dec LISTS=kfec_ldpc_dec`` it has 386,064 cells, 73,671 flops and three 256x32 SRAM macros in 7.28 mm² (1.7 mm² of it buffers that the timing script removes), with setup slack +6.07 ns slow and +6.16 ns fast after fanout buffering and hold -0.36 ns slow and -0.14 ns fast before clock-tree synthesis, on flop-to-SRAM-input paths. It is far past the size at which a unit of this flow routes in a session, and it will have to go as its parts, as the turbo decoder does.
+  - The LDPC decode changed ``kfec_desc_fetch``, ``kfec_rate_recovery`` and ``kfec_rx_output`` after their layouts, so their figures in the README are those of the design before it.
+* ``make gate`` has not been run on the current design, because the netlist build must not run beside layouts and the top with the LDPC decoder has not been synthesized. Its last run was on the netlist of commit bd51889, where ``tb_cells``, ``tb_gate`` from unknown state and the four top-level tests on the netlist passed.
+* The energy figures of the reworked engines (commit 1227fc5 and later) and the energy per LDPC code block have not been measured. ``make power`` builds the top netlist with SAIF tracing in Verilator, which took about 67 minutes and 10 GB for commit 5f66847. Release 1.1 (commit 5f66847) meets the energy budget by this method, 53.81 uJ per block in max-log mode against 74.24 uJ for release 1.0. Its forward, backward and output parts spend 36.20, 35.00 and 97.16 pJ per trellis step, above their radix-2 limits of 17.42, 26.25 and 72.24 pJ, while the whole engine (311.00 pJ) is well inside its limit of 518.8 pJ. The rework since (the window start vectors loaded at the register input, the log-MAP logic held still in max-log mode, beta registered as it leaves the recursion, bit-reversed LIFO addresses and 190 fewer flops per engine) was reasoned from switched logic, not measured.
+* The power figures are taken on the synthesized netlist before layout, so they have no clock tree and no wire load. OpenSTA does not use the annotation of the SRAM macros' output pins (1,686 pins in the busy run of commit 5f66847), so their net switching power is left out. Verilator counts one toggle too many on each net that is high when the window opens. The constant-pin list of ``make power`` matched no pin in any run, so its exclusion has never been exercised. The split by unit places unnamed cells by the named cells they feed, which is a heuristic.
+* Each recursion loop of ``kfec_siso`` takes at most 9.67 ns with ideal wires at the slow corner (``make synth TOP=kfec_siso LISTS=kfec_turbo_dec``, commit 1227fc5), within the 10.4 ns guide. Synthesis of the same design varies by about 0.5 ns and 3,000 cells from run to run, and the loops are no shorter than at release 1.1 (9.53 and 9.60 ns). Only the routed layout can show whether taking the window-start select out of the backward loop closes the unit.
+* CI_ITEM
+* The LDPC decoder has 7.28 mm², about twice the turbo decoder. Its layer FIFO holds 20,736 bits in flops, and a second read port of the APP memory with a second shifter, which would form the Q values again instead, was not tried.
 
 Weaknesses
 ----------
@@ -26,19 +25,19 @@ Weaknesses
 
 * In a combine job the LLR gather and the HARQ gather share the 64-bit read port, 4,611 beats at K = 6,144 and rate 1/3, so the walk starts about 4,650 cycles into the block and the block takes 20,074 cycles to load, against 17,752 for new data (``make test TB=top TEST=loader_time``, budget 24,000).
 * The window LIFO of each engine (32 entries of 124 bits) sits in flops, under the 4,096 bits from which the RAM wrapper uses a macro, with a clock gate per entry. The hard-decision copies, which sat in 12,789 flops for the same reason, are in two 512 x 16 macros, and ``kfec_turbo_mem`` has 2,816 cells, 496 flops and 18 SRAM macros in 1.68 mm² after ``make synth TOP=kfec_turbo_mem LISTS=kfec_turbo_dec`` (103,134 cells, 12,789 flops and 16 macros in 3.15 mm² before), with setup slack +5.68 ns at the slow corner with every fanout buffered, on the NII output path as before.
-* Every natural-order read of the hard-decision copies reads both macros, and half of each read is dropped. The low bits of the three words of each copy from the split on are kept in 72 flops beside the RAM, and a reader must read its copy in natural order without gaps from where it starts, which ``kfec_turbo_mem_checker`` asserts and both readers do. ``tb_turbo_dec/hd_port_share`` always starts its reads at word 0, so a stream that starts past the split is exercised only at the top level (``dec_k40_1``), and in ``tb_top/dec_hd_port_share`` the CRC check waited only two cycles for output reads.
-* Each radix-4 engine with its log-MAP datapath has 102,357 cells and 1.41 mm² after ``make synth TOP=kfec_siso LISTS=kfec_turbo_dec`` (76,207 cells and 1.07 mm² in max-log form), against 0.58 mm² and four 256x32 macros for a radix-2 engine.
+* Every natural-order read of the hard-decision copies reads both macros, and half of each read is dropped. The low bits of the three words of each copy from the split on are kept in 72 flops beside the RAM, and a reader must read its copy in natural order without gaps from where it starts, which ``kfec_turbo_mem_checker`` asserts and both readers do. ``tb_turbo_dec/hd_port_share`` always starts its reads at word 0, so a stream that starts past the split is exercised only at the top level (``dec_k40_1``), and in ``tb_top/dec_hd_port_share`` the CRC check waits for output reads only by chance. Since the engine rework its first-round check ran in the output's idle cycles and never waited, so the test now submits the K = 40 job 3,200 to 3,900 cycles after the K = 6,144 block reaches the decoder, over six rounds. The CRC check then waited for output reads in 7 of 10 seeds tried (430 to 439), two cycles with the committed seed 430.
+* Each radix-4 engine with its log-MAP datapath has 94,854 cells and 1.26 mm² after ``make synth TOP=kfec_siso LISTS=kfec_turbo_dec`` at commit 1227fc5 (102,357 cells and 1.41 mm² at release 1.1), against 0.58 mm² and four 256x32 macros for a radix-2 engine. The output unit still forms alpha of the odd step from the LIFO entry with eight ``max*`` per pair. Storing it would add 70 bits to each entry and take the LIFO past the 4,096 bits from which the wrapper uses a macro.
 * The two-bank staging RAM maps to two 2048x64 macros where the single RAM used three 4096x16, about 22 % more macro area by the wrapper's footprint table, for the same number of bits.
-* A flat four-way compare would be exact in the radix-4 forward unit in max-log mode, so no max-log test can catch one. Two candidates of one state through different intermediate states lie at most 381 apart in max-log mode and 388 in log-MAP mode. ``make test TB=siso TEST=flat_bound`` computes these bounds over trellis paths from every start vector the design uses, and its directed max-log segment reaches 381, as does the search of ``tb_siso/largest_spread``. The bound is the testbench's own path analysis, checked against an integer optimisation outside the repository, not a formal proof. A flat compare applied to a copy of the forward unit as a deliberate test bug (``dv/tb_siso/flat_compare.sh``) fails ten log-MAP tests only, because ``max*`` with unequal entries is not associative. The exact bound from the tail vector is proved by ``tb_ref/ref_metric_bound``.
+* A flat four-way compare would be exact in the radix-4 forward unit in max-log mode, so no max-log test can catch one. Two candidates of one state through different intermediate states lie at most 381 apart in max-log mode and 388 in log-MAP mode. ``make test TB=siso TEST=flat_bound`` computes these bounds over trellis paths from every start vector the design uses, and its directed max-log segment reaches 381, as does the search of ``tb_siso/largest_spread``. The bound is the testbench's own path analysis, checked against an integer optimisation outside the repository, not a formal proof. A flat compare applied to a copy of the forward unit as a deliberate test bug (``dv/tb_siso/flat_compare.sh``) fails eleven tests of ``tb_siso`` only (the ten ``logmap_*`` tests and ``largest_spread``), because ``max*`` with unequal entries is not associative. The exact bound from the tail vector is proved by ``tb_ref/ref_metric_bound``.
 * Which table index a correction takes is counted by the step model of ``tb_siso`` on the engine's inputs, not by the engine, whose index logic sits inside functions. A log-MAP test there fails if an index was never taken in the forward or backward recursion or in a level of the output tree, but these counts are not cover points of ``make coverage``, and neither ``tb_turbo_dec`` nor the top level counts them. ``tb_siso/logmap_distinct`` runs tables of eight different entries at every shift, and three deliberate test bugs in a copy of the index logic (a shift one bit short, an index capped at 6, no carry for a negative difference) each fail it and at least nine other log-MAP tests of ``tb_siso``.
 * Noiseless blocks decode to the same bits in both modes, so ``tb_turbo_dec/logmap_all_k`` does not tell the modes apart by itself, and neither do the log-MAP busy blocks of ``make power`` at their Eb/N0. The other log-MAP tests do, and ``make power`` counts each engine's busy cycles by the mode it holds.
 * The initial value of the four table registers is checked by ``tb_top/reg_map`` and ``tb_top/logmap_reg_reset``, not by the shared register check of the mid-traffic reset tests. The descriptor fetch checker takes the descriptor's flags from inside the design, so its copy assertion is not independent of the fetch's own decode.
 * ``kfec_ram_checker`` asserts that each word gate's enable matches the word written. That the gate passes exactly the next edge is checked only in ``tb_wrappers``, where each planted fault in a copy of the wrapper was caught.
 * With the radix-4 engine a pair that does not permute never makes an extrinsic read and write meet in one cycle at the top level, because the engine's read-to-write latency keeps one parity. ``tb_top/audit_bad_qpp`` therefore passes without exercising the RAM checker's exemption for such pairs, which only ``tb_turbo_dec/bad_qpp`` exercises, by moving extrinsic writes onto same-cycle reads from the testbench.
 * A combine job at E = E_MAX makes the loader, not the decoder, set the pace of back-to-back blocks. No target covers that case, and we have not measured it.
-* The turbo decoder and the Viterbi decoder take turns on the LLR buffer, so a turbo block and a convolutional block never decode at the same time.
+* The turbo, Viterbi and LDPC decoders take turns on the LLR buffer, so blocks of two decoders never decode at the same time.
 * The transmit path takes one job at a time, and the encoding of block r + 1 waits for the rate matching of block r. No transmit throughput is specified.
-* Every gated unit that takes the kill vector wakes on any kill bit, not only on a kill of a tag it holds, and the scheduler's clock runs whenever any DMA tag is busy. Both cost power while an aborted job drains, never correctness.
+* Every gated unit that takes the kill vector wakes on any kill bit, not only on a kill of a tag it holds, and the scheduler's clock runs whenever any DMA tag is busy. Both cost power while an aborted job drains, never correctness. The LDPC decoder's clock also runs while it holds a table buffer, from the claim of an LDPC job's table on, through the loading of its first code block.
 * ``make gate`` runs the netlist in Verilator with zero delay and two values, and with our own models of the flops, latches and clock gates, because Verilator takes hours to build the library's table-based sequential cells 21,000 times. The models are checked against the library cells on random stimulus in Icarus (``tb_cells``), and only the check from unknown state runs the library's own flops.
 * The clock-gate checker asserts that a unit reporting idle with no request at its inputs holds its outputs. With the gate closed in simulation, outputs driven straight from flops cannot change, so the check has force only for outputs decoded from state. The gating itself is checked by the whole suite, which runs on the gated clocks.
 * A register-port manager that presents a write address and holds back its data keeps a Q-channel request waiting in REQUEST until the data comes, because the port drains every accepted transfer before the decision. Jobs and the other ports run on meanwhile, and AXI4-Lite obliges the manager to send the data it owes, so this is a wait on the manager rather than a hang of the block. The 8-cycle answer bound assumes the data comes no later than the cycle after the address, and the tests always present both together.
@@ -50,4 +49,15 @@ Weaknesses
   - The ``default`` arms of the register write decode and of the Q-channel state ``case``, a line and a branch each.
   - An ``if`` arm in ``kfec_qpp_agen`` that ends in ``return``, after which Verilator places its counter, a line and a branch.
   - The two arms of the walk's interlock that hold a read whose buffer word has a write pending, a line and a branch each. The read-modify-write of the walk takes two cycles and a parity word comes back no sooner than eight, so the interlock never fires, which the walk checker's assertion that no read meets a pending write also shows in every test.
+* The zero-syndrome stop of the LDPC decoder needs a whole iteration in which every check holds and no decision changes, so it stops one or more iterations after the decisions first form a codeword: 4.427 mean iterations against 2.857 with the CRC stop on the same 2,000 blocks at 3.135 dB (``make test TB=top TEST=fig_ldpc_et``).
+* The LDPC decoder stalls a read of a block column that an earlier layer has still to write, with no forwarding, so a table order in which each layer first reads the column that the previous layer writes last costs the most cycles. Only the budget code's order is measured (``make test TB=ldpc TEST=throughput``).
+* The layer proof of ``make formal`` (``ldpc_layer``) is bounded: depth 30 at nb = 4 with four circulants, and depth 22 with six circulants. It does not reach a whole iteration of a worst-case table, and an unbounded attempt did not finish. The shifter proof (``ldpc_shift``) is complete for every Z up to 96 and every shift.
+* An LDPC code table costs the descriptor fetch its header read, then one cycle per entry written into the table buffer, two DMA latencies and a few cycles of checks. A look-ahead read of the next descriptor that was already requested is dropped and read again behind the table, which costs a second read of that descriptor. Its log-MAP table copy is then taken at the second read, as the interface specification states.
+* A table buffer is released on a job's completion by the write response of its completion entry. A job dropped without an entry, behind a failed completion write of its queue, releases its buffer only when its last code block has decoded, which it still does because such jobs are not killed. The completion entry of a table-read bus error carries ``sw_tag`` zero, as every descriptor-fetch bus error does.
+* ``tb_ldpc`` allows up to 16 cycles from an event that frees a table buffer to the buffer being free, and accepts a buffer freed as soon as the decoder accepts a job's last code block. The decisions of killed blocks are not compared, and the bits past K in the last decision word are not checked.
+* The top-level LDPC tests have no cover points, because the cover monitor's descriptor copy holds no code table and leaves LDPC jobs out. In a HARQ chain only the last job's HARQ region is compared directly, the earlier ones through the next job's model. The combine phase of ``fig_ldpc_throughput`` uses fresh random HARQ buffers, and ``tb_top/ldpc_two_blocks`` uses a rate-1/2 Z = 87 table drawn in the test, since no committed code fits A = 2,000.
+* The LDPC test codes are random placements in the families' shape, not optimised codes, and only the budget code (rate 1/2, Z = 96) has a frame-error figure. Code ``r56_z8`` has columns of weight 2, because no four-cycle-free shifts of weight 3 exist at that size.
+* The LDPC rate recovery of the reference model is checked by hand-worked cases and by noiseless round trips, not against an independent model, because the NumPy models have no rate recovery.
+* ``kfec_rr_harq`` and ``kfec_rr_walk`` hold about 600 lines of logic each with the LDPC walk and HARQ, at the point from which the house style splits a module.
+* No test of ``tb_ldpc`` checks a block in CRC mode whose filler count is not a multiple of 8, so mutant ``ldpc-02`` (the bit count of the first byte fed to the early-termination CRC) survived it. The top-level tests ``ldpc_filler``, ``ldpc_crc_stop`` and ``ldpc_multi_block`` kill it, and its row now names them. Mutant ``ldpc_fetch-01`` (a header-check result after reset) changed nothing that the descriptor fetch uses, and is killed by the assertion ``a_header_check_timing`` of ``kfec_desc_fetch_checker``, added for it.
 * Mutant ``tx-03`` survives and is waived. The flag it changes only gates the encoders' ready, which both encoders ignore while a job is dropped, and the drop lasts until the flag is clear again. eqy finds no proof, because it starts unmatched flops at arbitrary values. An SBY proof at reduced sizes (``dv/mutants/eqy/tx-03.sby``) shows that the changed flag never differs from the real one while a block waits for an encoder outside a drop, which is the invariant the argument rests on. Neither ``make mutants`` nor ``make mutants-equivalence`` runs that proof.

@@ -129,7 +129,7 @@ Every block of the two channel figures is also compared bit for bit with the mod
 Log-MAP mode
 ------------
 
-The engine testbench compares both modes with its step model, whose ``max*`` comes from the reference model. The turbo decoder testbench and the top level compare every block with the reference model in the mode and table of its job. A flat four-way compare in place of the grouped one, applied to a copy of the forward unit by ``dv/tb_siso/flat_compare.sh`` (a deliberate test bug), fails ten log-MAP tests of ``tb_siso``. In max-log mode and with a table of equal entries it passes, because a flat compare is exact there. ``tb_siso/flat_bound`` computes the largest spread between candidates through different intermediate states over trellis paths from every start vector the design uses (381 in max-log mode, 388 in log-MAP mode), fails if it reaches 512, and drives a directed max-log segment that reaches 381. The log-MAP failures come from ``max*`` with unequal entries not being associative. No make target runs the script.
+The engine testbench compares both modes with its step model, whose ``max*`` comes from the reference model. The turbo decoder testbench and the top level compare every block with the reference model in the mode and table of its job. A flat four-way compare in place of the grouped one, applied to a copy of the forward unit by ``dv/tb_siso/flat_compare.sh`` (a deliberate test bug), fails eleven tests of ``tb_siso``, the ten ``logmap_*`` tests and ``largest_spread``. In max-log mode and with a table of equal entries it passes, because a flat compare is exact there. ``tb_siso/flat_bound`` computes the largest spread between candidates through different intermediate states over trellis paths from every start vector the design uses (381 in max-log mode, 388 in log-MAP mode), fails if it reaches 512, and drives a directed max-log segment that reaches 381. The log-MAP failures come from ``max*`` with unequal entries not being associative. No make target runs the script.
 
 In max-log mode the engine checker asserts that the winner copies and corrections of every ``max*`` in the engine, which feed only the correction logic, stay at zero (``a_maxlog_held``). ``dv/tb_siso/maxlog_hold.sh`` (a deliberate test bug) removes that hold in a copy of the package, which leaves every decoded value unchanged. All eight max-log tests it runs (``small_k``, ``random_k``, ``random_k_gaps``, ``codes``, ``extreme``, ``clear``, ``spread`` and ``reset``) fail on the assertion. No make target runs the script.
 

@@ -35,7 +35,9 @@ module kfec_desc_fetch_checker
     input logic [LDPC_TABLE_W-1:0] fetch_ldpc_entry_wr_table_o,
     input logic [ LDPC_CIRC_W-1:0] fetch_ldpc_entry_wr_index_o,
     input logic                    fetch_ldpc_free_o,
-    input logic [LDPC_TABLE_W-1:0] fetch_ldpc_free_index_o
+    input logic [LDPC_TABLE_W-1:0] fetch_ldpc_free_index_o,
+    input logic                    hdr_start_i,  // code-table header check started
+    input logic                    hdr_done_i
 );
 
   localparam int unsigned TRACK = 8;
@@ -347,6 +349,14 @@ module kfec_desc_fetch_checker
     && 16'(fetch_rx_job_o.ldpc.k0) < 16'(fetch_rx_job_o.ldpc.code.nb) * 16'(fetch_rx_job_o.ldpc.code.z))
   else $error("LDPC job of tag %0d outside the code-table rules", fetch_rx_job_o.tag);
 
+  // The header check answers exactly two cycles after its start, and never on its own.
+  a_header_check_timing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    hdr_done_i == $past(
+      hdr_start_i, 2
+  ))
+  else $error("code-table header check answered without a start two cycles before");
+
   a_other_job_no_table :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     fetch_tx_job_valid_o || (fetch_rx_job_valid_o && fetch_rx_job_o.opcode != OP_LDPC_DEC)
@@ -387,5 +397,7 @@ bind kfec_desc_fetch kfec_desc_fetch_checker u_desc_fetch_checker (
     .fetch_ldpc_entry_wr_table_o(fetch_ldpc_entry_wr_table_o),
     .fetch_ldpc_entry_wr_index_o(fetch_ldpc_entry_wr_index_o),
     .fetch_ldpc_free_o          (fetch_ldpc_free_o),
-    .fetch_ldpc_free_index_o    (fetch_ldpc_free_index_o)
+    .fetch_ldpc_free_index_o    (fetch_ldpc_free_index_o),
+    .hdr_start_i                (hdr_start),
+    .hdr_done_i                 (hdr_done)
 );
