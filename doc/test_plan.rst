@@ -203,6 +203,14 @@ Other loader cases are covered by earlier tests:
 - a Q-channel request under a HARQ write-back by ``q_harq_burst`` and ``qchannel_harq``
 - a reset during a HARQ write-back, an LLR gather and the iterations by ``dec_reset``
 
+LDPC decode
+-----------
+
+The LDPC tests build every job as software would. A random TB gets its TB CRC, is segmented with ``K+ = kb Z``, filler in block 0 and a CB CRC24B per block when ``C > 1``, and each block is encoded by the model's systematic encoder. The codeword then goes through the circular-buffer walk from ``k0`` of the job's redundancy version and through the channel interleaver, and the channel LLRs are made from those bits, noiseless or through the channel model at the code's rate. The code table goes into memory at an 8-byte aligned address, now and then with its reserved bits set. The job model reads the table back from memory as the descriptor fetch does, so every job is held bit for bit against the model: output bytes, HARQ regions, completion entry and the guard bytes around both buffers. Where every codeword position but the filler is sent noiseless, the model must also return the sent payload before the job is submitted, and the design must return it too.
+
+The environment allows descriptor-ID reads only within a submission ring or within the code table of a live LDPC job, up to the beat that holds its last entry.
+
+======================  =====  ======================================================================================
 test                    seed   what it checks
 ======================  =====  ======================================================================================
 ``ldpc_noiseless_*``    1301,  every committed test code at rv 0 to 3, E from N - F to 1.25 N, random filler and
@@ -242,7 +250,7 @@ test                    seed   what it checks
 The job model adds LDPC decode jobs (``dv/ref/kfec_ref_job.svh``, ``dv/ref/kfec_ref_ldpc_job.svh``) to the bit-level LDPC classes: the table read and its checks, segmentation with ``K+ = kb Z``, rate recovery and HARQ per code block at ``harq_addr + r pad8(N)``, the layered decoder with the job's early-termination mode and the CRC it selects, and the decode output. The completion carries the sum of the iterations used in ``half_iters``.
 
 The LDPC figures are merged from their shards by ``dv/merge_shards.py`` like the turbo ones. For ``fig_ldpc_et`` it takes the field that carries half-iterations for turbo as full iterations, and also fails when the mean lies more than 0.1 from the floating-point mean printed on the shard lines.
-=======
+
 LDPC decoder
 ------------
 
@@ -304,14 +312,6 @@ The model is tested in ``tb_ref``:
 - ``ref_ldpc_rate``: the walk with wrap and filler, saturation of bytes and sums, combine, the HARQ layout and offsets, and the bank places for every Z
 - ``ref_ldpc_numpy`` and ``ref_ldpc_numpy_seed20``: 300 random blocks each and 8 blocks whose checks hold in an iteration that changed a sign, against the NumPy fixed-point decoder of ``dv/perf/float_ldpc.py`` (decisions, count, CRC flag and APP), and the image of every committed code against the code generator's
 
-LDPC decode
------------
-
-The LDPC tests build every job as software would. A random TB gets its TB CRC, is segmented with ``K+ = kb Z``, filler in block 0 and a CB CRC24B per block when ``C > 1``, and each block is encoded by the model's systematic encoder. The codeword then goes through the circular-buffer walk from ``k0`` of the job's redundancy version and through the channel interleaver, and the channel LLRs are made from those bits, noiseless or through the channel model at the code's rate. The code table goes into memory at an 8-byte aligned address, now and then with its reserved bits set. The job model reads the table back from memory as the descriptor fetch does, so every job is held bit for bit against the model: output bytes, HARQ regions, completion entry and the guard bytes around both buffers. Where every codeword position but the filler is sent noiseless, the model must also return the sent payload before the job is submitted, and the design must return it too.
-
-The environment allows descriptor-ID reads only within a submission ring or within the code table of a live LDPC job, up to the beat that holds its last entry.
-
-======================  =====  ===============================================================================
 Cover points
 ------------
 
