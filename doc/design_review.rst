@@ -49,7 +49,7 @@ First review
    * - The loader and AXI budgets left out the clear, the HARQ gather and the combine case.
      - low
      - The budget was corrected. In release 1.0 (commit 30adf2c) the input buffer had one loader write port, and the loader took about 43,100 cycles per K = 6,144 block. No test of that release timed the loader, so no make target gives this figure. It fitted inside the decode of 49,890 cycles per block, measured at that commit by ``make test TB=turbo_dec TEST=throughput``. The loader now moves two values per cycle.
-     - ``tb_turbo_dec/throughput``, ``tb_top/fig_throughput`` (25,084 cycles per block with DMA), ``tb_top/loader_time`` (17,752 cycles for new data and 20,074 for a combine with the loader of the radix-4 decoder)
+     - ``tb_turbo_dec/throughput``, ``tb_top/fig_throughput`` (25,093 cycles per block with DMA in the longest interval), ``tb_top/loader_time`` (17,752 cycles for new data and 20,074 for a combine with the loader of the radix-4 decoder)
 
 Second review
 -------------

@@ -124,7 +124,7 @@ LDPC early termination            the same blocks at 3.135 dB (the point + 1 dB)
                                   errors are reported.
 ================================  ==========================================================  =====================================================
 
-Every block of the two channel figures is also compared bit for bit with the model, and a block that passes its CRC while differing from what was sent fails the test. The channel noise and the payloads come from their own seed, so the figures do not depend on simulation timing.
+Every block of the channel figures is also compared bit for bit with the model, and a block that passes its CRC while differing from what was sent fails the test. The channel noise and the payloads come from their own seed, so the figures do not depend on simulation timing.
 
 Log-MAP mode
 ------------
