@@ -55,9 +55,9 @@ Weaknesses
 * An LDPC code table costs the descriptor fetch its header read, then one cycle per entry written into the table buffer, two DMA latencies and a few cycles of checks. A look-ahead read of the next descriptor that was already requested is dropped and read again behind the table, which costs a second read of that descriptor. Its log-MAP table copy is then taken at the second read, as the interface specification states.
 * A table buffer is released on a job's completion by the write response of its completion entry. A job dropped without an entry, behind a failed completion write of its queue, releases its buffer only when its last code block has decoded, which it still does because such jobs are not killed. The completion entry of a table-read bus error carries ``sw_tag`` zero, as every descriptor-fetch bus error does.
 * ``tb_ldpc`` allows up to 16 cycles from an event that frees a table buffer to the buffer being free, and accepts a buffer freed as soon as the decoder accepts a job's last code block. The decisions of killed blocks are not compared, and the bits past K in the last decision word are not checked.
-* The top-level LDPC tests have no cover points, because the cover monitor's descriptor copy holds no code table and leaves LDPC jobs out. In a HARQ chain only the last job's HARQ region is compared directly, the earlier ones through the next job's model. The combine phase of ``fig_ldpc_throughput`` uses fresh random HARQ buffers, and ``tb_top/ldpc_two_blocks`` uses a rate-1/2 Z = 87 table drawn in the test, since no committed code fits A = 2,000.
+* The top-level LDPC cover points take each job's code table from the read bursts that continue at its table address after its descriptor. A BUS_ERROR on a table read completes with a zero ``sw_tag``, so ``ldpc_status.status.bus_error`` is hit only by bus errors of later transfers (``ldpc_bus_err_llr`` and ``ldpc_bus_err_harq``). The LDPC points were checked on the LDPC tests of ``tb_top`` run one by one with ``COVERAGE=1``, where each is hit, not in a whole ``make coverage``. In a HARQ chain only the last job's HARQ region is compared directly, the earlier ones through the next job's model. The combine phase of ``fig_ldpc_throughput`` uses fresh random HARQ buffers, and ``tb_top/ldpc_two_blocks`` uses a rate-1/2 Z = 87 table drawn in the test, since no committed code fits A = 2,000.
 * The LDPC test codes are random placements in the families' shape, not optimised codes, and only the budget code (rate 1/2, Z = 96) has a frame-error figure. Code ``r56_z8`` has columns of weight 2, because no four-cycle-free shifts of weight 3 exist at that size.
 * The LDPC rate recovery of the reference model is checked by hand-worked cases and by noiseless round trips, not against an independent model, because the NumPy models have no rate recovery.
 * ``kfec_rr_harq`` and ``kfec_rr_walk`` hold about 600 lines of logic each with the LDPC walk and HARQ, at the point from which the house style splits a module.
-* No test of ``tb_ldpc`` checks a block in CRC mode whose filler count is not a multiple of 8, so mutant ``ldpc-02`` (the bit count of the first byte fed to the early-termination CRC) survived it. The top-level tests ``ldpc_filler``, ``ldpc_crc_stop`` and ``ldpc_multi_block`` kill it, and its row now names them. Mutant ``ldpc_fetch-01`` (a header-check result after reset) changed nothing that the descriptor fetch uses, and is killed by the assertion ``a_header_check_timing`` of ``kfec_desc_fetch_checker``, added for it.
+* Mutant ``ldpc-02`` (the bit count of the first byte fed to the early-termination CRC) survived ``tb_ldpc`` when no test there had a CRC-mode block whose filler count is not a multiple of 8. The top-level tests ``ldpc_filler``, ``ldpc_crc_stop`` and ``ldpc_multi_block`` kill it, and its row names them. ``tb_ldpc/crc_filler`` now runs CRC-mode blocks with every filler residue mod 8, with the TB CRC and with CB CRC24B, and it fails on a copy of the design with ``ldpc-02`` applied (seed 17, from the first block with F mod 8 = 1). Mutant ``ldpc_fetch-01`` (a header-check result after reset) changed nothing that the descriptor fetch uses, and is killed by the assertion ``a_header_check_timing`` of ``kfec_desc_fetch_checker``, added for it.
 * Mutant ``tx-03`` survives and is waived. The flag it changes only gates the encoders' ready, which both encoders ignore while a job is dropped, and the drop lasts until the flag is clear again. eqy finds no proof, because it starts unmatched flops at arbitrary values. An SBY proof at reduced sizes (``dv/mutants/eqy/tx-03.sby``) shows that the changed flag never differs from the real one while a block waits for an encoder outside a drop, which is the invariant the argument rests on. Neither ``make mutants`` nor ``make mutants-equivalence`` runs that proof.

@@ -203,46 +203,6 @@ Other loader cases are covered by earlier tests:
 - a Q-channel request under a HARQ write-back by ``q_harq_burst`` and ``qchannel_harq``
 - a reset during a HARQ write-back, an LLR gather and the iterations by ``dec_reset``
 
-test                    seed   what it checks
-======================  =====  ======================================================================================
-``ldpc_noiseless_*``    1301,  every committed test code at rv 0 to 3, E from N - F to 1.25 N, random filler and
-                        1302   early-termination mode, even and odd tables, against the model and the sent payload.
-                               The test fails if the test-code folder holds a table that it does not list.
-``ldpc_e_sizes``        1303   E from one bit to below N, where positions stay at zero, and from N to 4 N, where
-                               positions add again with saturation, with random magnitudes up to 127 and noise
-``ldpc_filler``         1304   F up to 63 in code block 0, with one block and with two to four blocks
-``ldpc_multi_block``    1305   C of 2 to 16 with CRC24B per block, e0 and e1 on both sides of N, CRC early
-                               termination per block, noisy jobs with failing CB CRCs, and ``STAT_JOBS``,
-                               ``STAT_CBS`` and ``STAT_HALF_ITERS``, which must add the iterations of the entries
-``ldpc_two_blocks``     1306   A = 2,000 with a 24-bit TB CRC on a rate-1/2 Z = 87 table of the families' shape,
-                               which must give C = 2 and F = 16
-``ldpc_harq_chain``     1307   new data at rv 0, then combines at rv 2 and rv 1 on the same buffer, noisy, with
-                               write responses held back 100 to 600 cycles
-``ldpc_bus_err_llr``    1308   two LDPC jobs in a row that fail on their LLR gather (HARQ gather in
-``ldpc_bus_err_harq``   1309   ``ldpc_bus_err_harq``), then four LDPC jobs with other tables over two queues, which
-                               complete only if the failed jobs gave their table buffers back
-``ldpc_abort``          1310   a queue abort while long LDPC jobs are in flight, then LDPC jobs on that queue
-``ldpc_qchannel``       1311   a Q-channel request during an LLR gather, during the iterations and during a HARQ
-                               write-back of LDPC jobs, each denied within 8 cycles
-``ldpc_reset``          1312   reset during an LLR gather, the iterations and a HARQ write-back, a register read
-                               and write in the first cycle after each, then LDPC jobs that decode
-``ldpc_mixed``          1313   turbo, convolutional and LDPC decode at random over four queues, then each pair of
-                               LDPC with another decoder back to back in both orders in one queue
-``ldpc_tables``         1314   three jobs with different tables back to back in one queue or over three, and a
-                               round where two jobs share one table
-``ldpc_copies``         1315   rate 5/6, K = 1,920 in CRC mode with blocks that stop after two to seven
-                               iterations, while W and B of the output are held back
-``ldpc_desc_errors``    1316   every LDPC descriptor check failing alone, thirteen kinds of table fault, and a bus
-                               error on a header or entry beat of a table, between valid LDPC jobs, then the
-                               statistics of both queues against the entries
-``ldpc_crc_stop``       1317   a noiseless job of one and one of two code blocks for every committed test code in
-                               CRC mode, each block of which must stop after one iteration and report it
-======================  =====  ======================================================================================
-
-The job model adds LDPC decode jobs (``dv/ref/kfec_ref_job.svh``, ``dv/ref/kfec_ref_ldpc_job.svh``) to the bit-level LDPC classes: the table read and its checks, segmentation with ``K+ = kb Z``, rate recovery and HARQ per code block at ``harq_addr + r pad8(N)``, the layered decoder with the job's early-termination mode and the CRC it selects, and the decode output. The completion carries the sum of the iterations used in ``half_iters``.
-
-The LDPC figures are merged from their shards by ``dv/merge_shards.py`` like the turbo ones. For ``fig_ldpc_et`` it takes the field that carries half-iterations for turbo as full iterations, and also fails when the mean lies more than 0.1 from the floating-point mean printed on the shard lines.
-=======
 LDPC decoder
 ------------
 
@@ -282,6 +242,10 @@ test                      seed   what it checks
                                  retire of a tag that holds no table while a block decodes
 ``crc_first``             16     CRC stops after iteration 1 on codes of four block rows, where the check
                                  outlasts an iteration, with the output's reads at random times
+``crc_filler``            17     CRC-mode blocks with F of every residue mod 8 (0 to 63), each residue as one
+                                 block with the TB CRC and as the first of two or three blocks with CB CRC24B,
+                                 on four codes (K = 228 to 1,920), noiseless and noisy. For each residue and
+                                 CRC, some first block must stop after iteration 1 and some after a later one
 ``reset``                 11     reset with a decoded block waiting and in mid-block, a table grant and LLR writes
                                  from the first cycle after reset, no ready or valid in reset
 ``throughput``            12     the decoder time figure below
@@ -311,7 +275,47 @@ The LDPC tests build every job as software would. A random TB gets its TB CRC, i
 
 The environment allows descriptor-ID reads only within a submission ring or within the code table of a live LDPC job, up to the beat that holds its last entry.
 
-======================  =====  ===============================================================================
+======================  =====  ======================================================================================
+test                    seed   what it checks
+======================  =====  ======================================================================================
+``ldpc_noiseless_*``    1301,  every committed test code at rv 0 to 3, E from N - F to 1.25 N, random filler and
+                        1302   early-termination mode, even and odd tables, against the model and the sent payload.
+                               The test fails if the test-code folder holds a table that it does not list.
+``ldpc_e_sizes``        1303   E from one bit to below N, where positions stay at zero, and from N to 4 N, where
+                               positions add again with saturation, with random magnitudes up to 127 and noise
+``ldpc_filler``         1304   F up to 63 in code block 0, with one block and with two to four blocks
+``ldpc_multi_block``    1305   C of 2 to 16 with CRC24B per block, e0 and e1 on both sides of N, CRC early
+                               termination per block, noisy jobs with failing CB CRCs, and ``STAT_JOBS``,
+                               ``STAT_CBS`` and ``STAT_HALF_ITERS``, which must add the iterations of the entries
+``ldpc_two_blocks``     1306   A = 2,000 with a 24-bit TB CRC on a rate-1/2 Z = 87 table of the families' shape,
+                               which must give C = 2 and F = 16
+``ldpc_harq_chain``     1307   new data at rv 0, then combines at rv 2 and rv 1 on the same buffer, noisy, with
+                               write responses held back 100 to 600 cycles
+``ldpc_bus_err_llr``    1308   two LDPC jobs in a row that fail on their LLR gather (HARQ gather in
+``ldpc_bus_err_harq``   1309   ``ldpc_bus_err_harq``), then four LDPC jobs with other tables over two queues, which
+                               complete only if the failed jobs gave their table buffers back
+``ldpc_abort``          1310   a queue abort while long LDPC jobs are in flight, then LDPC jobs on that queue
+``ldpc_qchannel``       1311   a Q-channel request during an LLR gather, during the iterations and during a HARQ
+                               write-back of LDPC jobs, each denied within 8 cycles
+``ldpc_reset``          1312   reset during an LLR gather, the iterations and a HARQ write-back, a register read
+                               and write in the first cycle after each, then LDPC jobs that decode
+``ldpc_mixed``          1313   turbo, convolutional and LDPC decode at random over four queues, then each pair of
+                               LDPC with another decoder back to back in both orders in one queue
+``ldpc_tables``         1314   three jobs with different tables back to back in one queue or over three, and a
+                               round where two jobs share one table
+``ldpc_copies``         1315   rate 5/6, K = 1,920 in CRC mode with blocks that stop after two to seven
+                               iterations, while W and B of the output are held back
+``ldpc_desc_errors``    1316   every LDPC descriptor check failing alone, thirteen kinds of table fault, and a bus
+                               error on a header or entry beat of a table, between valid LDPC jobs, then the
+                               statistics of both queues against the entries
+``ldpc_crc_stop``       1317   a noiseless job of one and one of two code blocks for every committed test code in
+                               CRC mode, each block of which must stop after one iteration and report it
+======================  =====  ======================================================================================
+
+The job model adds LDPC decode jobs (``dv/ref/kfec_ref_job.svh``, ``dv/ref/kfec_ref_ldpc_job.svh``) to the bit-level LDPC classes: the table read and its checks, segmentation with ``K+ = kb Z``, rate recovery and HARQ per code block at ``harq_addr + r pad8(N)``, the layered decoder with the job's early-termination mode and the CRC it selects, and the decode output. The completion carries the sum of the iterations used in ``half_iters``.
+
+The LDPC figures are merged from their shards by ``dv/merge_shards.py`` like the turbo ones. For ``fig_ldpc_et`` it takes the field that carries half-iterations for turbo as full iterations, and also fails when the mean lies more than 0.1 from the floating-point mean printed on the shard lines.
+
 Cover points
 ------------
 
@@ -368,6 +372,18 @@ The log-MAP tests add these cover points:
 - a killed log-MAP block
 - an early stop in each mode
 
+The LDPC tests add these cover points:
+
+- Z = 8, Z = 96 and three ranges between
+- mb = 4 and mb = 12
+- 96 circulants, and a block row of 20
+- rv 0 to 3, new data and combine
+- max_iter 1 and 8
+- filler in code block 0, C = 1 and C > 1
+- E below N and E above N
+- every early-termination mode and a stop in CRC and in zero-syndrome mode
+- every completion status
+
 In ``tb_siso`` the step model also counts every table index in the forward and backward recursions and in each level of the output tree, over the segments whose table has unequal entries. Each log-MAP test fails if one of them was never taken.
 
 The target is 90 % of the lines and 90 % of the branches of the whole RTL. The run fails when either figure is below its target, when a test fails or writes no data, when a line of the data cannot be parsed, or when a cover point is not hit. A test listed in ``dv/known_failures.txt`` may fail without failing the run, as in ``make test``, and its data is merged only if it wrote some. The report prints both figures, the figures of every RTL file, and the count of every cover point, and lists the unhit points in ``uncovered.txt`` beside the data. Instrumented simulation is slower, so the target gives each test 3,600 s of wall clock.
@@ -376,7 +392,7 @@ Exclusions are listed in ``dv/coverage/exclusions.txt``, one range of lines per 
 
 Verilator places the counter of an ``if`` arm that ends in ``return`` after the return, so such an arm never counts. The one arm of this kind in the RTL, in ``reduce_once`` of ``kfec_qpp_agen`` (taken for every K whose ``2 f2`` is below K), stays in the figures as unhit.
 
-The cover points of the previous section are covergroups in ``dv/tb_top/kfec_tb_cover.sv``, instantiated in ``tb_top``. They observe the ports: descriptors on read ID 0, completion entries on write ID 3, error responses on every ID, the register port and the Q-channel. Where no port shows the case, they read the design by hierarchical reference. They read the busy flags of each path stage at an abort, the ring indices, the coalescing fires, the busy flags behind a Q-channel deny, and the choice of one or two picks in the walk. A job's cases are sampled when its completion entry is written. The circular buffer of ``e_size`` holds 3K + 12 - 2F bits for a turbo block (F counts in block 0 only) and 3K bits for a convolutional one. The table names each point as the report prints it, with the tests that hit it.
+The cover points of the previous section are covergroups in ``dv/tb_top/kfec_tb_cover.sv``, instantiated in ``tb_top``. They observe the ports: descriptors on read ID 0, completion entries on write ID 3, error responses on every ID, the register port and the Q-channel. Where no port shows the case, they read the design by hierarchical reference. They read the busy flags of each path stage at an abort, the ring indices, the coalescing fires, the busy flags behind a Q-channel deny, and the choice of one or two picks in the walk. A job's cases are sampled when its completion entry is written. The monitor pairs each read-ID-0 burst with its address, and after an LDPC descriptor that passes its own checks it takes the bursts that continue the job's table from its address on, header first, as the descriptor fetch reads them. The LDPC points are then sampled from that table and the descriptor. A stop is fewer iterations than ``max_iter C`` in ``half_iters``, which counts full iterations for LDPC, and E is compared with N = nb Z for each code block. A table-read bus error completes with a zero ``sw_tag``, so ``ldpc_status.status.bus_error`` counts only bus errors of later transfers. The circular buffer of ``e_size`` holds 3K + 12 - 2F bits for a turbo block (F counts in block 0 only) and 3K bits for a convolutional one. The table names each point as the report prints it, with the tests that hit it.
 
 ================================================  ======================================================  ==========================================
 cover point                                       case                                                    tests that hit it
@@ -447,6 +463,33 @@ cover point                                       case                          
 ``qchannel.event_kind.wake_up``                   QACTIVE high with a register access waiting in STOPPED  ``q_wakeup``, ``q_doorbell_sweep``
 ``statistics.event_kind.clear_in_traffic``        STAT_CLEAR accepted with a job in flight                ``stats_clear_traffic_1``
 ``statistics.event_kind.saturation``              a counter update past 0xFFFFFFFF                        ``stats_saturate``
+``ldpc_code.z.z_min``                             Z = 8                                                   ``ldpc_noiseless_*``, ``ldpc_crc_stop``
+``ldpc_code.z.z_9_to_31`` to ``z_64_to_95``       Z of 9 to 31, 32 to 63 and 64 to 95                     ``ldpc_noiseless_*``, ``ldpc_crc_stop``
+``ldpc_code.z.z_max``                             Z = 96                                                  ``ldpc_noiseless_*``, ``ldpc_abort``
+``ldpc_code.mb.mb_min``                           mb = 4                                                  ``ldpc_noiseless_*``, ``ldpc_crc_stop``
+``ldpc_code.mb.mb_max``                           mb = 12                                                 ``ldpc_noiseless_*``, ``ldpc_crc_stop``
+``ldpc_code.circulants.limit``                    96 circulants                                           ``ldpc_noiseless_even``, ``ldpc_crc_stop``
+``ldpc_code.row_weight.limit``                    a block row of 20 circulants                            ``ldpc_noiseless_odd``, ``ldpc_crc_stop``
+``ldpc_job.rv.rv[0]`` to ``rv[3]``                rv 0 to 3, LDPC                                         ``ldpc_noiseless_*``
+``ldpc_job.harq.new_data``                        new data, LDPC                                          ``ldpc_noiseless_*``
+``ldpc_job.harq.combine``                         combine, LDPC                                           ``ldpc_harq_chain``
+``ldpc_job.max_iter.one``                         max_iter 1, LDPC                                        ``ldpc_noiseless_*``, ``ldpc_e_sizes``
+``ldpc_job.max_iter.eight``                       max_iter 8, LDPC                                        ``ldpc_noiseless_*``, ``ldpc_two_blocks``
+``ldpc_job.filler.present``                       filler in code block 0, LDPC                            ``ldpc_filler``, ``ldpc_noiseless_*``
+``ldpc_job.segmentation.one_block``               C = 1, LDPC                                             ``ldpc_noiseless_*``
+``ldpc_job.segmentation.several_blocks``          C > 1, LDPC                                             ``ldpc_multi_block``, ``ldpc_two_blocks``
+``ldpc_e_size.relation.below_n``                  E below N, LDPC                                         ``ldpc_e_sizes``, ``ldpc_harq_chain``
+``ldpc_e_size.relation.above_n``                  E above N, LDPC                                         ``ldpc_e_sizes``, ``ldpc_noiseless_*``
+``ldpc_early_termination.mode.off``               early termination off, LDPC                             ``ldpc_noiseless_*``
+``ldpc_early_termination.mode.crc``               early termination by CRC, LDPC                          ``ldpc_crc_stop``, ``ldpc_noiseless_*``
+``ldpc_early_termination.mode.syndrome``          early termination by zero syndrome                      ``ldpc_noiseless_*``, ``ldpc_e_sizes``
+``ldpc_early_termination.stop.crc``               a CRC stop before max_iter C iterations                 ``ldpc_crc_stop``, ``ldpc_multi_block``
+``ldpc_early_termination.stop.syndrome``          a zero-syndrome stop before that                        ``ldpc_noiseless_*``, ``ldpc_two_blocks``
+``ldpc_status.status.ok``                         OK, LDPC                                                ``ldpc_noiseless_*``
+``ldpc_status.status.crc_fail``                   CRC_FAIL, LDPC                                          ``ldpc_multi_block``, ``ldpc_harq_chain``
+``ldpc_status.status.desc_error``                 DESC_ERROR, LDPC                                        ``ldpc_desc_errors``, ``ldpc_table_errors_*``
+``ldpc_status.status.bus_error``                  BUS_ERROR of an LDPC job after its table                ``ldpc_bus_err_llr``, ``ldpc_bus_err_harq``
+``ldpc_status.status.aborted``                    ABORTED, LDPC                                           ``ldpc_abort``
 ================================================  ======================================================  ==========================================
 
 Formal properties

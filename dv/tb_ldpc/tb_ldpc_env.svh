@@ -705,6 +705,96 @@ class tb_env;
     drain(queued_blocks);
   endtask
 
+  // A CRC-mode block with filler F, drawn from ebn0_db upwards until the model's CRC passes at
+  // an iteration from want_low to want_high.
+  function tb_block search_filler(tb_code entry, int unsigned filler, kfec_crc_sel_e crc_sel,
+                                  int unsigned max_iter, real ebn0_db, int want_low,
+                                  int want_high, string label);
+    tb_block blk;
+    for (int attempt = 0; attempt < 200; attempt++) begin
+      blk = stimulus.make(entry, filler, crc_sel, ET_CRC, max_iter, ebn0_db + 0.1 * (attempt % 40),
+                          label);
+      if (blk.model.et_crc_pass && blk.model.iterations >= want_low &&
+          blk.model.iterations <= want_high) begin
+        return blk;
+      end
+    end
+    kfec_tb_log::info($sformatf("%s: no CRC pass at %0d to %0d iterations found, using the last",
+                                label, want_low, want_high));
+    return blk;
+  endfunction
+
+  // CRC early termination with filler of every residue mod 8, as one block with the TB CRC and
+  // as the first of two or three blocks with their CB CRC24Bs. The check starts at bit F of
+  // the copy, so a filler that is not a multiple of 8 gives it a partial first byte.
+  task test_crc_filler();
+    tb_code codes[4];
+    real ebn0_db[4] = '{1.0, 2.6, 2.6, 1.6};
+    int unsigned stops_first[2][8];  // CRC passes after iteration 1, by CB CRC and F mod 8
+    int unsigned stops_later[2][8];  // CRC passes after a later iteration
+    int unsigned blocks_before = scoreboard.compared_blocks;
+    codes[0] = code_of_shape(24, 24, 12);
+    codes[1] = code_of_shape(27, 24, 4);
+    codes[2] = code_of_shape(96, 24, 4);
+    codes[3] = code_of_shape(57, 8, 4);
+    for (int unsigned residue = 0; residue < 8; residue++) begin
+      for (int unsigned cb = 0; cb < 2; cb++) begin
+        kfec_crc_sel_e crc_sel = cb ? CRC_SEL_CB : CRC_SEL_TB;
+        for (int unsigned n = 0; n < 4; n++) begin
+          int unsigned pick = (residue + cb + n) % 4;
+          tb_code entry = codes[pick];
+          int unsigned k = entry.code.k();
+          int unsigned room = (k - 25 < 63) ? k - 25 : 63;
+          int unsigned filler = residue;
+          int unsigned max_iter = stimulus.rng.range(3, 8);
+          int unsigned blocks = cb ? stimulus.rng.range(2, 3) : 1;
+          string label = $sformatf("F mod 8 = %0d, %s", residue, cb ? "CB CRC" : "TB CRC");
+          tb_job job = new(entry);
+          if (n > 0) filler += 8 * stimulus.rng.range(1, (room - residue) / 8);
+          for (int unsigned b = 0; b < blocks; b++) begin
+            int unsigned f = (b == 0) ? filler : 0;
+            tb_block blk;
+            case (n)
+              0, 1: blk = stimulus.make(entry, f, crc_sel, ET_CRC, max_iter, 0.0, label, 1'b1);
+              2: begin
+                blk = search_filler(entry, f, crc_sel, max_iter, ebn0_db[pick], 2, max_iter, label);
+              end
+              default: begin
+                real ebn0 = ebn0_db[pick] + 0.25 * real'(stimulus.rng.range(0, 4));
+                blk = stimulus.make(entry, f, crc_sel, ET_CRC, max_iter, ebn0, label);
+              end
+            endcase
+            kfec_tb_log::check(blk.crc_sel == crc_sel && blk.filler == f,
+                               $sformatf("%s: built with crc_sel %s F=%0d", blk.describe(),
+                                         crc_sel.name(), f));
+            if (b == 0 && blk.model.et_crc_pass) begin
+              if (blk.model.iterations == 1) stops_first[cb][residue]++;
+              else stops_later[cb][residue]++;
+            end
+            job.add(blk);
+          end
+          queue_job(job);
+        end
+      end
+    end
+    drain(queued_blocks);
+
+    kfec_tb_log::check(scoreboard.compared_blocks - blocks_before == queued_blocks, $sformatf(
+                       "%0d of %0d blocks compared", scoreboard.compared_blocks - blocks_before,
+                       queued_blocks));
+    for (int unsigned cb = 0; cb < 2; cb++) begin
+      for (int unsigned residue = 0; residue < 8; residue++) begin
+        kfec_tb_log::check(stops_first[cb][residue] > 0 && stops_later[cb][residue] > 0, $sformatf(
+                           "%s, F mod 8 = %0d: %0d CRC stops after iteration 1 and %0d later",
+                           cb ? "CB CRC" : "TB CRC", residue, stops_first[cb][residue],
+                           stops_later[cb][residue]));
+        kfec_tb_log::info($sformatf("%s, F mod 8 = %0d: first blocks stopped at 1: %0d, later: %0d",
+                                    cb ? "CB CRC" : "TB CRC", residue,
+                                    stops_first[cb][residue], stops_later[cb][residue]));
+      end
+    end
+  endtask
+
   // Reset with a decoded block waiting and in mid-block, then accesses from the first cycle
   task test_reset();
     tb_code entry = code_of_shape(96, 24, 12);
@@ -851,6 +941,7 @@ class tb_env;
       "kill": test_kill();
       "kill_sweep": test_kill_sweep();
       "crc_first": test_crc_first();
+      "crc_filler": test_crc_filler();
       "reset": test_reset();
       "throughput": test_throughput();
       "stall": test_stall();

@@ -188,24 +188,77 @@ module kfec_tb_cover (
     change: coverpoint change {bins to_logmap = {0}; bins to_max_log = {1};}
   endgroup
 
-  turbo_k            turbo_k_cover = new;
-  redundancy_version rv_cover = new;
-  e_size             e_size_cover = new;
-  filler_first_block filler_cover = new;
-  segmentation       segmentation_cover = new;
-  early_termination  early_termination_cover = new;
-  short_blocks       short_blocks_cover = new;
-  desc_check         desc_check_cover = new;
-  bus_error          bus_error_cover = new;
-  abort_stage        abort_stage_cover = new;
-  queue_events       queue_cover = new;
-  reset_events       reset_cover = new;
-  qchannel           qchannel_cover = new;
-  statistics         statistics_cover = new;
-  tx_kill            tx_kill_cover = new;
-  walk_picks         walk_picks_cover = new;
-  logmap_table       logmap_table_cover = new;
-  logmap_mode_change logmap_mode_cover = new;
+  // Code table of an LDPC job as the fetch read it, with its heaviest block row
+  covergroup ldpc_code with function sample (
+      int unsigned z, int unsigned mb, int unsigned circulants, int unsigned row_weight
+  );
+    z: coverpoint z {
+      bins z_min = {8};
+      bins z_9_to_31 = {[9 : 31]};
+      bins z_32_to_63 = {[32 : 63]};
+      bins z_64_to_95 = {[64 : 95]};
+      bins z_max = {96};
+    }
+    mb: coverpoint mb {bins mb_min = {4}; bins mb_max = {12};}
+    circulants: coverpoint circulants {bins limit = {96};}
+    row_weight: coverpoint row_weight {bins limit = {20};}
+  endgroup
+
+  covergroup ldpc_job with function sample (
+      int unsigned rv, bit combine, int unsigned max_iter, bit filler, bit several_blocks
+  );
+    rv: coverpoint rv {bins rv[] = {[0 : 3]};}
+    harq: coverpoint combine {bins new_data = {0}; bins combine = {1};}
+    max_iter: coverpoint max_iter {bins one = {1}; bins eight = {8};}
+    filler: coverpoint filler {bins present = {1};}
+    segmentation: coverpoint several_blocks {bins one_block = {0}; bins several_blocks = {1};}
+  endgroup
+
+  // 0 E below N, 1 E above N, per code block
+  covergroup ldpc_e_size with function sample (int unsigned relation);
+    relation: coverpoint relation {bins below_n = {0}; bins above_n = {1};}
+  endgroup
+
+  // A stop is fewer iterations than max_iter C.
+  covergroup ldpc_early_termination with function sample (int unsigned mode, bit stopped);
+    mode: coverpoint mode {bins off = {0}; bins crc = {1}; bins syndrome = {2};}
+    stop: coverpoint mode iff (stopped) {bins crc = {1}; bins syndrome = {2};}
+  endgroup
+
+  covergroup ldpc_status with function sample (int unsigned status);
+    status: coverpoint status {
+      bins ok = {KFEC_REF_STATUS_OK};
+      bins crc_fail = {KFEC_REF_STATUS_CRC_FAIL};
+      bins desc_error = {KFEC_REF_STATUS_DESC_ERROR};
+      bins bus_error = {KFEC_REF_STATUS_BUS_ERROR};
+      bins aborted = {KFEC_REF_STATUS_ABORTED};
+    }
+  endgroup
+
+  turbo_k                turbo_k_cover = new;
+  redundancy_version     rv_cover = new;
+  e_size                 e_size_cover = new;
+  filler_first_block     filler_cover = new;
+  segmentation           segmentation_cover = new;
+  early_termination      early_termination_cover = new;
+  short_blocks           short_blocks_cover = new;
+  desc_check             desc_check_cover = new;
+  bus_error              bus_error_cover = new;
+  abort_stage            abort_stage_cover = new;
+  queue_events           queue_cover = new;
+  reset_events           reset_cover = new;
+  qchannel               qchannel_cover = new;
+  statistics             statistics_cover = new;
+  tx_kill                tx_kill_cover = new;
+  walk_picks             walk_picks_cover = new;
+  logmap_table           logmap_table_cover = new;
+  logmap_mode_change     logmap_mode_cover = new;
+
+  ldpc_code              ldpc_code_cover = new;
+  ldpc_job               ldpc_job_cover = new;
+  ldpc_e_size            ldpc_e_size_cover = new;
+  ldpc_early_termination ldpc_early_termination_cover = new;
+  ldpc_status            ldpc_status_cover = new;
 
   // HELPERS
   function automatic int unsigned k_index(int unsigned k);
@@ -229,6 +282,28 @@ module kfec_tb_cover (
   kfec_ref_desc desc_by_tag[int unsigned];
   bit [31:0] table_by_tag[int unsigned];  // table register of a log-MAP job at its descriptor read
   int unsigned table_index_by_tag[int unsigned];
+  kfec_ref_ldpc_code code_by_tag[int unsigned];  // code table of an LDPC job as read
+
+  function automatic void sample_ldpc(kfec_ref_desc desc, kfec_ref_ldpc_code code,
+                                      int unsigned status, int unsigned iterations);
+    kfec_ref_ints_t first;
+    kfec_ref_ints_t weight;
+    int unsigned heaviest = 0;
+    int unsigned n = code.n();
+
+    ldpc_status_cover.sample(status);
+    if (status != KFEC_REF_STATUS_OK && status != KFEC_REF_STATUS_CRC_FAIL) return;
+
+    code.rows(first, weight);
+    foreach (weight[i]) if (weight[i] > heaviest) heaviest = weight[i];
+    ldpc_code_cover.sample(code.z, code.mb, code.count(), heaviest);
+    ldpc_job_cover.sample(desc.rv, desc.combine(), desc.max_iter, desc.filler > 0, desc.c > 1);
+    for (int unsigned r = 0; r < desc.c; r++) begin
+      if (desc.e_of(r) < n) ldpc_e_size_cover.sample(0);
+      if (desc.e_of(r) > n) ldpc_e_size_cover.sample(1);
+    end
+    ldpc_early_termination_cover.sample(desc.et_mode(), iterations < desc.max_iter * desc.c);
+  endfunction
 
   function automatic void sample_completion(kfec_ref_bytes_t entry);
     int unsigned sw_tag = 32'(kfec_ref_desc::field(entry, 0, 4));
@@ -240,8 +315,18 @@ module kfec_tb_cover (
 
     if (!desc_by_tag.exists(sw_tag)) return;
     desc = desc_by_tag[sw_tag];
-    // An LDPC job's block size is in its code table, which this monitor does not follow.
-    if (desc.ldpc()) return;
+
+    // An LDPC job's half_iters counts full iterations.
+    if (desc.ldpc()) begin
+      drop_table_reads(sw_tag);
+      if (code_by_tag.exists(sw_tag)) begin
+        sample_ldpc(desc, code_by_tag[sw_tag], status, half_iters);
+        code_by_tag.delete(sw_tag);
+      end else if (status != KFEC_REF_STATUS_OK && status != KFEC_REF_STATUS_CRC_FAIL) begin
+        ldpc_status_cover.sample(status);
+      end
+      return;
+    end
     if (table_by_tag.exists(sw_tag) && status != KFEC_REF_STATUS_DESC_ERROR) begin
       logmap_table_cover.sample(table_index_by_tag[sw_tag], table_by_tag[sw_tag][25:24]);
       table_by_tag.delete(sw_tag);
@@ -275,8 +360,73 @@ module kfec_tb_cover (
       early_termination_cover.sample(desc.et_mode(), half_iters < 2 * desc.max_iter * desc.c);
   endfunction
 
+  // LDPC CODE TABLES
+  // Each burst of a table read continues where the last one ended, header first, and the
+  // fetch reads one table at a time in descriptor order. A header read therefore ends every
+  // table read queued before it, since a failed check cut those short.
+  longint unsigned fetch_addrs[$];  // read ID 0 bursts awaiting their data
+  int unsigned     table_tags [$];  // table reads still expected, oldest first
+  longint unsigned table_addrs[$];
+  kfec_ref_bytes_t table_bytes[$];
+
+  function automatic void drop_table_reads(int unsigned sw_tag);
+    for (int i = table_tags.size() - 1; i >= 0; i--) begin
+      if (table_tags[i] == sw_tag) begin
+        table_tags.delete(i);
+        table_addrs.delete(i);
+        table_bytes.delete(i);
+      end
+    end
+  endfunction
+
+  // A descriptor that fails a check of its own fields has no table read.
+  function automatic void expect_table(kfec_ref_desc desc);
+    kfec_ref_bytes_t none;
+    drop_table_reads(desc.sw_tag);
+    if (desc.validate() != CHECK_LDPC_TABLE) return;
+    table_tags.push_back(desc.sw_tag);
+    table_addrs.push_back(desc.ldpc_table_addr());
+    table_bytes.push_back(none);
+  endfunction
+
+  function automatic bit take_table_burst(longint unsigned addr, kfec_ref_bytes_t data, bit error);
+    int found = -1;
+    int unsigned needed;
+    foreach (table_tags[i]) begin
+      if (table_addrs[i] + table_bytes[i].size() == addr) begin
+        found = i;
+        break;
+      end
+    end
+    if (found < 0) return 0;
+
+    if (table_bytes[found].size() == 0) begin
+      repeat (found) begin
+        void'(table_tags.pop_front());
+        void'(table_addrs.pop_front());
+        void'(table_bytes.pop_front());
+      end
+      found = 0;
+    end
+    if (error) begin
+      drop_table_reads(table_tags[found]);
+      return 1;
+    end
+
+    foreach (data[i]) table_bytes[found].push_back(data[i]);
+    needed = kfec_ref_ldpc_code::HDR_BYTES + 2 * table_bytes[found][3];
+    if (table_bytes[found].size() >= needed) begin
+      code_by_tag[table_tags[found]] = kfec_ref_ldpc_code::from_bytes(table_bytes[found]);
+      table_tags.delete(found);
+      table_addrs.delete(found);
+      table_bytes.delete(found);
+    end
+    return 1;
+  endfunction
+
   // AXI4 MONITOR
   kfec_ref_bytes_t desc_bytes;
+  bit              desc_error;
   burst_t          write_bursts       [$];
   kfec_ref_bytes_t write_data         [$];
   kfec_ref_bytes_t write_beats;
@@ -300,6 +450,11 @@ module kfec_tb_cover (
   always @(posedge clk) begin
     if (!sys.rst_ni) begin
       desc_bytes.delete();
+      desc_error = 0;
+      fetch_addrs.delete();
+      table_tags.delete();
+      table_addrs.delete();
+      table_bytes.delete();
       write_bursts.delete();
       write_data.delete();
       write_beats.delete();
@@ -308,7 +463,10 @@ module kfec_tb_cover (
       reads_outstanding  = 0;
       writes_outstanding = 0;
     end else begin
-      if (axi.arvalid && axi.arready) reads_outstanding++;
+      if (axi.arvalid && axi.arready) begin
+        reads_outstanding++;
+        if (axi.arid == 2'd0) fetch_addrs.push_back(axi.araddr);
+      end
       if (axi.awvalid && axi.awready) begin
         writes_outstanding++;
         write_bursts.push_back('{id: axi.awid, addr: axi.awaddr});
@@ -319,18 +477,25 @@ module kfec_tb_cover (
         if (axi.rresp[1]) bus_error_cover.sample(1'b0, axi.rid);
         if (axi.rid == 2'd0) begin
           for (int i = 0; i < 8; i++) desc_bytes.push_back(axi.rdata[8*i+:8]);
+          if (axi.rresp[1]) desc_error = 1;
           if (axi.rlast) begin
-            if (desc_bytes.size() == DESC_BYTES) begin
+            longint unsigned addr;
+            addr = (fetch_addrs.size() > 0) ? fetch_addrs.pop_front() : '1;
+            if (!take_table_burst(
+                    addr, desc_bytes, desc_error
+                ) && desc_bytes.size() == DESC_BYTES) begin
               kfec_ref_desc desc;
               desc = new();
               desc.from_bytes(desc_bytes);
               desc_by_tag[desc.sw_tag] = desc;
+              if (desc.ldpc()) expect_table(desc);
               if (desc.opcode == KFEC_REF_OP_TURBO_DEC && desc.flags[FLAG_LOGMAP]) begin
                 table_index_by_tag[desc.sw_tag] = desc.flags[FLAG_TABLE_LSB+:LOGMAP_SEL_W];
                 table_by_tag[desc.sw_tag] = logmap_registers[desc.flags[FLAG_TABLE_LSB+:LOGMAP_SEL_W]];
               end
             end
             desc_bytes.delete();
+            desc_error = 0;
           end
         end
       end
