@@ -582,50 +582,6 @@ class kfec_tb_ldpc_front_tests extends kfec_tb_audit_logmap_tests;
     kfec_tb_log::info($sformatf("%0d failing LDPC descriptors", cases.size()));
   endtask
 
-  // Bus errors on the header or the entries of two tables in a row, then a descriptor read
-  // error right behind a failing table.
-  task automatic test_ldpc_table_bus_error();
-    kfec_tb_job first;
-    kfec_tb_job second;
-    kfec_tb_job behind;
-    kfec_tb_queue sq;
-    longint unsigned slot;
-    ldpc_setup();
-    sq = env.queues[0];
-    for (int round = 0; round < 2; round++) begin
-      first = error_job(round == 0);
-      second = error_job(round != 0);
-      env.submit(0, first);
-      env.submit(0, second);
-      env.submit(0, neighbour());
-      env.wait_done();
-      check_error_regs(0, ERR_KIND_FETCH, second.sq_index);
-    end
-
-    // The descriptor behind a failing table fails its first read.
-    begin
-      kfec_tb_ldpc_case bad = new_case("entry bad, followed by a failing descriptor read",
-                                       STAGE_ENTRIES, random_code());
-      bad.code.shift[rng.range(0, bad.code.entries() - 1)] = rng.range(bad.code.z, 127);
-      env.submit(0, place(bad));
-      behind = neighbour();
-      slot = sq.sq_base + 64 * sq.sq_tail;
-      env.axi.inject(slot, slot + 64, 1, 0, rng.chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR,
-                     RD_CLIENT_DESC, 1);
-      behind.expect_fetch_error = 1;
-      env.submit(0, behind);
-      env.submit(0, neighbour());
-      env.wait_done();
-      kfec_tb_log::check(behind.done && behind.status == KFEC_REF_STATUS_BUS_ERROR, $sformatf(
-                         "job behind the failing table %s, expected BUS_ERROR",
-                         behind.done ? status_name(behind.status) : "did not complete"));
-      check_error_regs(0, ERR_KIND_FETCH, behind.sq_index);
-    end
-    env.stop_service();
-    env.check_quiet();
-    check_watched();
-  endtask
-
   // A valid descriptor and table whose header or entry read fails once.
   function kfec_tb_job error_job(bit on_header);
     kfec_tb_ldpc_case one = new_case(on_header ? "bus error on the table header"
@@ -644,7 +600,6 @@ class kfec_tb_ldpc_front_tests extends kfec_tb_audit_logmap_tests;
   task automatic run(string name);
     case (name)
       "ldpc_table_errors": test_ldpc_table_errors();
-      "ldpc_table_bus_error": test_ldpc_table_bus_error();
       default: super.run(name);
     endcase
   endtask

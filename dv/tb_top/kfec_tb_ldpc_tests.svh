@@ -443,6 +443,65 @@ class kfec_tb_ldpc_tests extends kfec_tb_ldpc_front_tests;
     kfec_tb_log::check(value[4], $sformatf("IRQ_STATUS %08h after bus errors on queue 0", value));
   endtask
 
+  // BUS ERRORS ON TWO TABLES
+  // Bus errors on the header or the entries of two tables in a row, then an LDPC decode with a
+  // table of its own. A failed table that kept its buffer would leave none for the decode, and
+  // its descriptor would wait in the fetch. Last, a descriptor read error right behind a table
+  // that fails its check.
+  task automatic test_ldpc_table_bus_error();
+    kfec_tb_job first;
+    kfec_tb_job second;
+    kfec_tb_job behind;
+    kfec_tb_queue sq;
+    longint unsigned slot;
+    ldpc_setup();
+    sq = env.queues[0];
+    for (int round = 0; round < 2; round++) begin
+      kfec_ref_ldpc_code matrix = code(random_code_name());
+      kfec_ref_desc d = one_block(matrix, rng.chance(50) ? 0 : rng.range(1, largest_filler(matrix)),
+                                  matrix.n() + rng.range(0, 50), rng.range(0, 3), et_flags(ET_CRC),
+                                  rng.range(1, 8));
+      kfec_tb_job decode;
+      first = error_job(round == 0);
+      second = error_job(round != 0);
+      decode = clean_ldpc_job(d);
+      env.submit(0, first);
+      env.submit(0, second);
+      env.submit(0, decode);
+      env.submit(0, neighbour());
+      env.wait_done();
+      kfec_tb_log::check(decode.done && decode.status == KFEC_REF_STATUS_OK, $sformatf(
+                         "LDPC decode behind two table bus errors %s, expected OK (%s)",
+                         decode.done ? {"completed ", status_name(decode.status)}
+                                     : "did not complete",
+                         job_summary(decode)));
+      check_error_regs(0, ERR_KIND_FETCH, second.sq_index);
+    end
+
+    // The descriptor behind a failing table fails its first read.
+    begin
+      kfec_tb_ldpc_case bad = new_case("entry bad, followed by a failing descriptor read",
+                                       STAGE_ENTRIES, random_code());
+      bad.code.shift[rng.range(0, bad.code.entries() - 1)] = rng.range(bad.code.z, 127);
+      env.submit(0, place(bad));
+      behind = neighbour();
+      slot = sq.sq_base + 64 * sq.sq_tail;
+      env.axi.inject(slot, slot + 64, 1, 0, rng.chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR,
+                     RD_CLIENT_DESC, 1);
+      behind.expect_fetch_error = 1;
+      env.submit(0, behind);
+      env.submit(0, neighbour());
+      env.wait_done();
+      kfec_tb_log::check(behind.done && behind.status == KFEC_REF_STATUS_BUS_ERROR, $sformatf(
+                         "job behind the failing table %s, expected BUS_ERROR",
+                         behind.done ? status_name(behind.status) : "did not complete"));
+      check_error_regs(0, ERR_KIND_FETCH, behind.sq_index);
+    end
+    env.stop_service();
+    env.check_quiet();
+    check_watched();
+  endtask
+
   // ABORT IN MID-JOB
   // Queue 1 holds long LDPC jobs, and the abort lands while one of them is in flight past its
   // descriptor. Every job completes once, in order, ABORTED from the first aborted on, and
@@ -942,6 +1001,7 @@ class kfec_tb_ldpc_tests extends kfec_tb_ldpc_front_tests;
       "ldpc_copies": test_ldpc_copies();
       "ldpc_desc_errors": test_ldpc_desc_errors();
       "ldpc_crc_stop": test_ldpc_crc_stop();
+      "ldpc_table_bus_error": test_ldpc_table_bus_error();
       default: super.run(name);
     endcase
   endtask
