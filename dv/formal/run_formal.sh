@@ -5,8 +5,8 @@
 #   ../../lists/<list>.f, the expanded rtl/<list>.f. A prove task that passes is a full
 #   proof, a bmc task that passes is bounded at its depth, and a cover task passes when
 #   every cover statement is reached. Anything else fails, a time-out included.
-# Usage: dv/formal/run_formal.sh [<proof>...], with JOBS tasks at a time and
-# FORMAL_TIMEOUT seconds of wall clock per task.
+# Usage: dv/formal/run_formal.sh [<proof>|<proof>/<task>...], with JOBS tasks at a time
+# and FORMAL_TIMEOUT seconds of wall clock per task.
 set -uo pipefail
 
 JOBS=${JOBS:-2}
@@ -46,9 +46,9 @@ entries=()
 covers=()
 for sby in dv/formal/*/*.sby; do
   proof=$(basename "$(dirname "$sby")")
-  [[ $# -gt 0 && " $* " != *" $proof "* ]] && continue
   tasks=$(awk '/^\[/ { section = $0; next } section == "[tasks]" && NF { print $1 }' "$sby")
   for task in ${tasks:-default}; do
+    [[ $# -gt 0 && " $* " != *" $proof "* && " $* " != *" $proof/$task "* ]] && continue
     if [[ $(option "$sby" "$task" mode) == cover ]]; then
       covers+=("$sby $task")
     else

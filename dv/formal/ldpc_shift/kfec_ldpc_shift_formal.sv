@@ -41,6 +41,10 @@ module kfec_ldpc_shift_formal #(
 
   always @(posedge clk_i) begin
     a_cyclic_shift : assert (shifted[lane_i] == data_i[source]);
+    c_wrap_below_lanes : cover (z_i < AMOUNT_W'(LANES) && source_wide > {1'b0, z_i});
+    c_wrap_all_lanes : cover (z_i == AMOUNT_W'(LANES) && source_wide > {1'b0, z_i});
+    c_no_wrap_below_lanes : cover (z_i < AMOUNT_W'(LANES) && amount_i != '0
+        && source_wide < {1'b0, z_i});
   end
 
 endmodule
