@@ -50,6 +50,14 @@ First review
      - low
      - The budget was corrected. In release 1.0 (commit 30adf2c) the input buffer had one loader write port, and the loader took about 43,100 cycles per K = 6,144 block. No test of that release timed the loader, so no make target gives this figure. It fitted inside the decode of 49,890 cycles per block, measured at that commit by ``make test TB=turbo_dec TEST=throughput``. The loader now moves two values per cycle.
      - ``tb_turbo_dec/throughput``, ``tb_top/fig_throughput`` (25,093 cycles per block with DMA in the longest interval), ``tb_top/loader_time`` (17,752 cycles for new data and 20,074 for a combine with the loader of the radix-4 decoder)
+   * - A tag that goes to a new job while the completion entry of its old job is still being written would carry a failure of that write to the wrong job. The review checked when the plan frees a tag.
+     - none
+     - No change. The plan frees an in-flight tag only after the write response of its completion entry, or when the job is retired without one, so two jobs never share a tag.
+     - the ``queue_sched`` proof of ``make formal`` (``a_tag_after_response`` and ``a_tag_once``, also asserted by ``kfec_queue_sched_checker`` in every simulation of the scheduler), ``tb_plat/cqe_error``, ``tb_top/bus_err_cqe``, and ``dv/formal/planted_bugs.sh``, in which a tag freed when its entry is issued fails ``a_end_held``
+   * - A queue stopped in ERROR by a failed completion write still has later jobs in flight, whose entries it can no longer write. A job that waited for its entry would hold its tag for good.
+     - none
+     - No change. The plan retires those jobs without a CQ entry, frees their tags and counts them in the ``DROPPED`` field of the queue's ``STATUS``.
+     - ``tb_plat/cqe_error`` (three jobs dropped in ERROR and two more after a failure while DRAINING, none with an entry), ``tb_top/bus_err_cqe``, the ``queue_sched`` proof, whose cover task retires a later job behind a failed completion write
 
 Second review
 -------------
@@ -180,6 +188,10 @@ The plan for closing the radix-4 engine (energy and layout) and for the QC-LDPC 
      - medium
      - The engine limit is the budget power minus everything outside the engines, recomputed after the power method was rebuilt on the netlist's own activity, and each engine sub-unit is reworked with its own limit per trellis step.
      - ``make power`` on the netlist of commit 5f66847, by the rebuilt method: the engine limit is 130.40 mW for both engines against 78.17 mW drawn, and the energy per block 53.81 uJ against 74.24 uJ for release 1.0. The forward, backward and output parts stay above their radix-2 limits per step, and the reworked engine is not yet measured (known issues)
+   * - A combine at the budget code (N = 2,304, rate 1/2, Z = 96) comes within about 1 % of the 4,000-cycle budget per code block unless the LLR gather overlaps the HARQ gather, by the review's loader estimate of 3,970 cycles.
+     - none
+     - No change. The budget stands, and both kinds of job are measured against it.
+     - ``tb_top/fig_ldpc_throughput`` (new data 2,677 and combine 3,737 cycles per code block in the longest interval)
 
 Lower-ranked findings, each now in the design:
 

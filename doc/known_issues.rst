@@ -10,7 +10,7 @@ Targets not met or not measured
 * The layout is not closed. ``make pnr`` lays the block out unit by unit, because the top has far more than 40,000 cells and no size parameter would bring it under that, and the turbo decoder goes as its engine (``kfec_siso``) and its memories (``kfec_turbo_mem``). Every figure comes from ``syn/config.mk`` and ``syn/constraint.sdc`` as committed at the time of the run. KLayout DRC and LVS were not run.
 
 LAYOUT_ITEMS
-  - ``kfec_ldpc_dec`` has not been laid out. After ``make synth TOP=kfec_ldpc_dec LISTS=kfec_ldpc_dec`` it has 386,064 cells, 73,671 flops and three 256x32 SRAM macros in 7.28 mm² (1.7 mm² of it buffers that the timing script removes), with setup slack +6.07 ns slow and +6.16 ns fast after fanout buffering and hold -0.36 ns slow and -0.14 ns fast before clock-tree synthesis, on flop-to-SRAM-input paths. It is far past the size at which a unit of this flow routes in a session, and it will have to go as its parts, as the turbo decoder does.
+  - ``kfec_ldpc_dec`` has not been laid out. After ``make synth TOP=kfec_ldpc_dec LISTS=kfec_ldpc_dec`` it has 386,064 cells, 73,671 flops and three 256x32 SRAM macros in 7.28 mm² (1.7 mm² of it buffers that the timing script removes), with setup slack +6.07 ns slow and +6.16 ns fast after fanout buffering and hold -0.36 ns slow and -0.14 ns fast before clock-tree synthesis, on flop-to-SRAM-input paths. It is far past the size at which this flow has routed a unit, and it will have to go as its parts, as the turbo decoder does.
   - The LDPC decode changed ``kfec_desc_fetch``, ``kfec_rate_recovery`` and ``kfec_rx_output`` after their layouts, so their figures in the README are those of the design before it.
 * ``make gate`` has not been run on the current design, because the netlist build must not run beside layouts and the top with the LDPC decoder has not been synthesized. Its last run was on the netlist of commit bd51889, where ``tb_cells``, ``tb_gate`` from unknown state and the four top-level tests on the netlist passed.
 * The energy figures of the reworked engines (commit 1227fc5 and later) and the energy per LDPC code block have not been measured. ``make power`` builds the top netlist with SAIF tracing in Verilator, which took about 67 minutes and 10 GB for commit 5f66847. Release 1.1 (commit 5f66847) meets the energy budget by this method, 53.81 uJ per block in max-log mode against 74.24 uJ for release 1.0. Its forward, backward and output parts spend 36.20, 35.00 and 97.16 pJ per trellis step, above their radix-2 limits of 17.42, 26.25 and 72.24 pJ, while the whole engine (311.00 pJ) is well inside its limit of 518.8 pJ. The rework since (the window start vectors loaded at the register input, the log-MAP logic held still in max-log mode, beta registered as it leaves the recursion, bit-reversed LIFO addresses and 190 fewer flops per engine) was reasoned from switched logic, not measured.
@@ -42,6 +42,7 @@ Weaknesses
 * The clock-gate checker asserts that a unit reporting idle with no request at its inputs holds its outputs. With the gate closed in simulation, outputs driven straight from flops cannot change, so the check has force only for outputs decoded from state. The gating itself is checked by the whole suite, which runs on the gated clocks.
 * A register-port manager that presents a write address and holds back its data keeps a Q-channel request waiting in REQUEST until the data comes, because the port drains every accepted transfer before the decision. Jobs and the other ports run on meanwhile, and AXI4-Lite obliges the manager to send the data it owes, so this is a wait on the manager rather than a hang of the block. The 8-cycle answer bound assumes the data comes no later than the cycle after the address, and the tests always present both together.
 * The queue scheduler and DMA proofs of ``make formal`` are bounded (depth 40, and 15 and 12 for the DMA tasks). That every job eventually completes is not proved, only that none completes twice or out of order. The Q-channel proof assumes that the register port drains within three cycles of closing, which is not proved for ``kfec_csr``. The loader proof cuts out the LLR gather and the walk and lets a write-back response arrive at any time, which only adds behaviour. The DMA proofs compile the flop RAMs with their word gates as write enables, so no proof covers the gated clocks themselves. The flop branch of the two RAM wrappers also repeats its word-gate array in both files, once more for the proofs' branch.
+* Every deliberate test bug of ``dv/formal/planted_bugs.sh`` is caught, but the two in the QPP generator only by its helper assertions (``a_run_recursion`` and ``a_setup_state``), so no planted bug has been shown to break ``a_range`` or ``a_permutation`` themselves. The unreduced ``pi`` and the loader bug fail only the induction step, and neither gives a trace from reset within the proofs' depth of 3.
 * For an ABORTED entry, and for a BUS_ERROR entry whose descriptor was read, ``cb_count`` and ``half_iters`` depend on timing, so the statistics tests check ``STAT_CBS`` and ``STAT_HALF_ITERS`` between bounds after such jobs.
 * Six branches and five lines stay unhit in ``make coverage`` without exclusion (CI run of commit 8db25f5):
 

@@ -247,9 +247,52 @@ test                    seed   what it checks
                                CRC mode, each block of which must stop after one iteration and report it
 ======================  =====  ======================================================================================
 
+Two more tests aim at the code tables and the descriptor fetch:
+
+==========================  =====  ======================================================================================
+test                        seed   what it checks
+==========================  =====  ======================================================================================
+``ldpc_table_errors_*``     1331,  every check of a code table and of an LDPC descriptor failing alone (table limits,
+                            1332   entries, segmentation against K = kb Z, decoding fields, and a table address off its
+                                   8-byte alignment), over two queues, half of them followed by a valid job of another
+                                   code. Each completes DESC_ERROR with its sw_tag and moves no data, with no HARQ access
+                                   and no output byte written. Its table is read no further than the header and the
+                                   entries that its count gives, a fault in the header is reported only after the header
+                                   was read and a fault in the entries only after they were read, and a Q_ERROR interrupt
+                                   is raised
+``ldpc_table_bus_error_*``  1333,  in each of two rounds, a bus error on the header read of one table and on an entry
+                            1334   read of the next (in both orders), in one queue, then a noiseless LDPC decode with a
+                                   committed test code and its own table, which must complete OK and return the sent
+                                   payload, and a turbo or convolutional job. The two failing jobs complete BUS_ERROR
+                                   without HARQ access, and the error registers name the second one. Last, a table that
+                                   fails its entry check, with a failing read of the descriptor behind it
+==========================  =====  ======================================================================================
+
 The job model adds LDPC decode jobs (``dv/ref/kfec_ref_job.svh``, ``dv/ref/kfec_ref_ldpc_job.svh``) to the bit-level LDPC classes: the table read and its checks, segmentation with ``K+ = kb Z``, rate recovery and HARQ per code block at ``harq_addr + r pad8(N)``, the layered decoder with the job's early-termination mode and the CRC it selects, and the decode output. The completion carries the sum of the iterations used in ``half_iters``.
 
 The LDPC figures are merged from their shards by ``dv/merge_shards.py`` like the turbo ones. For ``fig_ldpc_et`` it takes the field that carries half-iterations for turbo as full iterations, and also fails when the mean lies more than 0.1 from the floating-point mean printed on the shard lines.
+
+LDPC descriptor fetch
+---------------------
+
+``tb_dma`` reads LDPC descriptors and their code tables among turbo and convolutional ones, and plays the decoder's two table buffers. It grants a free buffer on three cycles in four and releases a used one 1 to 512 cycles after its job leaves the fetch. Each fetch result is held against the testbench's own descriptor and table check, and each job against its expansion. An LDPC job must leave with a buffer claimed for its tag that holds exactly the entries of its table, written in order. An entry written to a buffer without a claim, a second claim before the first is settled and a free of a buffer other than the claimed one each fail.
+
+======================  =====  ======================================================================================
+test                    seed   what it checks
+======================  =====  ======================================================================================
+``ldpc_random``         18     200 turbo and convolutional descriptors, half of them mutated, with 200 LDPC
+                               descriptors among them, one in two with a change that may break the descriptor or its
+                               table
+``ldpc_errors_kill``    19     the same with bus errors on one descriptor in 16 and on a header or entry beat of one
+                               valid table in 8, and random kills, which must complete BUS_ERROR or ABORTED
+``ldpc_fast``           20     100 descriptors with 150 LDPC descriptors among them, with no backpressure on any AXI
+                               channel or client and the dispatch always ready, so that table reads follow descriptor
+                               reads back to back
+``ldpc_reset``          21     100 descriptors with 100 LDPC descriptors, bus errors and kills, and two resets of 1
+                               to 4 cycles in mid-traffic, each followed by new traffic that must run cleanly. The
+                               testbench drops its claims at reset, so a claim, entry write or free carried over a
+                               reset fails
+======================  =====  ======================================================================================
 
 LDPC decoder
 ------------
@@ -452,7 +495,7 @@ cover point                                       case                          
 Formal properties
 -----------------
 
-``make formal`` runs the SymbiYosys proofs in ``dv/formal``, one folder per unit, ``JOBS`` tasks at a time, and prints one verdict per task. Each harness instantiates the unit at a small size and drives its inputs from free values, kept to legal handshakes by ``assume`` statements. Ghost counters and shadow registers in the harness turn "exactly once" and "in order" into one boolean expression per property, because the ``read_slang`` front end reads only immediate assertions and single-expression clocked assertions. Every property also stands as a concurrent assertion in the unit's bound checker, so the simulation suite checks it as well.
+``make formal`` runs the SymbiYosys proofs in ``dv/formal``, one folder per unit, ``JOBS`` tasks at a time, and prints one verdict per task. Each harness instantiates the unit at a small size and drives its inputs from free values, kept to legal handshakes by ``assume`` statements. Ghost counters and shadow registers in the harness turn "exactly once" and "in order" into one boolean expression per property, because the ``read_slang`` front end reads only immediate assertions and single-expression clocked assertions. Every property but the LDPC scheduler's progress bound also stands as a concurrent assertion in the unit's bound checker, so the simulation suite checks it as well. Simulation sees a stalled scheduler only through the cycle watchdogs of the tests.
 
 A ``prove`` task is a full proof, by k-induction in smtbmc or by abc pdr. A ``bmc`` task is bounded. No counterexample exists up to its depth, and nothing is claimed beyond it. A task that fails, errors, times out or stays undecided fails the target. Each harness also has a ``cover`` task whose cover statements must all be reached, to show that the events the properties speak about happen under the assumptions.
 
@@ -475,9 +518,14 @@ no HARQ gather is requested while a write-back awaits its response             `
 QACCEPTn or QDENY answers within 8 cycles of the fall of ``qreqn_i``           ``kfec_power_ctrl``               abc pdr             full proof                     ``a_answer_bound``
 QACCEPTn is never low with a job in flight or an AXI transfer open             ``kfec_power_ctrl``               abc pdr             full proof                     ``a_accept_no_job``
 the register port stays closed while QACCEPTn is low                           ``kfec_power_ctrl``               abc pdr             full proof                     ``a_port_closed_when_stopped``
+lane r < Z of the shifter takes lane (r + s) mod Z, for every Z, s and r       ``kfec_ldpc_shift``               smtbmc k-induction  full proof                     ``a_cyclic_shift``
+no read of a block column meets an earlier read not yet written back           ``kfec_ldpc_sched``               abc bmc3            bounded, depth 30 and 22       ``a_read_after_write``, ``a_issue_not_pending``
+reads follow the table and write-backs the reads, edge by edge                 ``kfec_ldpc_sched``               abc bmc3            bounded, depth 30 and 22       ``a_write_after_read``, ``a_reads_bounded``
+an iteration ends with every circulant written back                            ``kfec_ldpc_sched``               abc bmc3            bounded, depth 30 and 22       ``a_every_edge_written``
+a busy scheduler never goes more than 8 cycles without a read or a write       ``kfec_ldpc_sched``               abc bmc3            bounded, depth 30 and 22       none
 =============================================================================  ================================  ==================  =============================  ========================================
 
-Depths are in clock cycles, except for the queue scheduler. It gates its own clock, so its harness runs with ``multiclock on``, steps the clock as a signal and counts two steps per cycle. In its 20 cycles a job is dispatched, fetched, finished and completed, and a later job is retired behind a failed completion write, as its cover task shows. A tag is not yet reused within that depth. The formal tools take no derived clock, so in the DMA proofs the flop RAMs of the engines see each word gate as the write enable it stands for. This goes through a branch of the RAM wrappers that only the proofs compile. The gates themselves are tested in ``tb_wrappers`` and run in every simulation. The DMA depth of 15 cycles reaches eight bursts in flight with a cycle to spare for a ninth. The error and client rows run as a separate task at 12 cycles, by which the first error record and the first done have been seen. The QPP and loader proofs carry helper assertions (the closed form of the QPP recursion, the loader's own write-back count) that make the properties inductive, and they are checked like the others.
+Depths are in clock cycles, except for the queue scheduler. It gates its own clock, so its harness runs with ``multiclock on``, steps the clock as a signal and counts two steps per cycle. In its 20 cycles a job is dispatched, fetched, finished and completed, and a later job is retired behind a failed completion write, as its cover task shows. A tag is not yet reused within that depth. The formal tools take no derived clock, so in the DMA proofs the flop RAMs of the engines see each word gate as the write enable it stands for. This goes through a branch of the RAM wrappers that only the proofs compile. The gates themselves are tested in ``tb_wrappers`` and run in every simulation. The DMA depth of 15 cycles reaches eight bursts in flight with a cycle to spare for a ninth. The error and client rows run as a separate task at 12 cycles, by which the first error record and the first done have been seen. The LDPC layer proof runs at nb = 4 with four circulants to depth 30, and with six circulants to depth 22, once at nb = 4 with an 8-entry layer FIFO and once at nb = 5 with block rows of three circulants in a 3-entry FIFO, which they fill. The shifter harness has no state, but its clocked check is first sampled at the first clock edge, so its tasks run to depth 2, where the base case checks it. The QPP and loader proofs carry helper assertions (the closed form of the QPP recursion, the loader's own write-back count) that make the properties inductive, and they are checked like the others.
 
 Each harness constrains its unit as follows:
 
@@ -486,12 +534,24 @@ Each harness constrains its unit as follows:
 - The loader gets turbo decode jobs with K = 40 and up to two code blocks, read data that matches each request, at most two write-back requests held by the DMA, and a write-back done at any time after its request. The LLR gather and the walk are cut out of the model and their done and ready flags left free, which only adds behaviour. The cover task alone also keeps the DMA ready and free of errors, to keep its traces short.
 - The QPP generator takes K, f1 and f2 from one row of the interleaver table (E-UTRA Multiplexing and channel coding, Table 5.1.3-3), with start and advance free.
 - The power controller sees a requester that keeps the Q-channel protocol, a register port that drains within 3 cycles of closing, and new work only from a register transfer, taking effect at the latest in the cycle after the port is idle.
+- The LDPC shifter takes free data, Z, shift and lane, with 1 <= Z <= the lane count, shift < Z and lane < Z, at 96 lanes of 1 and of 8 bits and at 12 lanes of 2 bits. Its cover task reaches, at 96 lanes, a lane whose source wraps with Z below 96 and with Z = 96, and a nonzero shift that does not wrap.
+- The LDPC layer scheduler runs at Z = 8 on a code table that the solver picks and that holds still: one to four entries (one to six in the larger tasks), block columns below nb, shifts below Z, a last entry that ends a block row, and no block row with a column twice or more circulants than its weight limit (4 or 3), as the descriptor check ensures. The table RAM answers one cycle after a read. Reset is held in the first cycle only, start and flush are free, a start is taken only while the scheduler is idle and no flush is asserted, and the rotation clear is tied low. The cover task reaches one and two whole iterations, a stall on a pending block column, a full layer FIFO and a layer waiting for the hand-over.
 
-We checked that each proof can fail by planting one deliberate test bug in a copy of the unit:
+We checked that each proof can fail by planting deliberate test bugs in a copy of the design. ``dv/formal/planted_bugs.sh`` changes one line of the RTL by ``sed`` in a copy of the tree under ``build/planted_bugs/``, checks that the change took, runs one proof task on the copy, and reports the bug as caught when the task finds a counterexample or fails its induction step. It exits 0 only when every bug is caught and 2 when a change does not apply. The tree itself is never changed, and no make target runs the script. In its last run every bug was caught:
 
-- In the queue scheduler, the tag freed when the entry is issued rather than at its response fails ``a_end_held``.
-- In the DMA read engine, a burst not cut at its 16-beat boundary fails ``a_in_page``.
-- In the DMA write engine, the done taking the tag of entry 0 fails ``a_done_route``.
-- In the QPP generator, ``pi`` not reduced by K fails ``a_range``, and ``2 f2`` replaced by ``f2`` fails ``a_permutation``.
-- In the loader, the HARQ unit told that no write-back is open makes the induction step of ``a_harq_order`` fail.
-- In the power controller, a decision that ignores the work of the previous cycle fails ``a_accept_no_job``.
+==============================================================================  ========================  ==========================  =====================================
+deliberate test bug                                                             task                      fails                       how
+==============================================================================  ========================  ==========================  =====================================
+queue scheduler: a tag freed when its entry is issued, not at the response      ``queue_sched/bmc``       ``a_end_held``              trace from reset, step 27 of 40
+DMA read engine: a burst not cut at its 16-beat boundary                        ``dma_rd/bursts``         ``a_in_page``               trace from reset, step 5
+DMA write engine: the done taking the tag of entry 0                            ``dma_wr/routes``         ``a_done_route``            trace from reset, step 8
+QPP generator: ``pi`` not reduced by K                                          ``qpp_agen/k40``          ``a_run_recursion``         induction step, base case holds
+QPP generator: ``2 f2`` replaced by ``f2``                                      ``qpp_agen/k40``          ``a_setup_state``           trace from reset, step 2
+loader: the HARQ unit told that no write-back is open                           ``rate_recovery/prove``   ``a_harq_order``            induction step, base case holds
+power controller: a decision that ignores the work of the previous cycle        ``power_ctrl/prove``      ``a_accept_no_job``         trace from reset, step 7
+LDPC shifter: the wrap point one lane short whenever Z is below 96              ``ldpc_shift/lanes96``    ``a_cyclic_shift``          trace from reset, step 1
+LDPC layer scheduler: no stall on a block column that is still to be written    ``ldpc_layer/nb4_c6``     ``a_no_stale_read``,        trace from reset, step 5
+                                                                                                          ``a_pending_shadow``
+==============================================================================  ========================  ==========================  =====================================
+
+The two QPP bugs are caught by the helper assertions, not by ``a_range`` and ``a_permutation``, and the unreduced ``pi`` and the loader bug are seen only by the induction step, with no trace from reset within the depth of 3. These proofs no longer pass with the bug in place, but no planted bug has been shown to break ``a_range`` or ``a_permutation`` themselves.
