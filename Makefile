@@ -351,7 +351,7 @@ coverage:
 	  dv/run_tests.sh; \
 	tests=$$?; python3 dv/coverage/report.py $(BUILD_DIR)/coverage && exit $$tests
 
-# SymbiYosys proofs of dv/formal/*/, JOBS tasks at a time; PROOF=<folder> narrows them
+# SymbiYosys proofs of dv/formal/*/, JOBS tasks at a time; PROOF=<folder> or <folder>/<task> narrows them
 PROOF ?=
 
 formal:
