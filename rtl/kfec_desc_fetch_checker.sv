@@ -36,7 +36,7 @@ module kfec_desc_fetch_checker
     input logic [ LDPC_CIRC_W-1:0] fetch_ldpc_entry_wr_index_o,
     input logic                    fetch_ldpc_free_o,
     input logic [LDPC_TABLE_W-1:0] fetch_ldpc_free_index_o,
-    input logic                    hdr_start_i,  // code-table header check started
+    input logic                    hdr_start_i,                  // code-table header check started
     input logic                    hdr_done_i
 );
 
@@ -351,8 +351,7 @@ module kfec_desc_fetch_checker
 
   // The header check answers exactly two cycles after its start, and never on its own.
   a_header_check_timing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    hdr_done_i == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) hdr_done_i == $past(
       hdr_start_i, 2
   ))
   else $error("code-table header check answered without a start two cycles before");

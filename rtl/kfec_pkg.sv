@@ -271,26 +271,26 @@ package kfec_pkg;
   localparam int unsigned LDPC_TABLE_BYTES_MAX = LDPC_HDR_BYTES + LDPC_ENTRY_BYTES * LDPC_CIRC_MAX;
 
   typedef struct packed {
-    logic [3:0][15:0] k0;           // bytes 8-15, k0 of redundancy version i at bytes 8+2i
+    logic [3:0][15:0] k0;          // bytes 8-15, k0 of redundancy version i at bytes 8+2i
     logic [31:0]      reserved_4;
-    logic [7:0]       circulants;   // byte 3
-    logic [7:0]       mb;           // byte 2
-    logic [7:0]       nb;           // byte 1
-    logic [7:0]       z;            // byte 0
+    logic [7:0]       circulants;  // byte 3
+    logic [7:0]       mb;          // byte 2
+    logic [7:0]       nb;          // byte 1
+    logic [7:0]       z;           // byte 0
   } kfec_ldpc_hdr_mem_t;
 
   typedef struct packed {
-    logic       last;        // bit 15, last circulant of its block row
+    logic       last;         // bit 15, last circulant of its block row
     logic [1:0] reserved_13;
-    logic [4:0] column;      // bits 12:8
+    logic [4:0] column;       // bits 12:8
     logic       reserved_7;
-    logic [6:0] shift;       // bits 6:0
+    logic [6:0] shift;        // bits 6:0
   } kfec_ldpc_entry_mem_t;
 
   typedef struct packed {
-    logic                   last;
-    logic [LDPC_NB_W-1:0]   column;
-    logic [LDPC_Z_W-1:0]    shift;
+    logic                 last;
+    logic [LDPC_NB_W-1:0] column;
+    logic [LDPC_Z_W-1:0]  shift;
   } kfec_ldpc_entry_t;
 
   typedef struct packed {
@@ -384,23 +384,23 @@ package kfec_pkg;
 
   // CODE-BLOCK RECORD, LOADER TO DECODER, WITH THE LLR BUFFER HALF IT OWNS
   typedef struct packed {
-    logic [TAG_W-1:0]  tag;
-    logic              half;
-    logic              conv;      // convolutional block, for the Viterbi decoder
-    logic              ldpc;      // LDPC block, for the LDPC decoder
-    logic [K_W-1:0]    k;
-    logic [K_W-1:0]    f1;
-    logic [K_W-1:0]    f2;
-    logic [F_W-1:0]    filler;    // filler bits at the start of this block
-    kfec_crc_sel_e     crc_sel;
-    logic [CRC_W-1:0]  crc_poly;  // polynomial of the selected CRC
-    kfec_et_mode_e     et_mode;
-    kfec_logmap_t      logmap;
-    logic [ITER_W-1:0] max_iter;
-    logic [C_W-1:0]    cb_index;
-    logic              first;
-    logic              last;
-    kfec_ldpc_code_t   ldpc_code;
+    logic [TAG_W-1:0]        tag;
+    logic                    half;
+    logic                    conv;        // convolutional block, for the Viterbi decoder
+    logic                    ldpc;        // LDPC block, for the LDPC decoder
+    logic [K_W-1:0]          k;
+    logic [K_W-1:0]          f1;
+    logic [K_W-1:0]          f2;
+    logic [F_W-1:0]          filler;      // filler bits at the start of this block
+    kfec_crc_sel_e           crc_sel;
+    logic [CRC_W-1:0]        crc_poly;    // polynomial of the selected CRC
+    kfec_et_mode_e           et_mode;
+    kfec_logmap_t            logmap;
+    logic [ITER_W-1:0]       max_iter;
+    logic [C_W-1:0]          cb_index;
+    logic                    first;
+    logic                    last;
+    kfec_ldpc_code_t         ldpc_code;
     logic [LDPC_TABLE_W-1:0] ldpc_table;
   } kfec_cb_t;
 
