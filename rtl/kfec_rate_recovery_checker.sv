@@ -6,6 +6,7 @@ module kfec_rate_recovery_checker
   import kfec_rx_pkg::*;
 #(
     parameter int unsigned STAGE_INDEX_W = 11,
+    parameter int unsigned JOB_PTR_W = 3,
     localparam int unsigned WB_COUNT_W = 5
 ) (
     input logic                                                clk_i,
@@ -15,6 +16,11 @@ module kfec_rate_recovery_checker
     input logic                                                ldr_dec_cb_valid_o,
     input logic                                                dec_ldr_cb_ready_i,
     input kfec_cb_t                                            ldr_dec_cb_o,
+    input logic                                                rx_dma_llr_rd_req_valid_o,
+    input logic                                                dma_rx_llr_rd_req_ready_i,
+    input kfec_dma_req_t                                       rx_dma_llr_rd_req_o,
+    input logic           [  JOB_PTR_W-1:0]                    job_wr_ptr_q,
+    input logic           [  JOB_PTR_W-1:0]                    job_rd_ptr_q,
     input logic                                                rx_dma_harq_rd_req_valid_o,
     input logic                                                rx_dma_harq_wr_req_valid_o,
     input logic                                                dma_rx_harq_wr_req_ready_i,
@@ -160,6 +166,87 @@ module kfec_rate_recovery_checker
       $error("staging read of bank %0d at index %0d beyond the block", s, walk_stage_rd_index[s]);
   end
 
+  // LLR BUFFER MODEL
+  // Every loader write is kept per half, bank, offset and parity field. A loader read
+  // returns two cycles later what the model held when the read was issued, so no read of
+  // the walk or the write-back sees a stale value. Words not written since reset are not
+  // checked.
+  localparam int unsigned MODEL_KEY_W = 1 + 1 + 2 + LLR_OFFSET_W + 1;  // half, memory, bank, offset, field
+
+  logic        [LLR_W-1:0] model_value_q   [2**MODEL_KEY_W];
+  int unsigned             model_stamp_q   [2**MODEL_KEY_W];
+  int unsigned             model_epoch_q;
+  logic        [LLR_BANKS-1:0][1:0] sys_rd_known_q;  // per read stage
+  logic        [LLR_BANKS-1:0][1:0][1:0] par_rd_known_q;
+  logic        [LLR_BANKS-1:0][1:0][LLR_W-1:0] sys_rd_expect_q;
+  logic        [LLR_BANKS-1:0][1:0][2*LLR_W-1:0] par_rd_expect_q;
+  logic        [LLR_BANKS-1:0] sys_rd_current;
+  logic        [LLR_BANKS-1:0] par_rd_current;
+
+  function automatic logic [MODEL_KEY_W-1:0] model_key(logic half, logic parity, int unsigned bank,
+                                                       logic [LLR_OFFSET_W-1:0] offset,
+                                                       int unsigned field);
+    return {half, parity, 2'(bank), offset, 1'(field)};
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      model_epoch_q  <= model_epoch_q + 1;
+      sys_rd_known_q <= '0;
+      par_rd_known_q <= '0;
+    end else begin
+      for (int unsigned j = 0; j < LLR_BANKS; j++) begin
+        logic [MODEL_KEY_W-1:0] key;
+        if (ldr_llr_req_o.sys_wr_en[j]) begin
+          key = model_key(ldr_llr_req_o.half, 1'b0, j, ldr_llr_req_o.sys_wr_offset[j], 0);
+          model_value_q[key] <= ldr_llr_req_o.sys_wr_data[j];
+          model_stamp_q[key] <= model_epoch_q;
+        end
+        for (int unsigned f = 0; f < 2; f++) begin
+          if (ldr_llr_req_o.par_wr_en[j] && ldr_llr_req_o.par_wr_mask[j][f]) begin
+            key = model_key(ldr_llr_req_o.half, 1'b1, j, ldr_llr_req_o.par_wr_offset[j], f);
+            model_value_q[key] <= ldr_llr_req_o.par_wr_data[j][f*LLR_W+:LLR_W];
+            model_stamp_q[key] <= model_epoch_q;
+          end
+        end
+
+        // read stages
+        key = model_key(ldr_llr_req_o.half, 1'b0, j, ldr_llr_req_o.sys_rd_offset[j], 0);
+        sys_rd_known_q[j][0] <= ldr_llr_req_o.sys_rd_en[j] && (model_stamp_q[key] == model_epoch_q);
+        sys_rd_expect_q[j][0] <= model_value_q[key];
+        sys_rd_known_q[j][1] <= sys_rd_known_q[j][0];
+        sys_rd_expect_q[j][1] <= sys_rd_expect_q[j][0];
+        for (int unsigned f = 0; f < 2; f++) begin
+          key = model_key(ldr_llr_req_o.half, 1'b1, j, ldr_llr_req_o.par_rd_offset[j], f);
+          par_rd_known_q[j][0][f] <= ldr_llr_req_o.par_rd_en[j]
+              && (model_stamp_q[key] == model_epoch_q);
+          par_rd_expect_q[j][0][f*LLR_W+:LLR_W] <= model_value_q[key];
+        end
+        par_rd_known_q[j][1] <= par_rd_known_q[j][0];
+        par_rd_expect_q[j][1] <= par_rd_expect_q[j][0];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned j = 0; j < LLR_BANKS; j++) begin
+      sys_rd_current[j] = !sys_rd_known_q[j][1]
+          || (llr_ldr_rsp_i.sys_rd_data[j] == sys_rd_expect_q[j][1]);
+      par_rd_current[j] = 1'b1;
+      for (int unsigned f = 0; f < 2; f++) begin
+        if (par_rd_known_q[j][1][f] && (llr_ldr_rsp_i.par_rd_data[j][f*LLR_W+:LLR_W]
+            != par_rd_expect_q[j][1][f*LLR_W+:LLR_W])) begin
+          par_rd_current[j] = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_read_current :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
+    (&sys_rd_current) && (&par_rd_current))
+  else $error("loader read of the LLR buffer returns a value other than the last one written");
+
   // RECORDS
   a_cb_stable :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
@@ -205,6 +292,20 @@ module kfec_rate_recovery_checker
       && !rx_dma_harq_wr_req_valid_o)
   else $error("HARQ transfer for a convolutional block");
 
+  a_job_fifo_bound :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
+    (job_wr_ptr_q - job_rd_ptr_q) <= JOB_PTR_W'(NUM_TAGS))
+  else $error("job FIFO holds %0d entries", job_wr_ptr_q - job_rd_ptr_q);
+
+  // A request stays offered and unchanged until the DMA takes it.
+  a_llr_req_held :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
+    rx_dma_llr_rd_req_valid_o && !dma_rx_llr_rd_req_ready_i |=> rx_dma_llr_rd_req_valid_o
+      && $stable(
+      rx_dma_llr_rd_req_o
+  ))
+  else $error("LLR gather request withdrawn or changed");
+
   a_job_fifo_pop :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
     out_ldr_job_pop_i |-> ldr_out_job_valid_o)
@@ -213,7 +314,8 @@ module kfec_rate_recovery_checker
 endmodule
 
 bind kfec_rate_recovery kfec_rate_recovery_checker #(
-    .STAGE_INDEX_W(STAGE_INDEX_W)
+    .STAGE_INDEX_W(STAGE_INDEX_W),
+    .JOB_PTR_W    (JOB_PTR_W)
 ) u_rate_recovery_checker (
     .clk_i                      (clk_i),
     .rst_ni                     (rst_ni),
@@ -222,6 +324,11 @@ bind kfec_rate_recovery kfec_rate_recovery_checker #(
     .ldr_dec_cb_valid_o         (ldr_dec_cb_valid_o),
     .dec_ldr_cb_ready_i         (dec_ldr_cb_ready_i),
     .ldr_dec_cb_o               (ldr_dec_cb_o),
+    .rx_dma_llr_rd_req_valid_o  (rx_dma_llr_rd_req_valid_o),
+    .dma_rx_llr_rd_req_ready_i  (dma_rx_llr_rd_req_ready_i),
+    .rx_dma_llr_rd_req_o        (rx_dma_llr_rd_req_o),
+    .job_wr_ptr_q               (job_wr_ptr_q),
+    .job_rd_ptr_q               (job_rd_ptr_q),
     .rx_dma_harq_rd_req_valid_o (rx_dma_harq_rd_req_valid_o),
     .rx_dma_harq_wr_req_valid_o (rx_dma_harq_wr_req_valid_o),
     .dma_rx_harq_wr_req_ready_i (dma_rx_harq_wr_req_ready_i),

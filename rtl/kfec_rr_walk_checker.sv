@@ -23,6 +23,13 @@ module kfec_rr_walk_checker
     input logic                                        ldpc,
     input kfec_rx_ldpc_t                               code,
     input kfec_ldpc_pos_t                              lpos_q,
+    input kfec_ldpc_pos_t                              lpos_next,
+    input logic           [F_W-1:0]                    filler,
+    input logic           [    1:0]                    g2_valid_q,
+    input logic           [    1:0]                    x_lane,
+    input logic           [    1:0][        LLR_W-1:0] x_old,
+    input logic           [    1:0][        LLR_W-1:0] x_new,
+    input logic           [    1:0][        LLR_W-1:0] x_sum,
     input logic                                        run_start,
     input logic                                        gen_q,
     input logic           [E_W-1:0]                    e_count_q,
@@ -157,6 +164,133 @@ module kfec_rr_walk_checker
   ) != LLR_SEL_TAIL)) && (a_lane == '0))
   else $error("LDPC walk reaches a tail or parity-2 word");
 
+  // LDPC POSITIONS
+  // The reference walk counts codeword positions p = c Z + r from max(k0, F), wraps from
+  // N - 1 to F, and gives each taken position its word: bank r mod 8 at offset c W + r / 8,
+  // banks 4 to 7 in the parity-1 field.
+  int unsigned ldpc_ref_q;
+  logic [WORD_W-1:0] ldpc_exp_pick[2];
+  logic [WORD_W-1:0] ldpc_exp_g1_q[2];
+  logic [WORD_W-1:0] ldpc_exp_g2_q[2];
+  logic [WORD_W-1:0] ldpc_exp_a_q[2];
+  int unsigned ldpc_ref_one;
+  int unsigned ldpc_ref_two;
+  int unsigned ldpc_lane_index[2];
+
+  function automatic int unsigned ldpc_circle(int unsigned p);
+    return (p + 1 == int'(code.n)) ? int'(filler) : p + 1;
+  endfunction
+
+  function automatic logic [WORD_W-1:0] ldpc_word(int unsigned p);
+    int unsigned column;
+    int unsigned row;
+    int unsigned bank;
+    int unsigned offset;
+    if (code.z == '0) return '0;
+    column = p / int'(code.z);
+    row    = p % int'(code.z);
+    bank   = row % 8;
+    offset = column * int'(ldpc_width(code.z)) + row / 8;
+    return {(bank >= 4) ? LLR_SEL_PAR : LLR_SEL_SYS, 2'(bank % 4), LLR_OFFSET_W'(offset)};
+  endfunction
+
+  assign ldpc_ref_one = ldpc_circle(ldpc_ref_q);
+  assign ldpc_ref_two = ldpc_circle(ldpc_ref_one);
+  assign ldpc_lane_index[0] = int'(lpos_q.column) * int'(code.z) + int'(lpos_q.row);
+  assign ldpc_lane_index[1] = int'(lpos_next.column) * int'(code.z) + int'(lpos_next.row);
+  assign ldpc_exp_pick[0] = ldpc_word(ldpc_ref_q);
+  assign ldpc_exp_pick[1] = ldpc_word(ldpc_ref_one);
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ldpc_ref_q <= 0;
+    end else if (run_start) begin
+      ldpc_ref_q <= (int'(code.k0) < int'(filler)) ? int'(filler) : int'(code.k0);
+    end else if (advance && take_both) begin
+      ldpc_ref_q <= ldpc_ref_two;
+    end else if (advance && take_one) begin
+      ldpc_ref_q <= ldpc_ref_one;
+    end
+  end
+
+  // The expected words follow the picks with the pipeline's own enables.
+  always @(posedge clk_i) begin
+    if (advance && (take_both || take_one)) ldpc_exp_g1_q <= ldpc_exp_pick;
+    if (advance && g1_valid_q[0]) ldpc_exp_g2_q <= ldpc_exp_g1_q;
+    if (advance && g2_valid_q[0]) ldpc_exp_a_q <= ldpc_exp_g2_q;
+  end
+
+  a_ldpc_reference :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
+    ldpc && gen_q && !run_start |-> (ldpc_lane_index[0] == ldpc_ref_q)
+      && (ldpc_lane_index[1] == ldpc_ref_one))
+  else $error("LDPC walk at position %0d, expected %0d", ldpc_lane_index[0], ldpc_ref_q);
+
+  // Filler positions of block 0 are NULL: the walk never selects them.
+  a_ldpc_no_filler :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
+    ldpc && gen_q && !run_start && (take_both || take_one) |->
+      (ldpc_lane_index[0] >= int'(filler)) && (!take_both || (ldpc_lane_index[1] >= int'(filler))))
+  else $error("LDPC walk selects filler position %0d of F = %0d", ldpc_lane_index[0], filler);
+
+  for (genvar l = 0; l < 2; l++) begin : g_ldpc_lane
+    a_ldpc_word :
+    assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
+      ldpc && a_valid_q[l] |-> (a_word[l] == ldpc_exp_a_q[l]))
+    else $error("LDPC lane %0d reads word %h, expected %h", l, a_word[l], ldpc_exp_a_q[l]);
+  end
+
+  // REVISITS AND SATURATION
+  // A model holds each word the walk has written in this block. A read-modify-write of a
+  // word written before must start from that value, and every sum saturates to [-32, +31].
+  // Each entry carries the number of the walk that wrote it, so a new walk starts empty.
+  localparam int unsigned KEY_W = WORD_W + 1;  // word and parity field
+
+  logic        [LLR_W-1:0] written_value_q[2**KEY_W];
+  int unsigned             written_walk_q [2**KEY_W];
+  int unsigned             walk_number_q;
+  logic        [      1:0] x_current;
+  logic        [      1:0] x_saturated;
+
+  always_comb begin
+    for (int unsigned l = 0; l < 2; l++) begin
+      int sum;
+      x_current[l] = (written_walk_q[{x_word[l], x_lane[l]}] != walk_number_q)
+          || (written_value_q[{x_word[l], x_lane[l]}] == x_old[l]);
+      sum = int'($signed(x_old[l])) + int'($signed(x_new[l]));
+      if (sum > 31) sum = 31;
+      if (sum < -32) sum = -32;
+      x_saturated[l] = (x_sum[l] == LLR_W'(sum));
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_number_q <= 1;
+    end else if (run_start) begin
+      walk_number_q <= walk_number_q + 1;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    for (int unsigned l = 0; l < 2; l++) begin
+      if (x_valid_q[l] && !run_start) begin
+        written_value_q[{x_word[l], x_lane[l]}] <= x_sum[l];
+        written_walk_q[{x_word[l], x_lane[l]}]  <= walk_number_q;
+      end
+    end
+  end
+
+  a_revisit_current :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
+    !(|(x_valid_q & ~x_current)))
+  else $error("walk adds to a stale value of a word it wrote before");
+
+  a_sum_saturated :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
+    !(|(x_valid_q & ~x_saturated)))
+  else $error("walk sum out of saturation");
+
   // OUTPUT COUNT
   a_count_bound :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
@@ -194,6 +328,13 @@ bind kfec_rr_walk kfec_rr_walk_checker #(
     .ldpc         (block_i.ldpc),
     .code         (block_i.code),
     .lpos_q       (ldpc_pos[0]),
+    .lpos_next    (ldpc_pos[1]),
+    .filler       (block_i.filler),
+    .g2_valid_q   (g2_valid_q),
+    .x_lane       ({x_q[1].lane, x_q[0].lane}),
+    .x_old        (x_old),
+    .x_new        (x_new),
+    .x_sum        (x_sum),
     .run_start    (run_start),
     .gen_q        (gen_q),
     .e_count_q    (e_count_q),
