@@ -44,7 +44,6 @@ module kfec_rr_harq
   localparam int unsigned GATHER_W = 8 * GATHER_BYTES;
   localparam int unsigned GATHER_COUNT_W = $clog2(GATHER_BYTES + 1);
   localparam int unsigned WB_BYTES = 32;
-  localparam int unsigned WB_W = 8 * WB_BYTES;
   localparam int unsigned WB_COUNT_W = $clog2(WB_BYTES + 1);
   localparam int unsigned BEAT_BYTES = AXI_DATA_W / 8;
   localparam int unsigned PAIR_BYTES = 3 * PAIR;  // Ls, Lp1, Lp2 of two positions
@@ -74,114 +73,105 @@ module kfec_rr_harq
   } read_kind_e;
 
   // CONTROL
-  harq_state_e                                       state_q;
-  harq_state_e                                       state_d;
-  logic                                              block_start;
+  harq_state_e                                    state_q;
+  harq_state_e                                    state_d;
+  logic                                           block_start;
 
   // BLOCK SIZES
-  logic              [           K_W-1:0]            half_m;  // M = ceil(K/2)
-  logic              [  LLR_OFFSET_W-1:0]            clear_last;  // ceil(M/2) - 1
-  logic              [  LLR_OFFSET_W-1:0]            half_pair_last;  // M/2 - 1, turbo only
+  logic           [           K_W-1:0]            half_m;  // M = ceil(K/2)
+  logic           [  LLR_OFFSET_W-1:0]            clear_last;  // ceil(M/2) - 1
+  logic           [  LLR_OFFSET_W-1:0]            half_pair_last;  // M/2 - 1, turbo only
 
   // POSITION PAIR
   // Positions k = 2j and 2j + 1 lie in banks 2h and 2h + 1 at one offset, because the
   // turbo M is even.
-  logic              [  LLR_OFFSET_W-1:0]            pair_offset_q;
-  logic                                              pair_half_q;
-  logic              [           K_W-1:0]            pair_k_q;  // k of the even position
-  logic                                              pair_tail_q;  // positions done, tail next
-  logic                                              rows_done_q;  // clear of the banks done
-  logic              [        TAIL_W-1:0]            tail_q;
-  logic                                              pair_last;
-  logic                                              pair_step;
-  logic                                              tail_step;
-  logic                                              tail_last;
-  logic                                              tails_done;
-  logic              [          PAIR-1:0]            pair_filler;
+  logic           [  LLR_OFFSET_W-1:0]            pair_offset_q;
+  logic                                           pair_half_q;
+  logic           [           K_W-1:0]            pair_k_q;  // k of the even position
+  logic                                           pair_tail_q;  // positions done, tail next
+  logic                                           rows_done_q;  // clear of the banks done
+  logic           [        TAIL_W-1:0]            tail_q;
+  logic                                           pair_last;
+  logic                                           pair_step;
+  logic                                           tail_step;
+  logic                                           tail_last;
+  logic                                           tails_done;
+  logic           [          PAIR-1:0]            pair_filler;
 
   // CLEAR
-  logic                                              clear_rows;
-  logic                                              clear_end;
-  logic              [     LLR_BANKS-1:0]            clear_filler;
-  logic              [  LLR_OFFSET_W-1:0]            turbo_clear_last;
+  logic                                           clear_rows;
+  logic                                           clear_end;
+  logic           [     LLR_BANKS-1:0]            clear_filler;
+  logic           [  LLR_OFFSET_W-1:0]            turbo_clear_last;
 
   // LDPC CODEWORD
   // The clear tracks the codeword position of bank 0 at each offset for the filler. The
   // gather and the write-back scan the codeword in order, two positions per cycle unless
   // they share a bank.
-  logic              [      LDPC_W_W-1:0]            width;  // W = ceil(Z/8)
-  logic              [  LLR_OFFSET_W-1:0]            ldpc_clear_last;  // nb W - 1
-  logic              [      LDPC_N_W-1:0]            clear_column_q;  // column Z
-  logic              [      LDPC_Z_W-1:0]            clear_row_q;  // row of bank 0
-  logic              [LDPC_LLR_BANKS-1:0]            ldpc_clear_filler;
-  kfec_ldpc_pos_t                                    scan_pos_q;
-  kfec_ldpc_pos_t                                    scan_one;
-  kfec_ldpc_pos_t                                    scan_two;
-  logic              [      LDPC_N_W-1:0]            scan_index_q;  // codeword position of lane 0
-  logic                                              scan_done_q;
-  logic                                              scan_pair;  // two positions this step
-  logic              [GATHER_COUNT_W-1:0]            scan_count;
-  logic                                              scan_step;
-  logic              [          PAIR-1:0]            scan_filler;
-  bank_t             [          PAIR-1:0]            scan_bank;
-  offset_t           [          PAIR-1:0]            scan_offset;
-  logic                                              rd_two_s1_q;
-  logic                                              rd_two_s2_q;
-  bank_t             [          PAIR-1:0]            rd_bank_s1_q;
-  bank_t             [          PAIR-1:0]            rd_bank_s2_q;
+  logic           [      LDPC_W_W-1:0]            width;  // W = ceil(Z/8)
+  logic           [  LLR_OFFSET_W-1:0]            ldpc_clear_last;  // nb W - 1
+  logic           [      LDPC_N_W-1:0]            clear_column_q;  // column Z
+  logic           [      LDPC_Z_W-1:0]            clear_row_q;  // row of bank 0
+  logic           [LDPC_LLR_BANKS-1:0]            ldpc_clear_filler;
+  kfec_ldpc_pos_t                                 scan_pos_q;
+  kfec_ldpc_pos_t                                 scan_one;
+  kfec_ldpc_pos_t                                 scan_two;
+  logic           [      LDPC_N_W-1:0]            scan_index_q;  // codeword position of lane 0
+  logic                                           scan_done_q;
+  logic                                           scan_pair;  // two positions this step
+  logic           [GATHER_COUNT_W-1:0]            scan_count;
+  logic                                           scan_step;
+  logic           [          PAIR-1:0]            scan_filler;
+  bank_t          [          PAIR-1:0]            scan_bank;
+  offset_t        [          PAIR-1:0]            scan_offset;
+  logic                                           rd_two_s1_q;
+  logic                                           rd_two_s2_q;
+  bank_t          [          PAIR-1:0]            rd_bank_s1_q;
+  bank_t          [          PAIR-1:0]            rd_bank_s2_q;
 
   // REGION LENGTH
-  logic              [    HARQ_LEN_W-1:0]            region_bytes;  // 3 K + 12
-  logic              [    HARQ_LEN_W-1:0]            region_padded;
-  kfec_dma_req_t                                     rd_req_q;
-  kfec_dma_req_t                                     wr_req_q;
+  logic           [    HARQ_LEN_W-1:0]            region_bytes;  // 3 K + 12
+  logic           [    HARQ_LEN_W-1:0]            region_padded;
+  kfec_dma_req_t                                  rd_req_q;
+  kfec_dma_req_t                                  wr_req_q;
 
   // HARQ GATHER
-  logic              [      GATHER_W-1:0]            gbuf_q;
-  logic              [GATHER_COUNT_W-1:0]            gcount_q;
-  logic                                              glast_q;
-  logic                                              gerr_q;
-  logic                                              gbeat_accept;
-  logic              [GATHER_COUNT_W-1:0]            gpop;
-  logic              [GATHER_COUNT_W-1:0]            gcount_mid;
-  logic                                              gop_ready;
-  logic                                              gop;
-  logic                                              gather_end;
-  logic              [          PAIR-1:0][LLR_W-1:0] gather_ls;
-  logic              [          PAIR-1:0][LLR_W-1:0] gather_lp1;
-  logic              [          PAIR-1:0][LLR_W-1:0] gather_lp2;
-  logic              [          PAIR-1:0][LLR_W-1:0] gather_ldpc;
+  logic           [      GATHER_W-1:0]            gbuf_q;
+  logic           [GATHER_COUNT_W-1:0]            gcount_q;
+  logic                                           glast_q;
+  logic                                           gerr_q;
+  logic                                           gbeat_accept;
+  logic           [GATHER_COUNT_W-1:0]            gpop;
+  logic           [GATHER_COUNT_W-1:0]            gcount_mid;
+  logic                                           gop_ready;
+  logic                                           gop;
+  logic                                           gather_end;
+  logic           [          PAIR-1:0][LLR_W-1:0] gather_ls;
+  logic           [          PAIR-1:0][LLR_W-1:0] gather_lp1;
+  logic           [          PAIR-1:0][LLR_W-1:0] gather_lp2;
+  logic           [          PAIR-1:0][LLR_W-1:0] gather_ldpc;
 
   // WRITE-BACK
-  logic                                              rd_issue;
-  read_kind_e                                        rd_kind;
-  read_kind_e                                        rd_kind_s1_q;
-  read_kind_e                                        rd_kind_s2_q;
-  logic                                              rd_half_s1_q;
-  logic                                              rd_half_s2_q;
-  logic              [        TAIL_W-1:0]            rd_tail_s1_q;
-  logic              [        TAIL_W-1:0]            rd_tail_s2_q;
-  logic              [          PAIR-1:0][LLR_W-1:0] wb_ls;
-  logic              [          PAIR-1:0][LLR_W-1:0] wb_lp1;
-  logic              [          PAIR-1:0][LLR_W-1:0] wb_lp2;
-  logic              [          PAIR-1:0][LLR_W-1:0] wb_tail;
-  logic              [          PAIR-1:0][LLR_W-1:0] wb_ldpc;
-  logic              [          WB_W-1:0]            wbuf_q;
-  logic              [    WB_COUNT_W-1:0]            wcount_q;
-  logic              [    WB_COUNT_W-1:0]            winflight_q;
-  logic              [    WB_COUNT_W-1:0]            wissue_n;
-  logic              [    WB_COUNT_W-1:0]            wpush_n;
-  logic              [    WB_COUNT_W-1:0]            wpush_done;  // bytes arriving, also dropped
-  logic              [  8*PAIR_BYTES-1:0]            wpush_bytes;
-  logic              [    WB_COUNT_W-1:0]            wpop;
-  logic              [    WB_COUNT_W-1:0]            wcount_mid;
-  logic                                              wreads_done;
-  logic                                              wspace;
-  logic                                              wslot_valid_q;
-  kfec_dma_wr_beat_t                                 wslot_q;
-  logic                                              wslot_free;
-  logic                                              wslot_load;
-  logic              [  HARQ_BEATS_W-1:0]            wbeats_left_q;
+  logic                                           rd_issue;
+  read_kind_e                                     rd_kind;
+  read_kind_e                                     rd_kind_s1_q;
+  read_kind_e                                     rd_kind_s2_q;
+  logic                                           rd_half_s1_q;
+  logic                                           rd_half_s2_q;
+  logic           [        TAIL_W-1:0]            rd_tail_s1_q;
+  logic           [        TAIL_W-1:0]            rd_tail_s2_q;
+  logic           [          PAIR-1:0][LLR_W-1:0] wb_ls;
+  logic           [          PAIR-1:0][LLR_W-1:0] wb_lp1;
+  logic           [          PAIR-1:0][LLR_W-1:0] wb_lp2;
+  logic           [          PAIR-1:0][LLR_W-1:0] wb_tail;
+  logic           [          PAIR-1:0][LLR_W-1:0] wb_ldpc;
+  logic           [    WB_COUNT_W-1:0]            wissue_n;
+  logic           [    WB_COUNT_W-1:0]            wpush_n;
+  logic           [    WB_COUNT_W-1:0]            wpush_done;  // bytes arriving, also dropped
+  logic           [  8*PAIR_BYTES-1:0]            wpush_bytes;
+  logic                                           wreads_done;
+  logic                                           wspace;
+  logic                                           wbeats_done;
 
   // SEQUENCE
   assign block_start = init_start_i || wb_start_i;
@@ -211,7 +201,7 @@ module kfec_rr_harq
         if (dma_rx_harq_wr_req_ready_i) state_d = HARQ_WB;
       end
       HARQ_WB: begin
-        if ((wbeats_left_q == '0) && !wslot_valid_q) state_d = HARQ_WB_DONE;
+        if (wbeats_done) state_d = HARQ_WB_DONE;
       end
       HARQ_WB_DONE: state_d = HARQ_IDLE;
       default: state_d = HARQ_IDLE;
@@ -483,10 +473,8 @@ module kfec_rr_harq
   end
 
   // WRITE-BACK READS
-  // Each read of a pair pushes six bytes two cycles later, so a read waits for room for
-  // the bytes of every read still on its way.
+  // Each read of a pair pushes six bytes two cycles later.
   assign wreads_done = block_i.ldpc ? scan_done_q : (pair_tail_q && tails_done);
-  assign wspace = (wcount_q + winflight_q) <= WB_COUNT_W'(WB_BYTES - PAIR_BYTES);
   assign rd_issue = (state_q == HARQ_WB) && !drop_i && !wreads_done && wspace;
 
   always_comb begin
@@ -571,14 +559,6 @@ module kfec_rr_harq
     end
   end
 
-  assign wslot_free = !wslot_valid_q || dma_rx_harq_wr_beat_ready_i;
-  assign wslot_load = (state_q == HARQ_WB) && wslot_free && (wbeats_left_q != '0)
-      && (drop_i || (wcount_q >= WB_COUNT_W'(BEAT_BYTES))
-      || (wreads_done && (winflight_q == '0) && (wcount_q != '0)));
-  assign wpop = (wslot_load && !drop_i)
-      ? ((wcount_q >= WB_COUNT_W'(BEAT_BYTES)) ? WB_COUNT_W'(BEAT_BYTES) : wcount_q) : '0;
-  assign wcount_mid = wcount_q - wpop;
-
   always_comb begin
     unique case (rd_kind_s2_q)
       READ_PAIR: wpush_done = WB_COUNT_W'(PAIR_BYTES);
@@ -588,45 +568,28 @@ module kfec_rr_harq
     endcase
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wbuf_q      <= '0;
-      wcount_q    <= '0;
-      winflight_q <= '0;
-    end else if (block_start) begin
-      wbuf_q      <= '0;
-      wcount_q    <= '0;
-      winflight_q <= '0;
-    end else if (state_q == HARQ_WB) begin
-      wbuf_q <= (wbuf_q >> (8 * wpop)) | (WB_W'(wpush_bytes) << (8 * wcount_mid));
-      wcount_q <= wcount_mid + wpush_n;
-      winflight_q <= winflight_q + wissue_n - wpush_done;
-    end
-  end
-
   // WRITE-BACK BEATS
-  // Bytes above the count are zero, so the last beat is padded with zeros.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wslot_valid_q <= 1'b0;
-      wslot_q       <= '0;
-      wbeats_left_q <= '0;
-    end else if (wb_start_i) begin
-      wbeats_left_q <= HARQ_BEATS_W'(region_padded >> 3);
-    end else begin
-      if (wslot_load) begin
-        wslot_valid_q <= 1'b1;
-        wslot_q.data  <= drop_i ? '0 : wbuf_q[AXI_DATA_W-1:0];
-        wslot_q.last  <= (wbeats_left_q == HARQ_BEATS_W'(1));
-        wbeats_left_q <= wbeats_left_q - HARQ_BEATS_W'(1);
-      end else if (dma_rx_harq_wr_beat_ready_i) begin
-        wslot_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  assign rx_dma_harq_wr_beat_valid_o = wslot_valid_q;
-  assign rx_dma_harq_wr_beat_o       = wslot_q;
+  kfec_rr_harq_pack #(
+      .PUSH_BYTES(PAIR_BYTES)
+  ) u_pack (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (block_start),
+      .load_i         (wb_start_i),
+      .beats_i        (HARQ_BEATS_W'(region_padded >> 3)),
+      .active_i       (state_q == HARQ_WB),
+      .drop_i         (drop_i),
+      .issue_count_i  (wissue_n),
+      .push_count_i   (wpush_n),
+      .arrive_count_i (wpush_done),
+      .push_bytes_i   (wpush_bytes),
+      .reads_done_i   (wreads_done),
+      .space_o        (wspace),
+      .done_o         (wbeats_done),
+      .wr_beat_valid_o(rx_dma_harq_wr_beat_valid_o),
+      .wr_beat_ready_i(dma_rx_harq_wr_beat_ready_i),
+      .wr_beat_o      (rx_dma_harq_wr_beat_o)
+  );
 
   // LLR BUFFER REQUEST
   // Writes of the clear and the gather, and reads of the write-back. The block sequence

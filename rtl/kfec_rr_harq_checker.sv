@@ -10,33 +10,46 @@ module kfec_rr_harq_checker
     parameter int unsigned WB_COUNT_W     = 6,
     parameter int unsigned WB_BYTES       = 32
 ) (
-    input logic                                clk_i,
-    input logic                                rst_ni,
-    input logic           [               3:0] state_q,
-    input kfec_rx_block_t                      block_i,
-    input logic                                drop_i,
-    input logic                                init_start_i,
-    input logic                                wb_start_i,
-    input logic                                clear_rows,
-    input logic                                rows_done_q,
-    input logic           [  LLR_OFFSET_W-1:0] pair_offset_q,
-    input logic           [  LLR_OFFSET_W-1:0] clear_last,
-    input logic           [           K_W-1:0] pair_k_q,
-    input logic                                pair_tail_q,
-    input logic                                tails_done,
-    input logic           [GATHER_COUNT_W-1:0] gcount_q,
-    input logic           [    WB_COUNT_W-1:0] wcount_q,
-    input logic           [    WB_COUNT_W-1:0] winflight_q,
-    input logic                                rd_issue,
-    input logic                                scan_done_q,
-    input logic                                scan_pair,
-    input logic           [      LDPC_N_W-1:0] scan_index_q,
-    input kfec_ldpc_pos_t                      scan_pos_q,
-    input logic           [  HARQ_BEATS_W-1:0] wbeats_left_q,
-    input logic                                wslot_valid_q,
-    input kfec_llr_req_t                       harq_llr_req_o,
-    input logic                                rx_dma_harq_wr_beat_valid_o,
-    input logic                                dma_rx_harq_wr_beat_ready_i
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [3:0] state_q,
+    input kfec_rx_block_t block_i,
+    input logic drop_i,
+    input logic init_start_i,
+    input logic wb_start_i,
+    input logic clear_rows,
+    input logic rows_done_q,
+    input logic [LLR_OFFSET_W-1:0] pair_offset_q,
+    input logic [LLR_OFFSET_W-1:0] clear_last,
+    input logic [K_W-1:0] pair_k_q,
+    input logic pair_tail_q,
+    input logic tails_done,
+    input logic [GATHER_COUNT_W-1:0] gcount_q,
+    input logic [WB_COUNT_W-1:0] wcount_q,
+    input logic [WB_COUNT_W-1:0] winflight_q,
+    input logic rd_issue,
+    input logic scan_done_q,
+    input logic scan_pair,
+    input logic [LDPC_N_W-1:0] scan_index_q,
+    input kfec_ldpc_pos_t scan_pos_q,
+    input logic [HARQ_BEATS_W-1:0] wbeats_left_q,
+    input logic wslot_valid_q,
+    input kfec_llr_req_t harq_llr_req_o,
+    input logic gop,
+    input logic [15:0] gather_bytes,
+    input logic [1:0] rd_kind_s2_q,
+    input logic [WB_COUNT_W-1:0] wpush_n,
+    input logic [HARQ_LEN_W-1:0] region_bytes,
+    input logic [HARQ_LEN_W-1:0] region_padded,
+    input logic rx_dma_harq_rd_req_valid_o,
+    input logic dma_rx_harq_rd_req_ready_i,
+    input kfec_dma_req_t rx_dma_harq_rd_req_o,
+    input logic rx_dma_harq_wr_req_valid_o,
+    input logic dma_rx_harq_wr_req_ready_i,
+    input kfec_dma_req_t rx_dma_harq_wr_req_o,
+    input logic rx_dma_harq_wr_beat_valid_o,
+    input logic dma_rx_harq_wr_beat_ready_i,
+    input kfec_dma_wr_beat_t rx_dma_harq_wr_beat_o
 );
 
   // State encodings of kfec_rr_harq, in declaration order.
@@ -151,8 +164,175 @@ module kfec_rr_harq_checker
 
   a_beat_held :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
-    rx_dma_harq_wr_beat_valid_o && !dma_rx_harq_wr_beat_ready_i |=> rx_dma_harq_wr_beat_valid_o)
-  else $error("write-back beat withdrawn");
+    rx_dma_harq_wr_beat_valid_o && !dma_rx_harq_wr_beat_ready_i |=> rx_dma_harq_wr_beat_valid_o
+      && $stable(
+      rx_dma_harq_wr_beat_o
+  ))
+  else $error("write-back beat withdrawn or changed");
+
+  a_rd_req_held :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
+    rx_dma_harq_rd_req_valid_o && !dma_rx_harq_rd_req_ready_i |=> rx_dma_harq_rd_req_valid_o
+      && $stable(
+      rx_dma_harq_rd_req_o
+  ))
+  else $error("HARQ gather request withdrawn or changed");
+
+  a_wr_req_held :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
+    rx_dma_harq_wr_req_valid_o && !dma_rx_harq_wr_req_ready_i |=> rx_dma_harq_wr_req_valid_o
+      && $stable(
+      rx_dma_harq_wr_req_o
+  ))
+  else $error("HARQ write-back request withdrawn or changed");
+
+  // WRITE-BACK STREAM
+  // The bytes of a write-back that is not dropped are the whole region, each pushed in the
+  // order its position was read, and the beats are the padded region with last on the final
+  // one.
+  localparam logic [1:0] READ_LDPC = 2'd3;
+
+  int unsigned wb_pushed_q;
+  int unsigned wb_beats_q;
+  int unsigned wb_read_queue[$];
+  logic wb_drop_seen_q;
+  logic wb_order_ok;
+
+  always_comb begin
+    wb_order_ok = (wb_read_queue.size() != 0) && (wb_read_queue[0] == wb_pushed_q);
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_pushed_q <= 0;
+      wb_beats_q <= 0;
+      wb_drop_seen_q <= 1'b0;
+      wb_read_queue.delete();
+    end else if (wb_start_i) begin
+      wb_pushed_q <= 0;
+      wb_beats_q <= 0;
+      wb_drop_seen_q <= 1'b0;
+      wb_read_queue.delete();
+    end else begin
+      if (rd_kind_s2_q == READ_LDPC) void'(wb_read_queue.pop_front());
+      if (block_i.ldpc && rd_issue) wb_read_queue.push_back(int'(scan_index_q));
+      wb_pushed_q <= wb_pushed_q + int'(wpush_n);
+      if (rx_dma_harq_wr_beat_valid_o && dma_rx_harq_wr_beat_ready_i) wb_beats_q <= wb_beats_q + 1;
+      if ((state_q == ST_WB) && drop_i) wb_drop_seen_q <= 1'b1;
+    end
+  end
+
+  a_ldpc_wb_order :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
+    block_i.ldpc && (state_q == ST_WB) && !drop_i && (rd_kind_s2_q == READ_LDPC) |-> wb_order_ok)
+  else $error("LDPC write-back pushes position %0d out of order", wb_pushed_q);
+
+  a_wb_bytes :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
+    (state_q == ST_WB_DONE) && !wb_drop_seen_q && !drop_i |-> (wb_pushed_q == int'(region_bytes)))
+  else $error("write-back pushed %0d bytes of a region of %0d", wb_pushed_q, region_bytes);
+
+  a_wb_beats :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
+    (state_q == ST_WB_DONE) |-> (wb_beats_q == int'(region_padded) / 8))
+  else $error("write-back sent %0d beats of %0d", wb_beats_q, region_padded / 8);
+
+  a_wb_last :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
+    rx_dma_harq_wr_beat_valid_o |-> (rx_dma_harq_wr_beat_o.last
+      == (wb_beats_q + 1 == int'(region_padded) / 8)))
+  else $error("write-back beat %0d has last %0b", wb_beats_q, rx_dma_harq_wr_beat_o.last);
+
+  // LDPC ADDRESSES
+  // Codeword position p = c Z + r lies in bank r mod 8 at offset c W + r / 8, banks 4 to 7
+  // in the parity-1 field. The clear gives the filler positions of block 0 +31 and every
+  // other position zero, and the gather loads the filler as +31 whatever the region holds.
+  function automatic int unsigned ldpc_bank(int unsigned p);
+    if (block_i.code.z == '0) return 0;
+    return (p % int'(block_i.code.z)) % 8;
+  endfunction
+
+  function automatic int unsigned ldpc_offset_of(int unsigned p);
+    if (block_i.code.z == '0) return 0;
+    return (p / int'(block_i.code.z)) * int'(ldpc_width(
+        block_i.code.z
+    )) + (p % int'(block_i.code.z)) / 8;
+  endfunction
+
+  logic ldpc_clear_ok;
+  logic ldpc_gather_ok;
+  logic ldpc_read_ok;
+
+  always_comb begin
+    int unsigned width;
+    int unsigned row;
+    int unsigned position;
+    int unsigned bank;
+    int unsigned offset;
+    logic [LLR_W-1:0] value;
+    width = (block_i.code.z == '0) ? 1 : int'(ldpc_width(block_i.code.z));
+    ldpc_clear_ok = 1'b1;
+    ldpc_gather_ok = 1'b1;
+    ldpc_read_ok = 1'b1;
+    for (int unsigned j = 0; j < LDPC_LLR_BANKS; j++) begin
+      row = 8 * (int'(pair_offset_q) % width) + j;
+      position = (int'(pair_offset_q) / width) * int'(block_i.code.z) + row;
+      value = (j < 4) ? harq_llr_req_o.sys_wr_data[j] : harq_llr_req_o.par_wr_data[j-4][LLR_W-1:0];
+      if ((row < int'(block_i.code.z))
+          && (value != ((position < int'(block_i.filler)) ? LLR_POS_MAX : '0))) begin
+        ldpc_clear_ok = 1'b0;
+      end
+    end
+    for (int unsigned p = 0; p < 2; p++) begin
+      position = int'(scan_index_q) + p;
+      bank = ldpc_bank(position);
+      offset = ldpc_offset_of(position);
+      value = '0;
+      if ((p == 0) || scan_pair) begin
+        if (bank < 4) begin
+          value = harq_llr_req_o.sys_wr_data[bank];
+          if (!harq_llr_req_o.sys_wr_en[bank]
+              || (int'(harq_llr_req_o.sys_wr_offset[bank]) != offset)) begin
+            ldpc_gather_ok = 1'b0;
+          end
+          if (!harq_llr_req_o.sys_rd_en[bank]
+              || (int'(harq_llr_req_o.sys_rd_offset[bank]) != offset)) begin
+            ldpc_read_ok = 1'b0;
+          end
+        end else begin
+          value = harq_llr_req_o.par_wr_data[bank-4][LLR_W-1:0];
+          if (!harq_llr_req_o.par_wr_en[bank-4]
+              || (int'(harq_llr_req_o.par_wr_offset[bank-4]) != offset)) begin
+            ldpc_gather_ok = 1'b0;
+          end
+          if (!harq_llr_req_o.par_rd_en[bank-4]
+              || (int'(harq_llr_req_o.par_rd_offset[bank-4]) != offset)) begin
+            ldpc_read_ok = 1'b0;
+          end
+        end
+        if (position < int'(block_i.filler)) begin
+          if (value != LLR_POS_MAX) ldpc_gather_ok = 1'b0;
+        end else if (value != llr_from_byte(gather_bytes[8*p+:8])) begin
+          ldpc_gather_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_ldpc_clear_values :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
+    block_i.ldpc && clear_rows |-> ldpc_clear_ok)
+  else $error("LDPC clear at offset %0d writes a wrong value", pair_offset_q);
+
+  a_ldpc_gather_words :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
+    block_i.ldpc && (state_q == ST_GATHER) && gop |-> ldpc_gather_ok)
+  else $error("LDPC gather of position %0d lands in a wrong word or value", scan_index_q);
+
+  a_ldpc_wb_words :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
+    block_i.ldpc && rd_issue |-> ldpc_read_ok)
+  else $error("LDPC write-back of position %0d reads a wrong word", scan_index_q);
 
 endmodule
 
@@ -177,16 +357,29 @@ bind kfec_rr_harq kfec_rr_harq_checker #(
     .pair_tail_q                (pair_tail_q),
     .tails_done                 (tails_done),
     .gcount_q                   (gcount_q),
-    .wcount_q                   (wcount_q),
-    .winflight_q                (winflight_q),
+    .wcount_q                   (u_pack.wcount_q),
+    .winflight_q                (u_pack.winflight_q),
     .rd_issue                   (rd_issue),
     .scan_done_q                (scan_done_q),
     .scan_pair                  (scan_pair),
     .scan_index_q               (scan_index_q),
     .scan_pos_q                 (scan_pos_q),
-    .wbeats_left_q              (wbeats_left_q),
-    .wslot_valid_q              (wslot_valid_q),
+    .wbeats_left_q              (u_pack.wbeats_left_q),
+    .wslot_valid_q              (u_pack.wslot_valid_q),
     .harq_llr_req_o             (harq_llr_req_o),
+    .gop                        (gop),
+    .gather_bytes               (gbuf_q[15:0]),
+    .rd_kind_s2_q               (rd_kind_s2_q),
+    .wpush_n                    (wpush_n),
+    .region_bytes               (region_bytes),
+    .region_padded              (region_padded),
+    .rx_dma_harq_rd_req_valid_o (rx_dma_harq_rd_req_valid_o),
+    .dma_rx_harq_rd_req_ready_i (dma_rx_harq_rd_req_ready_i),
+    .rx_dma_harq_rd_req_o       (rx_dma_harq_rd_req_o),
+    .rx_dma_harq_wr_req_valid_o (rx_dma_harq_wr_req_valid_o),
+    .dma_rx_harq_wr_req_ready_i (dma_rx_harq_wr_req_ready_i),
+    .rx_dma_harq_wr_req_o       (rx_dma_harq_wr_req_o),
     .rx_dma_harq_wr_beat_valid_o(rx_dma_harq_wr_beat_valid_o),
-    .dma_rx_harq_wr_beat_ready_i(dma_rx_harq_wr_beat_ready_i)
+    .dma_rx_harq_wr_beat_ready_i(dma_rx_harq_wr_beat_ready_i),
+    .rx_dma_harq_wr_beat_o      (rx_dma_harq_wr_beat_o)
 );

@@ -31,8 +31,6 @@ module kfec_rr_walk
     // verilator lint_on UNUSEDSIGNAL
 );
 
-  localparam int unsigned DIV_STEPS = E_W;
-  localparam int unsigned DIV_COUNT_W = $clog2(DIV_STEPS + 1);
   localparam int unsigned BANK_W = $clog2(LLR_BANKS);
 
   typedef enum logic [2:0] {
@@ -128,12 +126,8 @@ module kfec_rr_walk
   logic cols_even_q;
   logic cols_one_q;
 
-  // DIVIDER, E BY THE COLUMN COUNT
-  logic [E_W-1:0] div_quot_q;  // R0 when done
-  logic [COLS_W-1:0] div_rem_q;  // Rm when done
-  logic [DIV_COUNT_W-1:0] div_count_q;
-  logic [COLS_W:0] div_trial;
-  logic div_fits;
+  // COLUMN LENGTHS
+  logic divided;  // E divided by the column count
 
   // WALKER
   logic gen_q;  // positions left to emit
@@ -198,12 +192,6 @@ module kfec_rr_walk
   logic [COLS_W-1:0] chan_col_q;
   logic [E_W-1:0] chan_row_q;
   logic [STAGE_BANKS-1:0][STAGE_INDEX_W-1:0] chan_base_q;
-  logic [STAGE_INDEX_W-1:0] count_long_high;  // column of R0 + 1 LLRs
-  logic [STAGE_INDEX_W-1:0] count_long_low;
-  logic [STAGE_INDEX_W-1:0] count_short_high;  // column of R0 LLRs
-  logic [STAGE_INDEX_W-1:0] count_short_low;
-  logic [STAGE_BANKS-1:0][STAGE_INDEX_W-1:0] count_this;  // LLRs of column c
-  logic [STAGE_BANKS-1:0][STAGE_INDEX_W-1:0] count_after;  // LLRs of column c + 1
   logic [STAGE_BANKS-1:0][STAGE_INDEX_W-1:0] count_first;  // LLRs of column 0
   logic [STAGE_BANKS-1:0][STAGE_INDEX_W-1:0] base_plus_one;
   logic [STAGE_BANKS-1:0][STAGE_INDEX_W-1:0] base_plus_two;
@@ -244,7 +232,7 @@ module kfec_rr_walk
       WALK_SETUP: state_d = drop_i ? WALK_DONE : WALK_DIVIDE;
       WALK_DIVIDE: begin
         if (drop_i) state_d = WALK_DONE;
-        else if ((div_count_q == DIV_COUNT_W'(DIV_STEPS)) && start_ready) state_d = WALK_RUN;
+        else if (divided && start_ready) state_d = WALK_RUN;
       end
       WALK_RUN: begin
         if (!gen_q && pipe_empty) state_d = WALK_DONE;
@@ -295,28 +283,6 @@ module kfec_rr_walk
       cols_last_q <= block_i.cols - COLS_W'(1);
       cols_even_q <= !block_i.cols[0];
       cols_one_q <= (block_i.cols == COLS_W'(1));
-    end
-  end
-
-  // DIVIDER
-  // Restoring division, one quotient bit per cycle from the top; the
-  // dividend shifts out of the quotient register as the quotient shifts in.
-  assign div_trial = {div_rem_q, div_quot_q[E_W-1]};
-  assign div_fits  = div_trial >= {1'b0, block_i.cols};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      div_quot_q  <= '0;
-      div_rem_q   <= '0;
-      div_count_q <= '0;
-    end else if (setup_en) begin
-      div_quot_q  <= block_i.e;
-      div_rem_q   <= '0;
-      div_count_q <= '0;
-    end else if ((state_q == WALK_DIVIDE) && (div_count_q != DIV_COUNT_W'(DIV_STEPS))) begin
-      div_quot_q  <= {div_quot_q[E_W-2:0], div_fits};
-      div_rem_q   <= COLS_W'(div_fits ? div_trial - {1'b0, block_i.cols} : div_trial);
-      div_count_q <= div_count_q + DIV_COUNT_W'(1);
     end
   end
 
@@ -494,42 +460,29 @@ module kfec_rr_walk
     end
   end
 
-  assign ldpc_take_both   = gen_q && ldpc_lanes_apart && !stage_collide && !last_pick;
+  assign ldpc_take_both = gen_q && ldpc_lanes_apart && !stage_collide && !last_pick;
 
   // CHANNEL POSITION
-  // Column c holds R0 + 1 LLRs when c < Rm and R0 otherwise; its rows
-  // alternate between the banks, starting in bank c mod 2.
-  assign count_long_high  = STAGE_INDEX_W'((div_quot_q + E_W'(2)) >> 1);
-  assign count_long_low   = STAGE_INDEX_W'((div_quot_q + E_W'(1)) >> 1);
-  assign count_short_high = STAGE_INDEX_W'((div_quot_q + E_W'(1)) >> 1);
-  assign count_short_low  = STAGE_INDEX_W'(div_quot_q >> 1);
+  kfec_rr_walk_cols #(
+      .STAGE_INDEX_W(STAGE_INDEX_W)
+  ) u_cols (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .e_i         (block_i.e),
+      .cols_i      (block_i.cols),
+      .setup_i     (setup_en),
+      .divide_i    (state_q == WALK_DIVIDE),
+      .divided_o   (divided),
+      .column_i    (chan_col_q),
+      .base_i      (chan_base_q),
+      .base_first_o(count_first),
+      .base_one_o  (base_plus_one),
+      .base_two_o  (base_plus_two)
+  );
 
-  assign chan_col_after   = chan_col_q + COLS_W'(1);
-
-  always_comb begin
-    for (int unsigned b = 0; b < STAGE_BANKS; b++) begin
-      if (chan_col_q < div_rem_q) begin
-        count_this[b] = (chan_col_q[0] == b[0]) ? count_long_high : count_long_low;
-      end else begin
-        count_this[b] = (chan_col_q[0] == b[0]) ? count_short_high : count_short_low;
-      end
-      if (chan_col_after < div_rem_q) begin
-        count_after[b] = (chan_col_after[0] == b[0]) ? count_long_high : count_long_low;
-      end else begin
-        count_after[b] = (chan_col_after[0] == b[0]) ? count_short_high : count_short_low;
-      end
-      if (div_rem_q != '0) begin
-        count_first[b] = (b == 0) ? count_long_high : count_long_low;
-      end else begin
-        count_first[b] = (b == 0) ? count_short_high : count_short_low;
-      end
-      base_plus_one[b] = chan_base_q[b] + count_this[b];
-      base_plus_two[b] = chan_base_q[b] + count_this[b] + count_after[b];
-    end
-  end
-
-  assign chan_wrap_one = (chan_col_q == cols_last_q);
-  assign chan_wrap_two = (chan_col_after == cols_last_q);
+  assign chan_col_after = chan_col_q + COLS_W'(1);
+  assign chan_wrap_one  = (chan_col_q == cols_last_q);
+  assign chan_wrap_two  = (chan_col_after == cols_last_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -5,7 +5,9 @@ rtl/kfec_rx_pkg.sv
 rtl/kfec_rr_gather.sv
 rtl/kfec_rr_stage.sv
 rtl/kfec_rr_ldpc_walk.sv
+rtl/kfec_rr_walk_cols.sv
 rtl/kfec_rr_walk.sv
+rtl/kfec_rr_harq_pack.sv
 rtl/kfec_rr_harq.sv
 rtl/kfec_rate_recovery.sv
 rtl/kfec_rx_output.sv
