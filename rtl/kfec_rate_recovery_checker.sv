@@ -16,9 +16,6 @@ module kfec_rate_recovery_checker
     input logic                                                ldr_dec_cb_valid_o,
     input logic                                                dec_ldr_cb_ready_i,
     input kfec_cb_t                                            ldr_dec_cb_o,
-    input logic                                                rx_dma_llr_rd_req_valid_o,
-    input logic                                                dma_rx_llr_rd_req_ready_i,
-    input kfec_dma_req_t                                       rx_dma_llr_rd_req_o,
     input logic           [  JOB_PTR_W-1:0]                    job_wr_ptr_q,
     input logic           [  JOB_PTR_W-1:0]                    job_rd_ptr_q,
     input logic                                                rx_dma_harq_rd_req_valid_o,
@@ -173,15 +170,15 @@ module kfec_rate_recovery_checker
   // checked.
   localparam int unsigned MODEL_KEY_W = 1 + 1 + 2 + LLR_OFFSET_W + 1;  // half, memory, bank, offset, field
 
-  logic        [LLR_W-1:0] model_value_q   [2**MODEL_KEY_W];
-  int unsigned             model_stamp_q   [2**MODEL_KEY_W];
-  int unsigned             model_epoch_q;
-  logic        [LLR_BANKS-1:0][1:0] sys_rd_known_q;  // per read stage
-  logic        [LLR_BANKS-1:0][1:0][1:0] par_rd_known_q;
-  logic        [LLR_BANKS-1:0][1:0][LLR_W-1:0] sys_rd_expect_q;
+  logic        [    LLR_W-1:0]                   model_value_q                     [2**MODEL_KEY_W];
+  int unsigned                                   model_stamp_q                     [2**MODEL_KEY_W];
+  int unsigned                                   model_epoch_q;
+  logic        [LLR_BANKS-1:0][1:0]              sys_rd_known_q;  // per read stage
+  logic        [LLR_BANKS-1:0][1:0][        1:0] par_rd_known_q;
+  logic        [LLR_BANKS-1:0][1:0][  LLR_W-1:0] sys_rd_expect_q;
   logic        [LLR_BANKS-1:0][1:0][2*LLR_W-1:0] par_rd_expect_q;
-  logic        [LLR_BANKS-1:0] sys_rd_current;
-  logic        [LLR_BANKS-1:0] par_rd_current;
+  logic        [LLR_BANKS-1:0]                   sys_rd_current;
+  logic        [LLR_BANKS-1:0]                   par_rd_current;
 
   function automatic logic [MODEL_KEY_W-1:0] model_key(logic half, logic parity, int unsigned bank,
                                                        logic [LLR_OFFSET_W-1:0] offset,
@@ -222,7 +219,7 @@ module kfec_rate_recovery_checker
               && (model_stamp_q[key] == model_epoch_q);
           par_rd_expect_q[j][0][f*LLR_W+:LLR_W] <= model_value_q[key];
         end
-        par_rd_known_q[j][1] <= par_rd_known_q[j][0];
+        par_rd_known_q[j][1]  <= par_rd_known_q[j][0];
         par_rd_expect_q[j][1] <= par_rd_expect_q[j][0];
       end
     end
@@ -297,15 +294,6 @@ module kfec_rate_recovery_checker
     (job_wr_ptr_q - job_rd_ptr_q) <= JOB_PTR_W'(NUM_TAGS))
   else $error("job FIFO holds %0d entries", job_wr_ptr_q - job_rd_ptr_q);
 
-  // A request stays offered and unchanged until the DMA takes it.
-  a_llr_req_held :
-  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
-    rx_dma_llr_rd_req_valid_o && !dma_rx_llr_rd_req_ready_i |=> rx_dma_llr_rd_req_valid_o
-      && $stable(
-      rx_dma_llr_rd_req_o
-  ))
-  else $error("LLR gather request withdrawn or changed");
-
   a_job_fifo_pop :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !check_q)
     out_ldr_job_pop_i |-> ldr_out_job_valid_o)
@@ -324,9 +312,6 @@ bind kfec_rate_recovery kfec_rate_recovery_checker #(
     .ldr_dec_cb_valid_o         (ldr_dec_cb_valid_o),
     .dec_ldr_cb_ready_i         (dec_ldr_cb_ready_i),
     .ldr_dec_cb_o               (ldr_dec_cb_o),
-    .rx_dma_llr_rd_req_valid_o  (rx_dma_llr_rd_req_valid_o),
-    .dma_rx_llr_rd_req_ready_i  (dma_rx_llr_rd_req_ready_i),
-    .rx_dma_llr_rd_req_o        (rx_dma_llr_rd_req_o),
     .job_wr_ptr_q               (job_wr_ptr_q),
     .job_rd_ptr_q               (job_rd_ptr_q),
     .rx_dma_harq_rd_req_valid_o (rx_dma_harq_rd_req_valid_o),

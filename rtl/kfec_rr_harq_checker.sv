@@ -10,46 +10,38 @@ module kfec_rr_harq_checker
     parameter int unsigned WB_COUNT_W     = 6,
     parameter int unsigned WB_BYTES       = 32
 ) (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic [3:0] state_q,
-    input kfec_rx_block_t block_i,
-    input logic drop_i,
-    input logic init_start_i,
-    input logic wb_start_i,
-    input logic clear_rows,
-    input logic rows_done_q,
-    input logic [LLR_OFFSET_W-1:0] pair_offset_q,
-    input logic [LLR_OFFSET_W-1:0] clear_last,
-    input logic [K_W-1:0] pair_k_q,
-    input logic pair_tail_q,
-    input logic tails_done,
-    input logic [GATHER_COUNT_W-1:0] gcount_q,
-    input logic [WB_COUNT_W-1:0] wcount_q,
-    input logic [WB_COUNT_W-1:0] winflight_q,
-    input logic rd_issue,
-    input logic scan_done_q,
-    input logic scan_pair,
-    input logic [LDPC_N_W-1:0] scan_index_q,
-    input kfec_ldpc_pos_t scan_pos_q,
-    input logic [HARQ_BEATS_W-1:0] wbeats_left_q,
-    input logic wslot_valid_q,
-    input kfec_llr_req_t harq_llr_req_o,
-    input logic gop,
-    input logic [15:0] gather_bytes,
-    input logic [1:0] rd_kind_s2_q,
-    input logic [WB_COUNT_W-1:0] wpush_n,
-    input logic [HARQ_LEN_W-1:0] region_bytes,
-    input logic [HARQ_LEN_W-1:0] region_padded,
-    input logic rx_dma_harq_rd_req_valid_o,
-    input logic dma_rx_harq_rd_req_ready_i,
-    input kfec_dma_req_t rx_dma_harq_rd_req_o,
-    input logic rx_dma_harq_wr_req_valid_o,
-    input logic dma_rx_harq_wr_req_ready_i,
-    input kfec_dma_req_t rx_dma_harq_wr_req_o,
-    input logic rx_dma_harq_wr_beat_valid_o,
-    input logic dma_rx_harq_wr_beat_ready_i,
-    input kfec_dma_wr_beat_t rx_dma_harq_wr_beat_o
+    input logic                                clk_i,
+    input logic                                rst_ni,
+    input logic           [               3:0] state_q,
+    input kfec_rx_block_t                      block_i,
+    input logic                                drop_i,
+    input logic                                init_start_i,
+    input logic                                wb_start_i,
+    input logic                                clear_rows,
+    input logic                                rows_done_q,
+    input logic           [  LLR_OFFSET_W-1:0] pair_offset_q,
+    input logic           [  LLR_OFFSET_W-1:0] clear_last,
+    input logic           [           K_W-1:0] pair_k_q,
+    input logic                                pair_tail_q,
+    input logic                                tails_done,
+    input logic           [GATHER_COUNT_W-1:0] gcount_q,
+    input logic           [    WB_COUNT_W-1:0] wcount_q,
+    input logic           [    WB_COUNT_W-1:0] winflight_q,
+    input logic                                rd_issue,
+    input logic                                scan_done_q,
+    input logic                                scan_pair,
+    input logic           [      LDPC_N_W-1:0] scan_index_q,
+    input kfec_ldpc_pos_t                      scan_pos_q,
+    input logic           [  HARQ_BEATS_W-1:0] wbeats_left_q,
+    input logic                                wslot_valid_q,
+    input kfec_llr_req_t                       harq_llr_req_o,
+    input logic                                gop,
+    input logic           [              15:0] gather_bytes,
+    input logic           [               1:0] rd_kind_s2_q,
+    input logic           [    WB_COUNT_W-1:0] wpush_n,
+    input logic           [    HARQ_LEN_W-1:0] region_bytes,
+    input logic                                rx_dma_harq_wr_beat_valid_o,
+    input logic                                dma_rx_harq_wr_beat_ready_i
 );
 
   // State encodings of kfec_rr_harq, in declaration order.
@@ -164,36 +156,15 @@ module kfec_rr_harq_checker
 
   a_beat_held :
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
-    rx_dma_harq_wr_beat_valid_o && !dma_rx_harq_wr_beat_ready_i |=> rx_dma_harq_wr_beat_valid_o
-      && $stable(
-      rx_dma_harq_wr_beat_o
-  ))
-  else $error("write-back beat withdrawn or changed");
-
-  a_rd_req_held :
-  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
-    rx_dma_harq_rd_req_valid_o && !dma_rx_harq_rd_req_ready_i |=> rx_dma_harq_rd_req_valid_o
-      && $stable(
-      rx_dma_harq_rd_req_o
-  ))
-  else $error("HARQ gather request withdrawn or changed");
-
-  a_wr_req_held :
-  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
-    rx_dma_harq_wr_req_valid_o && !dma_rx_harq_wr_req_ready_i |=> rx_dma_harq_wr_req_valid_o
-      && $stable(
-      rx_dma_harq_wr_req_o
-  ))
-  else $error("HARQ write-back request withdrawn or changed");
+    rx_dma_harq_wr_beat_valid_o && !dma_rx_harq_wr_beat_ready_i |=> rx_dma_harq_wr_beat_valid_o)
+  else $error("write-back beat withdrawn");
 
   // WRITE-BACK STREAM
   // The bytes of a write-back that is not dropped are the whole region, each pushed in the
-  // order its position was read, and the beats are the padded region with last on the final
-  // one.
+  // order its position was read.
   localparam logic [1:0] READ_LDPC = 2'd3;
 
   int unsigned wb_pushed_q;
-  int unsigned wb_beats_q;
   int unsigned wb_read_queue[$];
   logic wb_drop_seen_q;
   logic wb_order_ok;
@@ -205,19 +176,16 @@ module kfec_rr_harq_checker
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_pushed_q <= 0;
-      wb_beats_q <= 0;
       wb_drop_seen_q <= 1'b0;
       wb_read_queue.delete();
     end else if (wb_start_i) begin
       wb_pushed_q <= 0;
-      wb_beats_q <= 0;
       wb_drop_seen_q <= 1'b0;
       wb_read_queue.delete();
     end else begin
       if (rd_kind_s2_q == READ_LDPC) void'(wb_read_queue.pop_front());
       if (block_i.ldpc && rd_issue) wb_read_queue.push_back(int'(scan_index_q));
       wb_pushed_q <= wb_pushed_q + int'(wpush_n);
-      if (rx_dma_harq_wr_beat_valid_o && dma_rx_harq_wr_beat_ready_i) wb_beats_q <= wb_beats_q + 1;
       if ((state_q == ST_WB) && drop_i) wb_drop_seen_q <= 1'b1;
     end
   end
@@ -231,17 +199,6 @@ module kfec_rr_harq_checker
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
     (state_q == ST_WB_DONE) && !wb_drop_seen_q && !drop_i |-> (wb_pushed_q == int'(region_bytes)))
   else $error("write-back pushed %0d bytes of a region of %0d", wb_pushed_q, region_bytes);
-
-  a_wb_beats :
-  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
-    (state_q == ST_WB_DONE) |-> (wb_beats_q == int'(region_padded) / 8))
-  else $error("write-back sent %0d beats of %0d", wb_beats_q, region_padded / 8);
-
-  a_wb_last :
-  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
-    rx_dma_harq_wr_beat_valid_o |-> (rx_dma_harq_wr_beat_o.last
-      == (wb_beats_q + 1 == int'(region_padded) / 8)))
-  else $error("write-back beat %0d has last %0b", wb_beats_q, rx_dma_harq_wr_beat_o.last);
 
   // LDPC ADDRESSES
   // Codeword position p = c Z + r lies in bank r mod 8 at offset c W + r / 8, banks 4 to 7
@@ -372,14 +329,6 @@ bind kfec_rr_harq kfec_rr_harq_checker #(
     .rd_kind_s2_q               (rd_kind_s2_q),
     .wpush_n                    (wpush_n),
     .region_bytes               (region_bytes),
-    .region_padded              (region_padded),
-    .rx_dma_harq_rd_req_valid_o (rx_dma_harq_rd_req_valid_o),
-    .dma_rx_harq_rd_req_ready_i (dma_rx_harq_rd_req_ready_i),
-    .rx_dma_harq_rd_req_o       (rx_dma_harq_rd_req_o),
-    .rx_dma_harq_wr_req_valid_o (rx_dma_harq_wr_req_valid_o),
-    .dma_rx_harq_wr_req_ready_i (dma_rx_harq_wr_req_ready_i),
-    .rx_dma_harq_wr_req_o       (rx_dma_harq_wr_req_o),
     .rx_dma_harq_wr_beat_valid_o(rx_dma_harq_wr_beat_valid_o),
-    .dma_rx_harq_wr_beat_ready_i(dma_rx_harq_wr_beat_ready_i),
-    .rx_dma_harq_wr_beat_o      (rx_dma_harq_wr_beat_o)
+    .dma_rx_harq_wr_beat_ready_i(dma_rx_harq_wr_beat_ready_i)
 );

@@ -264,9 +264,10 @@ module kfec_rr_walk_checker
     end
   end
 
+  // A reset also starts a new number, since entries written before it no longer hold.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      walk_number_q <= 1;
+      walk_number_q <= walk_number_q + 1;
     end else if (run_start) begin
       walk_number_q <= walk_number_q + 1;
     end
