@@ -33,6 +33,10 @@ export PLACE_DENSITY ?= 0.60
 ifneq ($(filter kfec_viterbi kfec_siso,$(KFEC_TOP)),)
 export CORE_UTILIZATION = 25
 export PLACE_DENSITY = 0.42
+# These units route on tracks at the tech LEF pitches. The platform puts the vertical
+# tracks 0.42 um apart, off the 0.48 um site grid, which leaves over half of all pin
+# vias between two Metal2 tracks, too close to a wire on either.
+export MAKE_TRACKS = $(KFEC_ROOT)/syn/make_tracks.tcl
 endif
 # Wide channels along the long macro edges, where all of a macro's signal pins leave
 export MACRO_PLACE_HALO = 40 60
