@@ -5,18 +5,22 @@ module kfec_ldpc_cnu_checker
 #(
     parameter int unsigned MAX_Z = LDPC_Z_MAX
 ) (
-    input logic                                clk_i,
-    input logic                                rst_ni,
-    input logic [LDPC_Z_W-1:0]                 ctrl_cnu_z_i,
-    input logic [   MAX_Z-1:0]                 ctrl_cnu_lane_mask_i,
-    input logic                                s1_load,
-    input logic [LDPC_Z_W-1:0]                 sched_cnu_s1_amount_i,
-    input logic [   MAX_Z-1:0][LDPC_APP_W-1:0] app_rd_data,
-    input logic [   MAX_Z-1:0][LDPC_APP_W-1:0] shifted,
-    input logic                                sched_cnu_s2_valid_i,
-    input logic [   MAX_Z-1:0][LDPC_APP_W-1:0] q_value,
-    input logic                                sched_cnu_wb_valid_i,
-    input logic [   MAX_Z-1:0][LDPC_APP_W-1:0] new_app
+    input logic                                   clk_i,
+    input logic                                   rst_ni,
+    input logic [   LDPC_Z_W-1:0]                 ctrl_cnu_z_i,
+    input logic [      MAX_Z-1:0]                 ctrl_cnu_lane_mask_i,
+    input logic                                   chan_cnu_wr_en_i,
+    input logic                                   sched_table_rd_en_i,
+    input logic [LDPC_CIRC_W-1:0]                 sched_table_rd_index_i,
+    input logic [LDPC_CIRC_W-1:0]                 wb_circ,
+    input logic                                   s1_load,
+    input logic [   LDPC_Z_W-1:0]                 sched_cnu_s1_amount_i,
+    input logic [      MAX_Z-1:0][LDPC_APP_W-1:0] app_rd_data,
+    input logic [      MAX_Z-1:0][LDPC_APP_W-1:0] shifted,
+    input logic                                   sched_cnu_s2_valid_i,
+    input logic [      MAX_Z-1:0][LDPC_APP_W-1:0] q_value,
+    input logic                                   sched_cnu_wb_valid_i,
+    input logic [      MAX_Z-1:0][LDPC_APP_W-1:0] new_app
 );
 
   localparam logic [LDPC_APP_W-1:0] APP_MOST_NEGATIVE = {1'b1, {(LDPC_APP_W - 1) {1'b0}}};
@@ -30,6 +34,19 @@ module kfec_ldpc_cnu_checker
       .checks_on_o(checks_on),
       .started_o  ()
   );
+
+  // MEMORY PORTS
+  // The APP memory has one write port for the channel copy and the write-back, and the
+  // edge-sign macros have no read-write conflict handling.
+  a_app_one_writer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    !(chan_cnu_wr_en_i && sched_cnu_wb_valid_i))
+  else $error("channel copy and write-back write the APP memory in one cycle");
+
+  a_sign_no_conflict :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    sched_table_rd_en_i && sched_cnu_wb_valid_i |-> sched_table_rd_index_i != wb_circ)
+  else $error("edge signs of circulant %0d read and written in one cycle", wb_circ);
 
   a_amount_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
@@ -67,16 +84,20 @@ endmodule
 bind kfec_ldpc_cnu kfec_ldpc_cnu_checker #(
     .MAX_Z(MAX_Z)
 ) u_ldpc_cnu_checker (
-    .clk_i                (clk_i),
-    .rst_ni               (rst_ni),
-    .ctrl_cnu_z_i         (ctrl_cnu_z_i),
-    .ctrl_cnu_lane_mask_i (ctrl_cnu_lane_mask_i),
-    .s1_load              (s1_load),
-    .sched_cnu_s1_amount_i(sched_cnu_s1_amount_i),
-    .app_rd_data          (app_rd_data),
-    .shifted              (shifted),
-    .sched_cnu_s2_valid_i (sched_cnu_s2_valid_i),
-    .q_value              (q_value),
-    .sched_cnu_wb_valid_i (sched_cnu_wb_valid_i),
-    .new_app              (new_app)
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .ctrl_cnu_z_i          (ctrl_cnu_z_i),
+    .ctrl_cnu_lane_mask_i  (ctrl_cnu_lane_mask_i),
+    .chan_cnu_wr_en_i      (chan_cnu_wr_en_i),
+    .sched_table_rd_en_i   (sched_table_rd_en_i),
+    .sched_table_rd_index_i(sched_table_rd_index_i),
+    .wb_circ               (sched_cnu_wb_edge_i.circ),
+    .s1_load               (s1_load),
+    .sched_cnu_s1_amount_i (sched_cnu_s1_amount_i),
+    .app_rd_data           (app_rd_data),
+    .shifted               (shifted),
+    .sched_cnu_s2_valid_i  (sched_cnu_s2_valid_i),
+    .q_value               (q_value),
+    .sched_cnu_wb_valid_i  (sched_cnu_wb_valid_i),
+    .new_app               (new_app)
 );

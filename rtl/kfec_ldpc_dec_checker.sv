@@ -1,6 +1,7 @@
 // Stream, table-ownership and decision-copy checks of the LDPC decoder, bound into kfec_ldpc_dec.
 module kfec_ldpc_dec_checker
   import kfec_pkg::*;
+  import kfec_ldpc_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -26,12 +27,26 @@ module kfec_ldpc_dec_checker
     input logic out_dec_hd_release_i,
     input logic dec_busy_o,
     input logic dec_llr_claim_o,
+    input logic dec_llr_claim_half_o,
     input logic dec_llr_release_o,
+    input logic dec_llr_release_half_o,
+    input logic dec_llr_rd_en_o,
+    input logic dec_llr_rd_half_o,
+    input kfec_ldpc_ctrl_state_e ctrl_state_q,
+    input logic [HALF_ITER_W-1:0] ctrl_iter_done_q,
     input logic [LDPC_TABLE_W-1:0] ctrl_table,
+    input logic ctrl_chan_start,
+    input logic chan_ctrl_done,
+    input logic chan_busy,  // reads issued or returning
     input logic ctrl_sched_start,
+    input logic ctrl_sched_flush,
+    input logic ctrl_table_done,
+    input logic [TAG_W-1:0] ctrl_table_done_tag,
     input logic ctrl_crc_start,
     input logic ctrl_crc_copy,
     input logic crc_ctrl_busy,
+    input logic crc_ctrl_done,
+    input logic crc_ctrl_pass,
     input logic crc_hd_rd_en,
     input logic crc_hd_rd_copy,
     input logic sched_ctrl_busy,
@@ -66,6 +81,12 @@ module kfec_ldpc_dec_checker
   logic              crc_open_q;  // a CRC check runs, of crc_copy_q
   logic              crc_copy_q;
   logic              killed_q;  // the block's tag was killed
+  logic              block_crc_mode_q;  // CRC early termination
+  logic              block_syndrome_q;  // zero-syndrome early termination
+  logic              llr_half_q;  // half claimed
+  logic              last_wr_copy_q;  // copy of the last decision write
+  logic              passed_q;  // a CRC check passed, of passed_copy_q
+  logic              passed_copy_q;
 
   // KNOWN CONTROLS
   a_controls_known :
@@ -77,10 +98,67 @@ module kfec_ldpc_dec_checker
         dec_out_hd_rd_valid_o,
         dec_busy_o,
         dec_llr_claim_o,
-        dec_llr_release_o
+        dec_llr_release_o,
+        dec_llr_release_half_o,
+        dec_llr_rd_en_o,
+        dec_llr_rd_half_o,
+        ldpc_fetch_alloc_index_o,
+        ctrl_state_q
       }
   ))
   else $error("LDPC decoder control output is unknown");
+
+  a_out_block_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    dec_out_valid_o |-> !$isunknown(
+      dec_out_block_o
+  ))
+  else $error("decoded-block record is unknown");
+
+  a_claim_half_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    dec_llr_claim_o |-> !$isunknown(
+      dec_llr_claim_half_o
+  ))
+  else $error("claimed LLR half is unknown");
+
+  // BLOCK CONTROL STATES
+  // Only the control state machine's own units work outside their states, so a unit busy
+  // in another state is work that the control has lost track of.
+  a_ctrl_state_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    ctrl_state_q inside {CTRL_IDLE, CTRL_COPY, CTRL_NEXT, CTRL_RUN, CTRL_HAND})
+  else $error("block control in state %0d", ctrl_state_q);
+
+  a_chan_start_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    ctrl_chan_start |-> !chan_busy && (ctrl_state_q == CTRL_IDLE))
+  else $error("channel copy started while one runs");
+
+  a_chan_in_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    chan_busy || chan_ctrl_done |-> ctrl_state_q == CTRL_COPY)
+  else $error("channel copy runs in control state %0d", ctrl_state_q);
+
+  a_iteration_in_run :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    sched_ctrl_busy || hd_ctrl_busy |-> ctrl_state_q == CTRL_RUN)
+  else $error("layers or decision writes run in control state %0d", ctrl_state_q);
+
+  a_start_at_boundary :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    ctrl_sched_start |-> ctrl_state_q == CTRL_NEXT)
+  else $error("iteration started in control state %0d", ctrl_state_q);
+
+  a_flush_in_run :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    ctrl_sched_flush |-> ctrl_state_q == CTRL_RUN)
+  else $error("iteration flushed in control state %0d", ctrl_state_q);
+
+  a_crc_quiet_outside_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    ctrl_state_q inside {CTRL_IDLE, CTRL_COPY, CTRL_HAND} |-> !crc_ctrl_busy && !crc_ctrl_done)
+  else $error("CRC check runs in control state %0d", ctrl_state_q);
 
   // CODE-BLOCK STREAM
   a_cb_stable :
@@ -128,6 +206,33 @@ module kfec_ldpc_dec_checker
     dec_out_valid_o && !killed_q && !job_kill_i[block_tag_q]
       |-> dec_out_block_o.half_iters >= HALF_ITER_W'(1))
   else $error("decoded block handed off before its first iteration");
+
+  a_iterations_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    dec_out_valid_o && !block_crc_mode_q && !block_syndrome_q && !killed_q
+      && !job_kill_i[block_tag_q] |-> dec_out_block_o.half_iters == HALF_ITER_W'(block_max_iter_q))
+  else
+    $error(
+        "block without early termination used %0d of %0d iterations",
+        dec_out_block_o.half_iters,
+        block_max_iter_q
+    );
+
+  a_pass_in_crc_mode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    dec_out_valid_o && dec_out_block_o.et_crc_pass |-> block_crc_mode_q)
+  else $error("CRC pass reported for a block outside CRC mode");
+
+  // ITERATION COUNT
+  a_iterations_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    block_open_q |-> ctrl_iter_done_q <= HALF_ITER_W'(block_max_iter_q))
+  else $error("%0d iterations done of %0d", ctrl_iter_done_q, block_max_iter_q);
+
+  a_start_below_max :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    ctrl_sched_start |-> ctrl_iter_done_q < HALF_ITER_W'(block_max_iter_q))
+  else $error("iteration %0d started with max_iter %0d", ctrl_iter_done_q + 1, block_max_iter_q);
 
   a_hd_read_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
@@ -214,6 +319,62 @@ module kfec_ldpc_dec_checker
     ctrl_crc_start |-> !crc_ctrl_busy)
   else $error("CRC check started while one runs");
 
+  a_crc_start_mode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    ctrl_crc_start |-> block_crc_mode_q && (ctrl_crc_copy == last_wr_copy_q))
+  else $error("CRC check of copy %0d started, not the copy just written", ctrl_crc_copy);
+
+  a_crc_done_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    crc_ctrl_done |-> crc_open_q)
+  else $error("CRC verdict without a check");
+
+  // The check reads a word over two cycles from its data register.
+  a_crc_reads_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    crc_hd_rd_en |=> !crc_hd_rd_en)
+  else $error("CRC check read two words in successive cycles");
+
+  // A passing verdict hands out the copy that was checked, untouched since.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_wr_copy_q <= 1'b0;
+      passed_q       <= 1'b0;
+      passed_copy_q  <= 1'b0;
+    end else begin
+      if (hd_wr_valid) begin
+        last_wr_copy_q <= hd_wr_copy;
+      end
+      if (crc_ctrl_done && crc_ctrl_pass) begin
+        passed_q      <= 1'b1;
+        passed_copy_q <= crc_copy_q;
+      end else if ((dec_out_valid_o && out_dec_ready_i)
+          || (ldr_dec_cb_valid_i && dec_ldr_cb_ready_o)) begin
+        passed_q <= 1'b0;
+      end
+    end
+  end
+
+  a_pass_hands_checked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    dec_out_valid_o && dec_out_block_o.et_crc_pass |-> passed_q
+      && (dec_out_block_o.copy == passed_copy_q))
+  else $error("passing block handed out in copy %0d, not the checked copy", dec_out_block_o.copy);
+
+  a_passed_not_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    hd_wr_valid && passed_q |-> hd_wr_copy != passed_copy_q)
+  else $error("decisions written into copy %0d after it passed its CRC check", hd_wr_copy);
+
+  a_hand_out_last_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    dec_out_valid_o && !dec_out_block_o.et_crc_pass && !killed_q && !job_kill_i[block_tag_q]
+      |-> dec_out_block_o.copy == last_wr_copy_q)
+  else
+    $error(
+        "block handed out in copy %0d, not the copy of its last iteration", dec_out_block_o.copy
+    );
+
   // LLR HALF
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -221,6 +382,9 @@ module kfec_ldpc_dec_checker
       block_open_q     <= 1'b0;
       block_tag_q      <= '0;
       block_max_iter_q <= '0;
+      block_crc_mode_q <= 1'b0;
+      block_syndrome_q <= 1'b0;
+      llr_half_q       <= 1'b0;
       killed_q         <= 1'b0;
     end else begin
       if (dec_llr_claim_o) begin
@@ -229,10 +393,14 @@ module kfec_ldpc_dec_checker
         llr_owned_q <= 1'b0;
       end
       if (ldr_dec_cb_valid_i && dec_ldr_cb_ready_o) begin
-        block_open_q     <= 1'b1;
-        block_tag_q      <= ldr_dec_cb_i.tag;
+        block_open_q <= 1'b1;
+        block_tag_q <= ldr_dec_cb_i.tag;
         block_max_iter_q <= ldr_dec_cb_i.max_iter;
-        killed_q         <= 1'b0;
+        block_crc_mode_q <= (ldr_dec_cb_i.et_mode == ET_CRC)
+            && (ldr_dec_cb_i.crc_sel != CRC_SEL_NONE);
+        block_syndrome_q <= (ldr_dec_cb_i.et_mode == ET_HARD);
+        llr_half_q <= ldr_dec_cb_i.half;
+        killed_q <= 1'b0;
       end else if (dec_out_valid_o && out_dec_ready_i) begin
         block_open_q <= 1'b0;
       end
@@ -257,6 +425,23 @@ module kfec_ldpc_dec_checker
     dec_out_valid_o |-> !llr_owned_q)
   else $error("decoded block offered while its LLR half is still claimed");
 
+  a_llr_read_claimed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    dec_llr_rd_en_o |-> llr_owned_q && (dec_llr_rd_half_o == llr_half_q))
+  else $error("LLR half %0d read without its claim", dec_llr_rd_half_o);
+
+  a_release_half :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    dec_llr_release_o |-> dec_llr_release_half_o == llr_half_q)
+  else $error("LLR half %0d released, not the half claimed", dec_llr_release_half_o);
+
+  // The decoder drops a killed block only at its next step, and relies on the kill lasting
+  // until the block is handed out.
+  a_kill_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    block_open_q && killed_q |-> job_kill_i[block_tag_q])
+  else $error("kill of tag %0d ended while its block is in the decoder", block_tag_q);
+
   a_iteration_after_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     ctrl_sched_start |-> (!llr_owned_q || dec_llr_release_o) && !sched_ctrl_busy && !hd_ctrl_busy)
@@ -271,6 +456,23 @@ module kfec_ldpc_dec_checker
     fetch_ldpc_alloc_valid_i && ldpc_fetch_alloc_ready_o
       |-> !table_owned_q[ldpc_fetch_alloc_index_o])
   else $error("table buffer %0d granted while held", ldpc_fetch_alloc_index_o);
+
+  a_alloc_index_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    ldpc_fetch_alloc_ready_o |-> !table_owned_q[ldpc_fetch_alloc_index_o])
+  else $error("table buffer %0d offered while held", ldpc_fetch_alloc_index_o);
+
+  a_table_done_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    ctrl_table_done && !killed_q && !job_kill_i[block_tag_q]
+      |-> table_owned_q[ctrl_table] && (table_tag_q[ctrl_table] == ctrl_table_done_tag)
+      && (ctrl_table_done_tag == block_tag_q))
+  else
+    $error(
+        "last code block of tag %0d frees table buffer %0d it does not hold",
+        ctrl_table_done_tag,
+        ctrl_table
+    );
 
   a_alloc_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
@@ -386,12 +588,26 @@ bind kfec_ldpc_dec kfec_ldpc_dec_checker u_ldpc_dec_checker (
     .out_dec_hd_release_i       (out_dec_hd_release_i),
     .dec_busy_o                 (dec_busy_o),
     .dec_llr_claim_o            (dec_llr_claim_o),
+    .dec_llr_claim_half_o       (dec_llr_claim_half_o),
     .dec_llr_release_o          (dec_llr_release_o),
+    .dec_llr_release_half_o     (dec_llr_release_half_o),
+    .dec_llr_rd_en_o            (dec_llr_rd_en_o),
+    .dec_llr_rd_half_o          (dec_llr_rd_half_o),
+    .ctrl_state_q               (u_ctrl.state_q),
+    .ctrl_iter_done_q           (u_ctrl.iter_done_q),
     .ctrl_table                 (ctrl_table),
+    .ctrl_chan_start            (ctrl_chan_start),
+    .chan_ctrl_done             (chan_ctrl_done),
+    .chan_busy                  (u_chan.active_q || (|u_chan.return_valid_q)),
     .ctrl_sched_start           (ctrl_sched_start),
+    .ctrl_sched_flush           (ctrl_sched_flush),
+    .ctrl_table_done            (ctrl_table_done),
+    .ctrl_table_done_tag        (ctrl_table_done_tag),
     .ctrl_crc_start             (ctrl_crc_start),
     .ctrl_crc_copy              (ctrl_crc_copy),
     .crc_ctrl_busy              (crc_ctrl_busy),
+    .crc_ctrl_done              (crc_ctrl_done),
+    .crc_ctrl_pass              (crc_ctrl_pass),
     .crc_hd_rd_en               (crc_hd_rd_en),
     .crc_hd_rd_copy             (crc_hd_rd_copy),
     .sched_ctrl_busy            (sched_ctrl_busy),
