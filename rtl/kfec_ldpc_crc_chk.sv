@@ -26,7 +26,6 @@ module kfec_ldpc_crc_chk
   localparam int unsigned BYTE_W = 8;
   localparam int unsigned BYTE_ADDR_W = HD_ADDR_W + 1;
   localparam int unsigned BIT_W = 3;
-  localparam int unsigned COUNT_W = $clog2(BYTE_W + 1);  // bits fed in one cycle, 0 to 8
   localparam int unsigned WORD_BIT_W = $clog2(HD_WORD_W);
 
   // READ ISSUE
@@ -51,7 +50,7 @@ module kfec_ldpc_crc_chk
   logic                                   feed_valid;
   logic                                   feed_last;
   logic [      BYTE_W-1:0]                feed_data;
-  logic [     COUNT_W-1:0]                feed_count;
+  logic [             3:0]                feed_count;
   logic                                   crc_started_q;
   logic                                   crc_closing_q;
   logic                                   done_q;
@@ -102,9 +101,7 @@ module kfec_ldpc_crc_chk
       return_valid_q <= '0;
     end else begin
       return_valid_q <= {return_valid_q[READ_LATENCY-2:0], issue_en};
-      if (issue_en || (|return_valid_q[READ_LATENCY-2:0])) begin
-        return_word_q <= {return_word_q[READ_LATENCY-2:0], issue_word_q};
-      end
+      return_word_q  <= {return_word_q[READ_LATENCY-2:0], issue_word_q};
     end
   end
 
@@ -140,13 +137,13 @@ module kfec_ldpc_crc_chk
   always_comb begin
     if (feed_byte == first_byte) begin
       feed_data  = feed_raw >> feed_skip;
-      feed_count = COUNT_W'(BYTE_W) - COUNT_W'(feed_skip);
+      feed_count = 4'(BYTE_W) - 4'(feed_skip);
     end else if ((feed_byte == end_byte - BYTE_ADDR_W'(1)) && (ctrl_crc_k_i[BIT_W-1:0] != '0)) begin
       feed_data  = feed_raw;
-      feed_count = COUNT_W'(ctrl_crc_k_i[BIT_W-1:0]);
+      feed_count = 4'(ctrl_crc_k_i[BIT_W-1:0]);
     end else begin
       feed_data  = feed_raw;
-      feed_count = COUNT_W'(BYTE_W);
+      feed_count = 4'(BYTE_W);
     end
   end
 

@@ -1,7 +1,6 @@
 // Block and iteration control of the LDPC decoder: channel copy, iterations, early termination and hand-off.
 module kfec_ldpc_ctrl
   import kfec_pkg::*;
-  import kfec_ldpc_pkg::*;
 #(
     parameter int unsigned MAX_Z = LDPC_Z_MAX
 ) (
@@ -57,48 +56,54 @@ module kfec_ldpc_ctrl
     output logic          [       TAG_W-1:0] ctrl_table_done_tag_o
 );
 
-  localparam int unsigned COPIES = 2;  // decision copies
+  typedef enum logic [2:0] {
+    CTRL_IDLE,
+    CTRL_COPY,  // channel LLRs into the APP memory
+    CTRL_NEXT,  // at an iteration boundary
+    CTRL_RUN,   // an iteration runs or drains
+    CTRL_HAND   // decoded block offered to the output unit
+  } ctrl_state_e;
 
-  kfec_ldpc_ctrl_state_e state_q;
-  kfec_ldpc_ctrl_state_e state_d;
+  ctrl_state_e                     state_q;
+  ctrl_state_e                     state_d;
   // Turbo and convolutional fields of the record are not used.
   /* verilator lint_off UNUSEDSIGNAL */
-  kfec_cb_t cb_q;
+  kfec_cb_t                        cb_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [MAX_Z-1:0] lane_mask_q;
-  logic [HALF_ITER_W-1:0] iter_done_q;  // iterations completed
-  logic last_copy_q;  // copy of the last completed iteration
-  logic run_copy_q;  // copy of the running iteration
-  logic parity_fail_q;
-  logic sign_change_q;
-  logic crc_open_q;  // a CRC check of the last completed copy runs
-  logic crc_mode;
-  logic cb_accept;
-  logic accept_en_q;  // no record is taken in reset or the cycle it ends
-  logic kill;
+  logic          [      MAX_Z-1:0] lane_mask_q;
+  logic          [HALF_ITER_W-1:0] iter_done_q;  // iterations completed
+  logic                            last_copy_q;  // copy of the last completed iteration
+  logic                            run_copy_q;  // copy of the running iteration
+  logic                            parity_fail_q;
+  logic                            sign_change_q;
+  logic                            crc_open_q;  // a CRC check of the last completed copy runs
+  logic                            crc_mode;
+  logic                            cb_accept;
+  logic                            accept_en_q;  // no record is taken in reset or the cycle it ends
+  logic                            kill;
 
   // Copies held by the output unit, released in hand-out order
-  logic [COPIES-1:0] held_q;
-  logic oldest_q;
-  logic [COPIES-1:0] held_d;
-  logic oldest_d;
-  logic hand_accept;
+  logic          [            1:0] held_q;
+  logic                            oldest_q;
+  logic          [            1:0] held_d;
+  logic                            oldest_d;
+  logic                            hand_accept;
 
-  logic free_copy_valid;
-  logic free_copy;
-  logic next_copy;
-  logic next_copy_free;
-  logic syndrome_stop;
-  logic crc_pass_now;
-  logic crc_wait;
-  logic run_drained;
-  logic start;
-  logic flush;
-  logic finish;
-  logic finish_copy;
-  logic finish_pass;
-  logic release_q;
-  kfec_dec_out_t out_q;
+  logic                            free_copy_valid;
+  logic                            free_copy;
+  logic                            next_copy;
+  logic                            next_copy_free;
+  logic                            syndrome_stop;
+  logic                            crc_pass_now;
+  logic                            crc_wait;
+  logic                            run_drained;
+  logic                            start;
+  logic                            flush;
+  logic                            finish;
+  logic                            finish_copy;
+  logic                            finish_pass;
+  logic                            release_q;
+  kfec_dec_out_t                   out_q;
 
   // BLOCK ACCEPT
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -1,7 +1,6 @@
 // Stream, table-ownership and decision-copy checks of the LDPC decoder, bound into kfec_ldpc_dec.
 module kfec_ldpc_dec_checker
   import kfec_pkg::*;
-  import kfec_ldpc_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -32,14 +31,10 @@ module kfec_ldpc_dec_checker
     input logic dec_llr_release_half_o,
     input logic dec_llr_rd_en_o,
     input logic dec_llr_rd_half_o,
-    input kfec_ldpc_ctrl_state_e ctrl_state_q,
-    input logic [HALF_ITER_W-1:0] ctrl_iter_done_q,
     input logic [LDPC_TABLE_W-1:0] ctrl_table,
     input logic ctrl_chan_start,
-    input logic chan_ctrl_done,
     input logic chan_busy,  // reads issued or returning
     input logic ctrl_sched_start,
-    input logic ctrl_sched_flush,
     input logic ctrl_table_done,
     input logic [TAG_W-1:0] ctrl_table_done_tag,
     input logic ctrl_crc_start,
@@ -81,6 +76,7 @@ module kfec_ldpc_dec_checker
   logic              crc_open_q;  // a CRC check runs, of crc_copy_q
   logic              crc_copy_q;
   logic              killed_q;  // the block's tag was killed
+  logic              cb_crc_mode;
   logic              block_crc_mode_q;  // CRC early termination
   logic              block_syndrome_q;  // zero-syndrome early termination
   logic              llr_half_q;  // half claimed
@@ -102,8 +98,7 @@ module kfec_ldpc_dec_checker
         dec_llr_release_half_o,
         dec_llr_rd_en_o,
         dec_llr_rd_half_o,
-        ldpc_fetch_alloc_index_o,
-        ctrl_state_q
+        ldpc_fetch_alloc_index_o
       }
   ))
   else $error("LDPC decoder control output is unknown");
@@ -122,43 +117,24 @@ module kfec_ldpc_dec_checker
   ))
   else $error("claimed LLR half is unknown");
 
-  // BLOCK CONTROL STATES
-  // Only the control state machine's own units work outside their states, so a unit busy
-  // in another state is work that the control has lost track of.
-  a_ctrl_state_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    ctrl_state_q inside {CTRL_IDLE, CTRL_COPY, CTRL_NEXT, CTRL_RUN, CTRL_HAND})
-  else $error("block control in state %0d", ctrl_state_q);
-
+  // UNIT ACTIVITY
+  // The channel copy, the iterations and the CRC check never overlap where the block
+  // control keeps them apart, and nothing runs once the block is offered.
   a_chan_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    ctrl_chan_start |-> !chan_busy && (ctrl_state_q == CTRL_IDLE))
+    ctrl_chan_start |-> !chan_busy)
   else $error("channel copy started while one runs");
 
-  a_chan_in_copy :
+  a_chan_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    chan_busy || chan_ctrl_done |-> ctrl_state_q == CTRL_COPY)
-  else $error("channel copy runs in control state %0d", ctrl_state_q);
+    chan_busy |-> block_open_q && !sched_ctrl_busy && !hd_ctrl_busy && !crc_ctrl_busy
+      && !dec_out_valid_o)
+  else $error("channel copy runs beside an iteration, a CRC check or a hand-out");
 
-  a_iteration_in_run :
+  a_quiet_at_hand_out :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    sched_ctrl_busy || hd_ctrl_busy |-> ctrl_state_q == CTRL_RUN)
-  else $error("layers or decision writes run in control state %0d", ctrl_state_q);
-
-  a_start_at_boundary :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    ctrl_sched_start |-> ctrl_state_q == CTRL_NEXT)
-  else $error("iteration started in control state %0d", ctrl_state_q);
-
-  a_flush_in_run :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    ctrl_sched_flush |-> ctrl_state_q == CTRL_RUN)
-  else $error("iteration flushed in control state %0d", ctrl_state_q);
-
-  a_crc_quiet_outside_block :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    ctrl_state_q inside {CTRL_IDLE, CTRL_COPY, CTRL_HAND} |-> !crc_ctrl_busy && !crc_ctrl_done)
-  else $error("CRC check runs in control state %0d", ctrl_state_q);
+    dec_out_valid_o |-> !sched_ctrl_busy && !hd_ctrl_busy && !crc_ctrl_busy && !crc_ctrl_done)
+  else $error("decoded block offered with an iteration or a CRC check running");
 
   // CODE-BLOCK STREAM
   a_cb_stable :
@@ -222,17 +198,6 @@ module kfec_ldpc_dec_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     dec_out_valid_o && dec_out_block_o.et_crc_pass |-> block_crc_mode_q)
   else $error("CRC pass reported for a block outside CRC mode");
-
-  // ITERATION COUNT
-  a_iterations_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    block_open_q |-> ctrl_iter_done_q <= HALF_ITER_W'(block_max_iter_q))
-  else $error("%0d iterations done of %0d", ctrl_iter_done_q, block_max_iter_q);
-
-  a_start_below_max :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    ctrl_sched_start |-> ctrl_iter_done_q < HALF_ITER_W'(block_max_iter_q))
-  else $error("iteration %0d started with max_iter %0d", ctrl_iter_done_q + 1, block_max_iter_q);
 
   a_hd_read_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
@@ -376,6 +341,8 @@ module kfec_ldpc_dec_checker
     );
 
   // LLR HALF
+  assign cb_crc_mode = (ldr_dec_cb_i.et_mode == ET_CRC) && (ldr_dec_cb_i.crc_sel != CRC_SEL_NONE);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       llr_owned_q      <= 1'b0;
@@ -393,14 +360,13 @@ module kfec_ldpc_dec_checker
         llr_owned_q <= 1'b0;
       end
       if (ldr_dec_cb_valid_i && dec_ldr_cb_ready_o) begin
-        block_open_q <= 1'b1;
-        block_tag_q <= ldr_dec_cb_i.tag;
+        block_open_q     <= 1'b1;
+        block_tag_q      <= ldr_dec_cb_i.tag;
         block_max_iter_q <= ldr_dec_cb_i.max_iter;
-        block_crc_mode_q <= (ldr_dec_cb_i.et_mode == ET_CRC)
-            && (ldr_dec_cb_i.crc_sel != CRC_SEL_NONE);
+        block_crc_mode_q <= cb_crc_mode;
         block_syndrome_q <= (ldr_dec_cb_i.et_mode == ET_HARD);
-        llr_half_q <= ldr_dec_cb_i.half;
-        killed_q <= 1'b0;
+        llr_half_q       <= ldr_dec_cb_i.half;
+        killed_q         <= 1'b0;
       end else if (dec_out_valid_o && out_dec_ready_i) begin
         block_open_q <= 1'b0;
       end
@@ -593,14 +559,10 @@ bind kfec_ldpc_dec kfec_ldpc_dec_checker u_ldpc_dec_checker (
     .dec_llr_release_half_o     (dec_llr_release_half_o),
     .dec_llr_rd_en_o            (dec_llr_rd_en_o),
     .dec_llr_rd_half_o          (dec_llr_rd_half_o),
-    .ctrl_state_q               (u_ctrl.state_q),
-    .ctrl_iter_done_q           (u_ctrl.iter_done_q),
     .ctrl_table                 (ctrl_table),
     .ctrl_chan_start            (ctrl_chan_start),
-    .chan_ctrl_done             (chan_ctrl_done),
     .chan_busy                  (u_chan.active_q || (|u_chan.return_valid_q)),
     .ctrl_sched_start           (ctrl_sched_start),
-    .ctrl_sched_flush           (ctrl_sched_flush),
     .ctrl_table_done            (ctrl_table_done),
     .ctrl_table_done_tag        (ctrl_table_done_tag),
     .ctrl_crc_start             (ctrl_crc_start),

@@ -34,7 +34,6 @@ module kfec_ldpc_hd
     output logic                            hd_rd_busy_o
 );
 
-  localparam int unsigned READ_LATENCY = 3;
   localparam int unsigned BANKS = 8;
   localparam int unsigned BANK_BIT_W = $clog2(BANKS);
   localparam int unsigned COPY_WORDS = (LDPC_K_MAX + HD_WORD_W - 1) / HD_WORD_W;
@@ -53,45 +52,45 @@ module kfec_ldpc_hd
   end
 
   // STAGE 1, NATURAL ORDER
-  logic                                   d1_valid_q;
-  logic                                   d1_copy_q;
-  logic                                   d1_last_q;  // last information column
-  logic [   LDPC_NB_W-1:0]                d1_column_q;
-  logic [    LDPC_Z_W-1:0]                d1_shift_q;
-  logic [       MAX_Z-1:0]                d1_signs_q;
-  logic [    LDPC_Z_W-1:0]                d1_amount;
-  logic [       MAX_Z-1:0]                natural;
+  logic                                 d1_valid_q;
+  logic                                 d1_copy_q;
+  logic                                 d1_last_q;  // last information column
+  logic [ LDPC_NB_W-1:0]                d1_column_q;
+  logic [  LDPC_Z_W-1:0]                d1_shift_q;
+  logic [     MAX_Z-1:0]                d1_signs_q;
+  logic [  LDPC_Z_W-1:0]                d1_amount;
+  logic [     MAX_Z-1:0]                natural;
 
   // STAGE 2, BANK WRITES
-  logic                                   d2_valid_q;
-  logic                                   d2_copy_q;
-  logic                                   d2_last_q;
-  logic [       MAX_Z-1:0]                d2_bits_q;
-  logic [      BASE_W-1:0]                d2_base_q;
-  logic [       BIT_W-1:0]                d2_offset;
-  logic [      WORD_W-1:0]                d2_word;
-  logic [    WINDOW_W-1:0]                window_data;
-  logic [    WINDOW_W-1:0]                window_mask;
-  logic [    WINDOW_W-1:0]                window_tail;  // rest of the last word of the block
-  logic [       BANKS-1:0]                bank_wr_en;
-  logic [       BANKS-1:0][   RAM_AW-1:0] bank_wr_addr;
-  logic [       BANKS-1:0][HD_WORD_W-1:0] bank_wr_data;
-  logic [       BANKS-1:0][HD_WORD_W-1:0] bank_wr_mask;
+  logic                                 d2_valid_q;
+  logic                                 d2_copy_q;
+  logic                                 d2_last_q;
+  logic [     MAX_Z-1:0]                d2_bits_q;
+  logic [    BASE_W-1:0]                d2_base_q;
+  logic [     BIT_W-1:0]                d2_offset;
+  logic [    WORD_W-1:0]                d2_word;
+  logic [  WINDOW_W-1:0]                window_data;
+  logic [  WINDOW_W-1:0]                window_mask;
+  logic [  WINDOW_W-1:0]                window_tail;  // rest of the last word of the block
+  logic [     BANKS-1:0]                bank_wr_en;
+  logic [     BANKS-1:0][   RAM_AW-1:0] bank_wr_addr;
+  logic [     BANKS-1:0][HD_WORD_W-1:0] bank_wr_data;
+  logic [     BANKS-1:0][HD_WORD_W-1:0] bank_wr_mask;
 
   // READS
-  logic                                   rd_en;
-  logic                                   rd_copy;
-  logic [   HD_ADDR_W-1:0]                rd_addr;
-  logic [       BANKS-1:0]                bank_rd_en;
-  logic [       BANKS-1:0][HD_WORD_W-1:0] bank_rd_data;
-  logic                                   rd_valid_s1_q;
-  logic                                   rd_valid_s2_q;
-  logic                                   rd_valid_s3_q;
-  logic [READ_LATENCY-1:0]                out_valid_q;
-  logic [  BANK_BIT_W-1:0]                rd_bank_s1_q;
-  logic [   HD_WORD_W-1:0]                rd_data_s2_q;
-  logic [   HD_WORD_W-1:0]                out_data_s3_q;
-  logic [   HD_WORD_W-1:0]                crc_data_s3_q;
+  logic                                 rd_en;
+  logic                                 rd_copy;
+  logic [ HD_ADDR_W-1:0]                rd_addr;
+  logic [     BANKS-1:0]                bank_rd_en;
+  logic [     BANKS-1:0][HD_WORD_W-1:0] bank_rd_data;
+  logic                                 rd_valid_s1_q;
+  logic                                 rd_valid_s2_q;
+  logic                                 rd_valid_s3_q;
+  logic [           2:0]                out_valid_q;
+  logic [BANK_BIT_W-1:0]                rd_bank_s1_q;
+  logic [ HD_WORD_W-1:0]                rd_data_s2_q;
+  logic [ HD_WORD_W-1:0]                out_data_s3_q;
+  logic [ HD_WORD_W-1:0]                crc_data_s3_q;
 
   // STAGE 1
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -218,7 +217,7 @@ module kfec_ldpc_hd
       rd_valid_s1_q <= rd_en;
       rd_valid_s2_q <= rd_valid_s1_q;
       rd_valid_s3_q <= rd_valid_s2_q;
-      out_valid_q   <= {out_valid_q[READ_LATENCY-2:0], out_dec_hd_rd_en_i};
+      out_valid_q   <= {out_valid_q[1:0], out_dec_hd_rd_en_i};
     end
   end
 
@@ -230,15 +229,15 @@ module kfec_ldpc_hd
     if (rd_valid_s1_q) begin
       rd_data_s2_q <= bank_rd_data[rd_bank_s1_q];
     end
-    if (out_valid_q[READ_LATENCY-2]) begin
+    if (out_valid_q[1]) begin
       out_data_s3_q <= rd_data_s2_q;
     end
-    if (rd_valid_s2_q && !out_valid_q[READ_LATENCY-2]) begin
+    if (rd_valid_s2_q && !out_valid_q[1]) begin
       crc_data_s3_q <= rd_data_s2_q;
     end
   end
 
-  assign dec_out_hd_rd_valid_o = out_valid_q[READ_LATENCY-1];
+  assign dec_out_hd_rd_valid_o = out_valid_q[2];
   assign dec_out_hd_rd_data_o  = out_data_s3_q;
   assign hd_crc_rd_data_o      = crc_data_s3_q;
   assign hd_rd_busy_o          = rd_valid_s1_q || rd_valid_s2_q || rd_valid_s3_q;

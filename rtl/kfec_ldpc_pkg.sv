@@ -56,13 +56,4 @@ package kfec_ldpc_pkg;
 
   localparam int unsigned LDPC_Q_W = $bits(kfec_ldpc_q_t);
 
-  // BLOCK CONTROL STATES
-  typedef enum logic [2:0] {
-    CTRL_IDLE,
-    CTRL_COPY,  // channel LLRs into the APP memory
-    CTRL_NEXT,  // at an iteration boundary
-    CTRL_RUN,   // an iteration runs or drains
-    CTRL_HAND   // decoded block offered to the output unit
-  } kfec_ldpc_ctrl_state_e;
-
 endpackage
