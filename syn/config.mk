@@ -28,14 +28,22 @@ export CORE_UTILIZATION ?= 40
 export CORE_MARGIN = 20
 export PLACE_DENSITY ?= 0.60
 
-# Neither the Viterbi butterfly wiring nor the radix-4 engine converged in detailed
-# routing at the default density, so those units are spread over a larger core.
-ifneq ($(filter kfec_viterbi kfec_siso,$(KFEC_TOP)),)
+# The Viterbi butterfly wiring did not converge in detailed routing at the default
+# density, so that unit is spread over a larger core. The radix-4 engine failed the same
+# way at both densities, on the platform's vertical tracks rather than congestion, and
+# its recursion loops need short wires, so it takes a core between the two.
+ifneq ($(filter kfec_viterbi,$(KFEC_TOP)),)
 export CORE_UTILIZATION = 25
 export PLACE_DENSITY = 0.42
+endif
+ifneq ($(filter kfec_siso,$(KFEC_TOP)),)
+export CORE_UTILIZATION = 35
+export PLACE_DENSITY = 0.55
+endif
 # These units route on tracks at the tech LEF pitches. The platform puts the vertical
 # tracks 0.42 um apart, off the 0.48 um site grid, which leaves over half of all pin
 # vias between two Metal2 tracks, too close to a wire on either.
+ifneq ($(filter kfec_viterbi kfec_siso,$(KFEC_TOP)),)
 export MAKE_TRACKS = $(KFEC_ROOT)/syn/make_tracks.tcl
 endif
 # Wide channels along the long macro edges, where all of a macro's signal pins leave
