@@ -210,42 +210,46 @@ The LDPC tests build every job as software would. A random TB gets its TB CRC, i
 
 The environment allows descriptor-ID reads only within a submission ring or within the code table of a live LDPC job, up to the beat that holds its last entry.
 
-======================  =====  ======================================================================================
-test                    seed   what it checks
-======================  =====  ======================================================================================
-``ldpc_noiseless_*``    1301,  every committed test code at rv 0 to 3, E from N - F to 1.25 N, random filler and
-                        1302   early-termination mode, even and odd tables, against the model and the sent payload.
-                               The test fails if the test-code folder holds a table that it does not list.
-``ldpc_e_sizes``        1303   E from one bit to below N, where positions stay at zero, and from N to 4 N, where
-                               positions add again with saturation, with random magnitudes up to 127 and noise
-``ldpc_filler``         1304   F up to 63 in code block 0, with one block and with two to four blocks
-``ldpc_multi_block``    1305   C of 2 to 16 with CRC24B per block, e0 and e1 on both sides of N, CRC early
-                               termination per block, noisy jobs with failing CB CRCs, and ``STAT_JOBS``,
-                               ``STAT_CBS`` and ``STAT_HALF_ITERS``, which must add the iterations of the entries
-``ldpc_two_blocks``     1306   A = 2,000 with a 24-bit TB CRC on a rate-1/2 Z = 87 table of the families' shape,
-                               which must give C = 2 and F = 16
-``ldpc_harq_chain``     1307   new data at rv 0, then combines at rv 2 and rv 1 on the same buffer, noisy, with
-                               write responses held back 100 to 600 cycles
-``ldpc_bus_err_llr``    1308   two LDPC jobs in a row that fail on their LLR gather (HARQ gather in
-``ldpc_bus_err_harq``   1309   ``ldpc_bus_err_harq``), then four LDPC jobs with other tables over two queues, which
-                               complete only if the failed jobs gave their table buffers back
-``ldpc_abort``          1310   a queue abort while long LDPC jobs are in flight, then LDPC jobs on that queue
-``ldpc_qchannel``       1311   a Q-channel request during an LLR gather, during the iterations and during a HARQ
-                               write-back of LDPC jobs, each denied within 8 cycles
-``ldpc_reset``          1312   reset during an LLR gather, the iterations and a HARQ write-back, a register read
-                               and write in the first cycle after each, then LDPC jobs that decode
-``ldpc_mixed``          1313   turbo, convolutional and LDPC decode at random over four queues, then each pair of
-                               LDPC with another decoder back to back in both orders in one queue
-``ldpc_tables``         1314   three jobs with different tables back to back in one queue or over three, and a
-                               round where two jobs share one table
-``ldpc_copies``         1315   rate 5/6, K = 1,920 in CRC mode with blocks that stop after two to seven
-                               iterations, while W and B of the output are held back
-``ldpc_desc_errors``    1316   every LDPC descriptor check failing alone, thirteen kinds of table fault, and a bus
-                               error on a header or entry beat of a table, between valid LDPC jobs, then the
-                               statistics of both queues against the entries
-``ldpc_crc_stop``       1317   a noiseless job of one and one of two code blocks for every committed test code in
-                               CRC mode, each block of which must stop after one iteration and report it
-======================  =====  ======================================================================================
+========================  =====  ======================================================================================
+test                      seed   what it checks
+========================  =====  ======================================================================================
+``ldpc_noiseless_*``      1301,  every committed test code at rv 0 to 3, E from N - F to 1.25 N, random filler and
+                          1302   early-termination mode, even and odd tables, against the model and the sent payload.
+                                 The test fails if the test-code folder holds a table that it does not list.
+``ldpc_e_sizes``          1303   E from one bit to below N, where positions stay at zero, and from N to 4 N, where
+                                 positions add again with saturation, with random magnitudes up to 127 and noise
+``ldpc_filler``           1304   F up to 63 in code block 0, with one block and with two to four blocks
+``ldpc_filler_combine``   1318   combines with F up to 63 in code block 0, one block and two to four, over HARQ
+                                 regions of random bytes. Every job has filler bytes that saturate to a value
+                                 other than +31, and the test fails if one has none. The write-back must hold
+                                 +31 at those positions.
+``ldpc_multi_block``      1305   C of 2 to 16 with CRC24B per block, e0 and e1 on both sides of N, CRC early
+                                 termination per block, noisy jobs with failing CB CRCs, and ``STAT_JOBS``,
+                                 ``STAT_CBS`` and ``STAT_HALF_ITERS``, which must add the iterations of the entries
+``ldpc_two_blocks``       1306   A = 2,000 with a 24-bit TB CRC on a rate-1/2 Z = 87 table of the families' shape,
+                                 which must give C = 2 and F = 16
+``ldpc_harq_chain``       1307   new data at rv 0, then combines at rv 2 and rv 1 on the same buffer, noisy, with
+                                 write responses held back 100 to 600 cycles
+``ldpc_bus_err_llr``      1308   two LDPC jobs in a row that fail on their LLR gather (HARQ gather in
+``ldpc_bus_err_harq``     1309   ``ldpc_bus_err_harq``), then four LDPC jobs with other tables over two queues, which
+                                 complete only if the failed jobs gave their table buffers back
+``ldpc_abort``            1310   a queue abort while long LDPC jobs are in flight, then LDPC jobs on that queue
+``ldpc_qchannel``         1311   a Q-channel request during an LLR gather, during the iterations and during a HARQ
+                                 write-back of LDPC jobs, each denied within 8 cycles
+``ldpc_reset``            1312   reset during an LLR gather, the iterations and a HARQ write-back, a register read
+                                 and write in the first cycle after each, then LDPC jobs that decode
+``ldpc_mixed``            1313   turbo, convolutional and LDPC decode at random over four queues, then each pair of
+                                 LDPC with another decoder back to back in both orders in one queue
+``ldpc_tables``           1314   three jobs with different tables back to back in one queue or over three, and a
+                                 round where two jobs share one table
+``ldpc_copies``           1315   rate 5/6, K = 1,920 in CRC mode with blocks that stop after two to seven
+                                 iterations, while W and B of the output are held back
+``ldpc_desc_errors``      1316   every LDPC descriptor check failing alone, thirteen kinds of table fault, and a bus
+                                 error on a header or entry beat of a table, between valid LDPC jobs, then the
+                                 statistics of both queues against the entries
+``ldpc_crc_stop``         1317   a noiseless job of one and one of two code blocks for every committed test code in
+                                 CRC mode, each block of which must stop after one iteration and report it
+========================  =====  ======================================================================================
 
 Two more tests aim at the code tables and the descriptor fetch:
 

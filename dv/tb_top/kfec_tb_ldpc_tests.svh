@@ -294,6 +294,109 @@ class kfec_tb_ldpc_tests extends kfec_tb_ldpc_front_tests;
     finish();
   endtask
 
+  // FILLER UNDER A COMBINE
+  // Zero, the soft limits and their neighbours, and bytes that saturate to +31
+  function byte unsigned filler_plant();
+    case (rng.range(0, 7))
+      0: return 8'h00;
+      1: return 8'he0;
+      2: return 8'h80;
+      3: return 8'hff;
+      4: return 8'h1e;
+      5: return 8'h1f;
+      6: return 8'h20;
+      default: return 8'h7f;
+    endcase
+  endfunction
+
+  function longint unsigned filler_harq_region(kfec_ref_desc d, bit near_zero);
+    int unsigned n = d.ldpc_code.n();
+    int unsigned len = d.c * kfec_ref_util::pad8(n);
+    longint unsigned addr = env.alloc(len, 8);
+    bit planted = 0;
+    env.fill_random(addr - GUARD_BYTES, len + 2 * GUARD_BYTES);
+
+    // Soft values near zero, so that the channel still decides
+    if (near_zero)
+      for (int unsigned r = 0; r < d.c; r++)
+        for (int unsigned p = 0; p < n; p++)
+          env.mem.write_byte(addr + r * kfec_ref_util::pad8(n) + p, 8'(int'(rng.range(0, 16)) - 8));
+
+    // Filler bytes of block 0
+    for (int unsigned p = 0; p < d.filler; p++) begin
+      byte unsigned value = rng.chance(50) ? filler_plant() : rng.byte8();
+      env.mem.write_byte(addr + p, value);
+      planted |= kfec_ref_util::llr_from_byte(value) != 31;
+    end
+    if (!planted)
+      env.mem.write_byte(addr + rng.range(0, d.filler - 1), 8'(int'(rng.range(0, 62)) - 32));
+    return addr;
+  endfunction
+
+  // Combines with filler in code block 0 over HARQ regions of random bytes. Every other combine
+  // follows a job that wrote +31 at the filler positions, so only these regions show whether the
+  // gather forces them. A job whose filler bytes all saturate to +31 would show nothing, and the
+  // test fails if one has none other.
+  task automatic test_ldpc_filler_combine();
+    int unsigned jobs[2] = '{0, 0};  // by C = 1 and C > 1
+    int unsigned planted_jobs[2] = '{0, 0};
+    int unsigned planted_bytes = 0;
+    env.setup(2, 3, 3);
+    stress();
+    env.start_service();
+    for (int unsigned n_job = 0; n_job < (long_run ? 36 : 12); n_job++) begin
+      kfec_ref_ldpc_code matrix = code(random_code_name());
+      int unsigned n = matrix.n();
+      int unsigned k = matrix.k();
+      bit several = n_job % 2 == 1;
+      int unsigned c = several ? rng.range(2, 4) : 1;
+      int unsigned filler;
+      int unsigned planted = 0;
+      int unsigned source = rng.chance(60) ? clean_source() : LLR_CHANNEL;
+      kfec_ref_desc d;
+      kfec_tb_job job;
+      if (!several) begin
+        filler = (n_job % 4 == 0) ? largest_filler(matrix) : rng.range(1, largest_filler(matrix));
+        d = one_block(matrix, filler, rng.range(n / 4, n + n / 4), rng.range(0, 3), 0, 1);
+      end else begin
+        filler = (n_job % 4 == 1) ? largest_filler(matrix, 24)
+                                  : rng.range(1, largest_filler(matrix, 24));
+        d = ldpc_desc(matrix, c * (k - 24) - filler - 24, 24, KFEC_REF_CRC24A,
+                      rng.range(n / 4, n + 40), rng.range(n / 4, n + 40), rng.range(0, c),
+                      rng.range(0, 3), rng.range(1, 32), 0, 1);
+      end
+      kfec_tb_log::check(d.c == c && d.filler == filler, $sformatf(
+                         "C = %0d and F = %0d, expected %0d and %0d", d.c, d.filler, c, filler));
+      d.flags = random_ldpc_flags(d, 1);
+      d.max_iter = rng.range(1, 4);
+      job = ldpc_job(d, source, rng.range(4, 31), 1.0 + 0.5 * rng.range(0, 4),
+                     filler_harq_region(d, rng.chance(50)));
+      kfec_tb_log::check(d.combine() && job.harq_len == c * kfec_ref_util::pad8(n), $sformatf(
+                         "not a combine over %0d HARQ regions: %s", c, d.to_string()));
+
+      // Filler bytes that differ from +31 after saturation, and the model's forcing of them
+      for (int unsigned p = 0; p < filler; p++) begin
+        planted += kfec_ref_util::llr_from_byte(job.harq_background[GUARD_BYTES + p]) != 31;
+        kfec_tb_log::check(job.model.harq_out_bytes[p] == 8'h1f, $sformatf(
+                           "model writes %02h back at filler position %0d of %s",
+                           job.model.harq_out_bytes[p], p, job_summary(job)));
+      end
+      jobs[several]++;
+      planted_jobs[several] += planted != 0;
+      planted_bytes += planted;
+      kfec_tb_log::debug($sformatf("C=%0d F=%0d, %0d filler bytes not +31: %s", c, filler, planted,
+                                   job_summary(job)));
+      env.submit(rng.range(0, 1), job);
+    end
+    finish();
+    kfec_tb_log::info($sformatf(
+                      "filler bytes other than +31 in %0d of %0d one-block and %0d of %0d %s, %0d in all",
+                      planted_jobs[0], jobs[0], planted_jobs[1], jobs[1], "multi-block combines",
+                      planted_bytes));
+    kfec_tb_log::check(planted_jobs[0] == jobs[0] && planted_jobs[1] == jobs[1] && jobs[0] != 0
+                       && jobs[1] != 0, "a combine job without a filler byte other than +31");
+  endtask
+
   // SEVERAL CODE BLOCKS WITH CRC24B
   // C of 2 to 16, each block with its CB CRC24B, e0 and e1 on both sides of N, CRC early
   // termination per block, and noisy blocks so that some CB CRCs fail.
@@ -988,6 +1091,7 @@ class kfec_tb_ldpc_tests extends kfec_tb_ldpc_front_tests;
       "ldpc_noiseless": test_ldpc_noiseless();
       "ldpc_e_sizes": test_ldpc_e_sizes();
       "ldpc_filler": test_ldpc_filler();
+      "ldpc_filler_combine": test_ldpc_filler_combine();
       "ldpc_multi_block": test_ldpc_multi_block();
       "ldpc_two_blocks": test_ldpc_two_blocks();
       "ldpc_harq_chain": test_ldpc_harq_chain();
