@@ -55,6 +55,7 @@ Weaknesses
 * The layer proof of ``make formal`` (``ldpc_layer``) is bounded: depth 30 at nb = 4 with four circulants, and depth 22 with six circulants. It does not reach a whole iteration of a worst-case table, and an unbounded attempt did not finish. The shifter proof (``ldpc_shift``) is complete for every Z up to 96 and every shift.
 * An LDPC code table costs the descriptor fetch its header read, then one cycle per entry written into the table buffer, two DMA latencies and a few cycles of checks. A look-ahead read of the next descriptor that was already requested is dropped and read again behind the table, which costs a second read of that descriptor. Its log-MAP table copy is then taken at the second read, as the interface specification states.
 * A table buffer is released on a job's completion by the write response of its completion entry. A job dropped without an entry, behind a failed completion write of its queue, releases its buffer only when its last code block has decoded, which it still does because such jobs are not killed. The completion entry of a table-read bus error carries ``sw_tag`` zero, as every descriptor-fetch bus error does.
+* ``tb_ldpc`` sees no iteration boundary or pipeline stage of the LDPC decoder. ``crc_overlap`` shows a CRC pass landing in the next iteration only by port timing against an iteration length that it measures itself, and ``stall_mixed`` counts the backpressure it creates, not the stage stalls it aims at.
 * ``tb_ldpc`` allows up to 16 cycles from an event that frees a table buffer to the buffer being free, and accepts a buffer freed as soon as the decoder accepts a job's last code block. The decisions of killed blocks are not compared, and the bits past K in the last decision word are not checked.
 * The top-level LDPC cover points take each job's code table from the read bursts that continue at its table address after its descriptor. A BUS_ERROR on a table read completes with a zero ``sw_tag``, so ``ldpc_status.status.bus_error`` is hit only by bus errors of later transfers (``ldpc_bus_err_llr`` and ``ldpc_bus_err_harq``). The LDPC points were checked on the LDPC tests of ``tb_top`` run one by one with ``COVERAGE=1``, where each is hit, not in a whole ``make coverage``. In a HARQ chain only the last job's HARQ region is compared directly, the earlier ones through the next job's model. The combine phase of ``fig_ldpc_throughput`` uses fresh random HARQ buffers, and ``tb_top/ldpc_two_blocks`` uses a rate-1/2 Z = 87 table drawn in the test, since no committed code fits A = 2,000.
 * The LDPC test codes are random placements in the families' shape, not optimised codes, and only the budget code (rate 1/2, Z = 96) has a frame-error figure. Code ``r56_z8`` has columns of weight 2, because no four-cycle-free shifts of weight 3 exist at that size.

@@ -342,7 +342,26 @@ test                      seed   what it checks
 ``throughput``            12     the decoder time figure below
 ``stall``                 13     output ready low 80 % of the time, read gaps, releases up to 3,000 cycles late,
                                  gaps between LLR and entry writes and between records
+``crc_overlap``           18     CRC stops below max_iter on four codes whose iteration outlasts the check of the
+                                 copy before it (K = 96 to 288, Z = 8 to 96), back to back, with the output's
+                                 reads at random times and copies held up to 600 cycles. At least 16 passes must
+                                 find the next iteration free to run and at least 8 of them must be handed out
+                                 before that iteration could have ended
+``stall_mixed``           19     output ready low in bursts of up to 2,500 cycles, releases up to 2,000 cycles
+                                 late, records back to back, short blocks, tables in which every layer overlaps
+                                 the one before, and rate-5/6 CRC blocks whose check outlasts an iteration, with
+                                 the port counts below
 ========================  =====  ================================================================================
+
+The decoder's iteration boundaries and pipeline stages are not visible at its ports, so these two tests count what the ports and the testbench's own timing show.
+
+``crc_overlap`` first decodes two blocks of each code alone, early termination off, and takes the shortest time per iteration from the release of the block's LLR half (the start of iteration 1) to its output valid. Each code's iteration must be longer than ``K/8`` cycles, the check of one copy at the eight bits per cycle of the architecture. A CRC pass after iteration ``t < max_iter`` then counts when, at the start of iteration 1, the output held no copy other than the one later handed out and no decoded block was waiting. Only the check of copy ``t`` could then hold iteration ``t + 1`` back. It counts as early when the output valid comes less than ``t + 1`` measured iterations after that start. The committed seed gives 23 such passes, 11 of them early. Whether iteration ``t + 1`` was writing its decision copy in the cycle of the verdict is not observed.
+
+``stall_mixed`` aims at a stall of the decoder's second pipeline stage while its first holds work, which is not observed either. The decoder takes no code-block record while a decoded block waits for ``out_dec_ready_i`` (none in 16,095 such cycles of the committed seed), so output backpressure holds the whole decoder rather than letting a second block in. The test requires the conditions it creates:
+
+- at least 5,000 cycles in which a record waits behind a decoded block;
+- at least 30 blocks of two or more iterations that began while the output held a copy and saw it released only during their decode, 12 of them on tables in which every layer overlaps, so that an iteration boundary waited for the release unless the first iteration outlasted it;
+- at least 6 rate-5/6 ``K = 1,920`` CRC blocks of two or more iterations.
 
 ===============================  ==============================================================  =========================================
 figure                           how it is measured                                              command

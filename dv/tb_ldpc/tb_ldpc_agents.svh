@@ -74,6 +74,7 @@ class tb_scoreboard;
     end
     blk = expected.pop_front();
     blk.out_cycle = cycle;
+    blk.out_copy = out.copy;
     k = blk.code.code.k();
 
     // RECORD FIELDS
@@ -488,6 +489,7 @@ class tb_monitor;
   int unsigned handed_out;
   int unsigned rereads;
   bit hold_ready_low;  // stop accepting blocks
+  bit [1:0] copies_out;  // copies handed out and not yet released
   longint unsigned valid_rise;  // cycle dec_out_valid_o rose for the block waiting
 
   function new(virtual tb_ldpc_if vif, tb_settings settings, tb_scoreboard scoreboard,
@@ -513,6 +515,7 @@ class tb_monitor;
     responses.delete();
     request_cycles.delete();
     hold_ready_low = 1'b0;
+    copies_out = '0;
   endfunction
 
   task collect();
@@ -593,6 +596,7 @@ class tb_monitor;
         end
       end
       if (held.size() == 0) continue;
+      copies_out[held[0].out.copy] = 1'b0;
       void'(held.pop_front());
       vif.out_dec_hd_release <= 1'b1;
       @(posedge vif.clk_i);
@@ -604,13 +608,21 @@ class tb_monitor;
     kfec_dec_out_t out;
     longint unsigned cycle;
     tb_held copy;
+    int unsigned burst = 0;
     forever begin
       // BACKPRESSURE
+      if (burst > 0) begin
+        burst--;
+        vif.out_dec_ready <= 1'b0;
+        @(posedge vif.clk_i);
+        continue;
+      end
       vif.out_dec_ready <= !hold_ready_low && !rng.chance(settings.out_stall_percent);
       @(posedge vif.clk_i);
       if (!(vif.dec_out_valid && vif.out_dec_ready)) continue;
       out   = vif.dec_out_block;
       cycle = vif.cycle;
+      copies_out[out.copy] = 1'b1;
 
       // A job's table buffer is free once its last block has been handed to the output.
       if (out.last) tables.release_tag(out.tag, "last block handed out");
@@ -630,6 +642,9 @@ class tb_monitor;
       scoreboard.check(out, copy.data, copy.first, cycle);
       copy.delay = rng.range(0, settings.release_delay_max);
       held.push_back(copy);
+      if (settings.ready_burst_percent > 0 && rng.chance(settings.ready_burst_percent)) begin
+        burst = rng.range(1, settings.ready_burst_max);
+      end
     end
   endtask
 

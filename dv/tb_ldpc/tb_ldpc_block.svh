@@ -10,6 +10,8 @@ class tb_settings;
   bit one_at_a_time = 1'b0;  // next record only after the previous copy was read
   longint unsigned progress_limit = 200000;  // cycles without a handed-out block
   int unsigned free_latency = 16;  // cycles allowed from a freeing event to alloc ready
+  int unsigned ready_burst_percent = 0;  // chance after a hand-out of a long ready-low burst
+  int unsigned ready_burst_max = 0;  // longest such burst in cycles
 endclass
 
 // CODE WITH ITS ENCODER
@@ -65,6 +67,11 @@ class tb_block;
   longint unsigned valid_cycle;  // first cycle dec_out_valid_o showed this block
   longint unsigned out_cycle;
   longint unsigned kill_cycle;
+  longint unsigned start_cycle;  // release of its LLR half, the start of iteration 1
+  bit [1:0] copies_out_at_start;  // copies the output held when iteration 1 started
+  bit valid_at_start;  // a decoded block waited for the output when iteration 1 started
+  bit released_in_decode;  // a copy held at its start was released before its hand-out
+  bit out_copy;
 
   function new();
     id = count++;

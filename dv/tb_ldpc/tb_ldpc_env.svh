@@ -153,6 +153,42 @@ class tb_env;
     void'(jobs.try_put(job));
   endfunction
 
+  // PORT EVENTS
+  int unsigned accepts_behind_waiting;  // records accepted while a decoded block waited
+  int unsigned records_held_back;  // cycles a record waited while a decoded block waited
+
+  // Marks the start of iteration 1 of each block, the release of its LLR half after the
+  // channel copy, with what the output held then.
+  task watch_ports();
+    forever begin
+      @(posedge vif.clk_i);
+      if (vif.rst_ni !== 1'b1) continue;
+      if (vif.dec_out_valid && !vif.out_dec_ready && vif.ldr_dec_cb_valid) begin
+        if (vif.dec_ldr_cb_ready) accepts_behind_waiting++;
+        else records_held_back++;
+      end
+      if (vif.out_dec_hd_release) begin
+        foreach (scoreboard.expected[i]) begin
+          if (scoreboard.expected[i].start_cycle > 0 &&
+              scoreboard.expected[i].copies_out_at_start != 0) begin
+            scoreboard.expected[i].released_in_decode = 1'b1;
+          end
+        end
+      end
+      if (vif.dec_llr_release) begin
+        foreach (scoreboard.expected[i]) begin
+          tb_block blk = scoreboard.expected[i];
+          if (blk.half == vif.dec_llr_release_half && blk.start_cycle == 0) begin
+            blk.start_cycle = vif.cycle;
+            blk.copies_out_at_start = monitor.copies_out;
+            blk.valid_at_start = vif.dec_out_valid;
+            break;
+          end
+        end
+      end
+    end
+  endtask
+
   // One job of one block
   function tb_job single(tb_block blk);
     tb_job job = new(blk.code);
@@ -916,6 +952,182 @@ class tb_env;
     drain(queued_blocks);
   endtask
 
+  // CRC passes before max_iter on codes whose iteration outlasts the check of the copy before
+  // it, so that a pass lands while the next iteration writes the other copy. Output reads at
+  // random times and copies held.
+  task test_crc_overlap();
+    localparam int unsigned OVERLAP_MIN = 16;
+    localparam int unsigned EARLY_MIN = 8;
+    int unsigned count = (blocks_plusarg > 0) ? blocks_plusarg : 48;
+    tb_code codes[4];
+    real ebn0_db[4] = '{-1.0, 1.0, 1.0, 1.0};
+    longint unsigned iteration_cycles[4];  // shortest iteration seen at the ports
+    int unsigned check_cycles[4];
+    tb_block stops[$];
+    int stop_code[$];
+    int unsigned overlaps = 0;
+    int unsigned early_out = 0;
+    int unsigned stops_below_limit = 0;
+    codes[0] = code_of_shape(96, 13, 12);
+    codes[1] = code_of_shape(24, 24, 12);
+    codes[2] = code_of_shape(8, 24, 12);
+    codes[3] = code_of_shape(57, 8, 4);
+
+    // ITERATION LENGTH
+    // Each block decodes alone with nothing held, so its time from the release of its LLR
+    // half to its output valid is its iterations and the hand-out.
+    foreach (codes[c]) begin
+      iteration_cycles[c] = 0;
+      check_cycles[c] = (codes[c].code.k() + 7) / 8;
+      for (int n = 0; n < 2; n++) begin
+        int unsigned max_iter = 4 + 4 * n;
+        tb_block blk = stimulus.make(codes[c], 0, CRC_SEL_TB, ET_OFF, max_iter, ebn0_db[c],
+                                     "iteration length");
+        queue_job(single(blk));
+        drain(queued_blocks);
+        if (blk.start_cycle > 0 && blk.copies_out_at_start == 0 && !blk.valid_at_start) begin
+          longint unsigned cycles = (blk.valid_cycle - blk.start_cycle) / max_iter;
+          if (iteration_cycles[c] == 0 || cycles < iteration_cycles[c]) iteration_cycles[c] = cycles;
+        end
+      end
+      kfec_tb_log::info($sformatf("%s: iteration %0d cycles at the ports, CRC check of K=%0d about %0d",
+                                  codes[c].code.describe(), iteration_cycles[c],
+                                  codes[c].code.k(), check_cycles[c]));
+      kfec_tb_log::check(iteration_cycles[c] > check_cycles[c], $sformatf(
+                         "%s: iteration of %0d cycles does not outlast a check of %0d",
+                         codes[c].code.describe(), iteration_cycles[c], check_cycles[c]));
+    end
+
+    // CRC STOPS BEFORE MAX_ITER, BACK TO BACK
+    settings.release_delay_max = 600;
+    settings.out_stall_percent = 40;
+    settings.read_gap_percent = 30;
+    settings.record_gap_max = 0;
+    for (int unsigned n = 0; n < count; n++) begin
+      int unsigned c = n % 4;
+      int unsigned blocks = (n % 5 == 2) ? 2 : 1;
+      tb_job job = new(codes[c]);
+      for (int unsigned b = 0; b < blocks; b++) begin
+        kfec_crc_sel_e crc_sel = (blocks > 1) ? CRC_SEL_CB : CRC_SEL_TB;
+        int unsigned max_iter = stimulus.rng.range(2, 8);
+        tb_block blk;
+        if (n % 6 == 0) begin
+          blk = stimulus.make(codes[c], 0, crc_sel, ET_CRC, max_iter, 0.0, "CRC stop at 1", 1'b1);
+        end else begin
+          blk = search(codes[c], crc_sel, ET_CRC, max_iter, ebn0_db[c], 1, max_iter - 1,
+                       "CRC stop below max_iter", 1'b1);
+        end
+        job.add(blk);
+        stops.push_back(blk);
+        stop_code.push_back(c);
+      end
+      queue_job(job);
+    end
+    drain(queued_blocks);
+
+    // OVERLAPS
+    // A pass at t below max_iter ends iteration t + 1 early. It wrote the copy other than the
+    // output's, which the output did not hold from the start of iteration 1, and nothing else
+    // waited for the output then, so only the check of copy t could have held it back.
+    foreach (stops[i]) begin
+      tb_block blk = stops[i];
+      int unsigned t = blk.model.iterations;
+      longint unsigned length = iteration_cycles[stop_code[i]];
+      if (!blk.model.et_crc_pass || t >= blk.max_iter) continue;
+      stops_below_limit++;
+      if (blk.start_cycle == 0 || blk.valid_at_start || blk.copies_out_at_start[!blk.out_copy]) continue;
+      overlaps++;
+      if (blk.valid_cycle - blk.start_cycle < (t + 1) * length) early_out++;
+      kfec_tb_log::debug($sformatf("%s: pass at %0d, output valid %0d cycles after iteration 1 began, iteration %0d",
+                                   blk.describe(), t, blk.valid_cycle - blk.start_cycle, length));
+    end
+    kfec_tb_log::info($sformatf(
+                      "%0d blocks, %0d CRC stops below max_iter, %0d with the next iteration free to run, %0d of these handed out before it could have ended",
+                      stops.size(), stops_below_limit, overlaps, early_out));
+    kfec_tb_log::check(overlaps >= OVERLAP_MIN && early_out >= EARLY_MIN, $sformatf(
+                       "%0d CRC passes with the next iteration free to run, %0d handed out before it could have ended, at least %0d and %0d wanted",
+                       overlaps, early_out, OVERLAP_MIN, EARLY_MIN));
+  endtask
+
+  // Backpressure from every side at once: long bursts of output ready low, late releases,
+  // records back to back, short blocks, tables whose every layer reads a column the layer
+  // before writes, and CRC checks that outlast an iteration
+  task test_stall_mixed();
+    localparam int unsigned HELD_BACK_MIN = 5000;
+    localparam int unsigned WAITS_MIN = 30;
+    localparam int unsigned OVERLAP_WAITS_MIN = 12;
+    localparam int unsigned LONG_CHECKS_MIN = 6;
+    int unsigned count = (blocks_plusarg > 0) ? blocks_plusarg : 40;
+    tb_code overlap[$];
+    tb_code long_check = code_of_shape(96, 24, 4);
+    tb_block mixed[$];
+    bit on_overlap[$];
+    int unsigned waits = 0;
+    int unsigned overlap_waits = 0;
+    int unsigned long_checks = 0;
+    settings.out_stall_percent = 30;
+    settings.ready_burst_percent = 60;
+    settings.ready_burst_max = 2500;
+    settings.read_gap_percent = 40;
+    settings.release_delay_max = 2000;
+    settings.record_gap_max = 0;
+    settings.write_gap_percent = 5;
+    settings.retire_delay_max = 100;
+    for (int n = 0; n < 4; n++) begin
+      tb_code entry;
+      int unsigned z = (n == 0) ? 8 : stimulus.rng.range(8, 32);
+      stimulus.seed_model();
+      entry = stimulus.add_code(kfec_ref_ldpc_code::random_dual_diagonal(
+          z, stimulus.rng.range(4, 12) + 12, 12 - 2 * n), 1'b1);
+      entry.code.name = "every layer overlaps";
+      kfec_tb_log::check(entry.code.overlapping_layers() == entry.code.mb, $sformatf(
+                         "%s: %0d of %0d layers overlap", entry.code.describe(),
+                         entry.code.overlapping_layers(), entry.code.mb));
+      overlap.push_back(entry);
+    end
+    for (int unsigned n = 0; n < count; n++) begin
+      tb_job job;
+      case (n % 5)
+        0, 1: job = random_job(overlap[stimulus.rng.range(0, overlap.size() - 1)], "mixed stalls", 0);
+        2: job = random_job(test_codes[stimulus.rng.range(0, test_codes.size() - 1)], "mixed stalls", 0);
+        3: job = random_job(stimulus.random_code(1'b1, stimulus.rng.range(8, 24)), "mixed stalls", 0);
+        default: begin
+          job = new(long_check);
+          job.add(search(long_check, CRC_SEL_TB, ET_CRC, 8, 2.6, 2, 6, "mixed stalls, long check"));
+        end
+      endcase
+      foreach (job.blocks[b]) begin
+        mixed.push_back(job.blocks[b]);
+        on_overlap.push_back(n % 5 < 2);
+      end
+      queue_job(job);
+    end
+    drain(queued_blocks);
+
+    // BACKPRESSURE SEEN AT THE PORTS
+    // A block that began while the output held a copy, whose release came only during its
+    // decode, had one copy for its first iterations, so its second waited for that release
+    // unless its first outlasted it.
+    foreach (mixed[i]) begin
+      tb_block blk = mixed[i];
+      if (blk.released_in_decode && blk.model.iterations >= 2) begin
+        waits++;
+        if (on_overlap[i]) overlap_waits++;
+      end
+      if (blk.code == long_check && blk.et_mode == ET_CRC && blk.model.iterations >= 2) long_checks++;
+    end
+    kfec_tb_log::info($sformatf(
+                      "%0d cycles a record waited behind a decoded block, %0d accepted behind one; %0d blocks of two or more iterations began with a copy held and saw it released (%0d on overlapping tables); %0d CRC blocks whose check outlasts an iteration",
+                      records_held_back, accepts_behind_waiting, waits, overlap_waits,
+                      long_checks));
+    kfec_tb_log::check(records_held_back >= HELD_BACK_MIN && waits >= WAITS_MIN &&
+                           overlap_waits >= OVERLAP_WAITS_MIN && long_checks >= LONG_CHECKS_MIN,
+                       $sformatf(
+                       "backpressure: %0d, %0d, %0d and %0d, at least %0d, %0d, %0d and %0d wanted",
+                       records_held_back, waits, overlap_waits, long_checks, HELD_BACK_MIN,
+                       WAITS_MIN, OVERLAP_WAITS_MIN, LONG_CHECKS_MIN));
+  endtask
+
   task run();
     int unsigned checked_before;
     reset();
@@ -924,6 +1136,7 @@ class tb_env;
       loader.run();
       monitor.run();
       tables.watch();
+      watch_ports();
       fetch_run();
       retire_run();
     join_none
@@ -945,6 +1158,8 @@ class tb_env;
       "reset": test_reset();
       "throughput": test_throughput();
       "stall": test_stall();
+      "crc_overlap": test_crc_overlap();
+      "stall_mixed": test_stall_mixed();
       default: kfec_tb_log::fatal($sformatf("unknown test %s", test_name));
     endcase
     if (scoreboard.expected.size() != 0) begin
