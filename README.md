@@ -150,6 +150,22 @@ Release 1.0 is commit 30adf2c, and the radix-4 column is commit 44e95f3, the rad
 
 Unit layouts (`make pnr`), routed figures at the slow and fast corners:
 
-LAYOUT_TABLE
+| unit | nets | cell area | setup slow / fast | hold slow / fast | result |
+|---|---|---|---|---|---|
+| `kfec_irq` | 1,920 | not recorded | +8.27 / +9.90 ns | +0.44 / +0.19 ns | closed |
+| `kfec_desc_fetch` | 6,132 | not recorded | +7.45 / +9.58 ns | +0.47 / +0.17 ns | closed, before the LDPC code tables |
+| `kfec_power_ctrl` | 75 | not recorded | +5.93 / +6.11 ns | +0.49 / +0.20 ns | closed |
+| `kfec_queue_sched` | 10,745 | not recorded | +2.64 / +5.07 ns | +0.30 / +0.19 ns | closed |
+| `kfec_rx_output` | 5,555 | 74,708 um² | +2.15 / +5.42 ns | +0.46 / +0.16 ns | closed, before the LDPC source |
+| `kfec_csr` | 11,580 | 177,238 um² | +2.76 / +4.87 ns | +0.23 / +0.19 ns | closed |
+| `kfec_tx_path` | 21,222 | 357,600 um² and 5 macros | +2.98 / +9.01 ns | +0.058 / +0.026 ns | closed |
+| `kfec_dma_rd` | 25,325 | 409,523 um² and 2 macros | +3.83 / +8.20 ns | +0.37 / +0.19 ns | closed |
+| `kfec_dma_wr` | 22,103 | 358,402 um² and 2 macros | +2.50 / +4.79 ns | +0.107 / +0.066 ns | closed |
+| `kfec_llr_buf` | 14,309 | 159,734 um² and 48 macros | +3.27 / +5.04 ns | +0.254 / +0.194 ns | closed |
+VIT_ROW
+| `kfec_turbo_mem` | 10,372 | 126,190 um² and 18 macros | +1.219 / +4.163 ns | +0.470 / +0.193 ns | closed, with the rows that the power grid does not reach removed |
+RR_ROW
+SISO_ROW
+| `kfec_ldpc_dec` | | | | | not laid out |
 
 COMMIT_PARAGRAPH The decoding figures are also checked bit for bit against the reference model in every block.
