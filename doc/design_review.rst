@@ -187,7 +187,7 @@ The plan for closing the radix-4 engine (energy and layout) and for the QC-LDPC 
    * - Removing the log-MAP cost alone cannot meet the energy budget. Release 1.0's 84.2 uJ over 25,043 cycles allows 215 mW, everything outside the engines draws about 60 mW, so the engines may draw about 155 mW, below the 165.8 mW of the engines before the log-MAP mode.
      - medium
      - The engine limit is the budget power minus everything outside the engines, recomputed after the power method was rebuilt on the netlist's own activity, and each engine sub-unit is reworked with its own limit per trellis step.
-     - ``make power`` on the netlist of commit 5f66847, by the rebuilt method: the engine limit is 130.40 mW for both engines against 78.17 mW drawn, and the energy per block 53.81 uJ against 74.24 uJ for release 1.0. The forward, backward and output parts stay above their radix-2 limits per step, and the reworked engine is not yet measured (known issues)
+     - ``make power`` by the rebuilt method on the netlists of commit 5f66847 and of commit 31bd2b6, which has the reworked engines: the engine limit is 130.57 mW for both engines against 51.67 mW drawn in max-log mode, and the energy per block 43.40 uJ against 74.24 uJ for release 1.0. The forward, backward and output parts stay above their radix-2 limits per step after both attempts (known issues)
    * - A combine at the budget code (N = 2,304, rate 1/2, Z = 96) comes within about 1 % of the 4,000-cycle budget per code block unless the LLR gather overlaps the HARQ gather, by the review's loader estimate of 3,970 cycles.
      - none
      - No change. The budget stands, and both kinds of job are measured against it.

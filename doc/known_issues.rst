@@ -13,8 +13,9 @@ LAYOUT_ITEMS
   - ``kfec_ldpc_dec`` has not been laid out. After ``make synth TOP=kfec_ldpc_dec LISTS=kfec_ldpc_dec`` it has 386,064 cells, 73,671 flops and three 256x32 SRAM macros in 7.28 mm² (1.7 mm² of it buffers that the timing script removes), with setup slack +6.07 ns slow and +6.16 ns fast after fanout buffering and hold -0.36 ns slow and -0.14 ns fast before clock-tree synthesis, on flop-to-SRAM-input paths. It is far past the size at which this flow has routed a unit, and it will have to go as its parts, as the turbo decoder does.
   - The LDPC decode changed ``kfec_desc_fetch``, ``kfec_rate_recovery`` and ``kfec_rx_output`` after their layouts, so their figures in the README are those of the design before it.
 * ``make gate`` has not been run on the current design, because the netlist build must not run beside layouts and the top with the LDPC decoder has not been synthesized. Its last run was on the netlist of commit bd51889, where ``tb_cells``, ``tb_gate`` from unknown state and the four top-level tests on the netlist passed.
-* The energy figures of the reworked engines (commit 1227fc5 and later) and the energy per LDPC code block have not been measured. ``make power`` builds the top netlist with SAIF tracing in Verilator, which took about 67 minutes and 10 GB for commit 5f66847. Release 1.1 (commit 5f66847) meets the energy budget by this method, 53.81 uJ per block in max-log mode against 74.24 uJ for release 1.0. Its forward, backward and output parts spend 36.20, 35.00 and 97.16 pJ per trellis step, above their radix-2 limits of 17.42, 26.25 and 72.24 pJ, while the whole engine (311.00 pJ) is well inside its limit of 518.8 pJ. The rework since (the window start vectors loaded at the register input, the log-MAP logic held still in max-log mode, beta registered as it leaves the recursion, bit-reversed LIFO addresses and 190 fewer flops per engine) was reasoned from switched logic, not measured.
-* The power figures are taken on the synthesized netlist before layout, so they have no clock tree and no wire load. OpenSTA does not use the annotation of the SRAM macros' output pins (1,686 pins in the busy run of commit 5f66847), so their net switching power is left out. Verilator counts one toggle too many on each net that is high when the window opens. The constant-pin list of ``make power`` matched no pin in any run, so its exclusion has never been exercised. The split by unit places unnamed cells by the named cells they feed, which is a heuristic.
+* The forward, backward and output parts of each engine spend more per trellis step than their radix-2 limits, a miss after two attempts. By ``make power`` on the netlist of commit 31bd2b6 (the reworked engines, max-log mode) they spend 32.77, 29.59 and 92.00 pJ per step against limits of 17.42, 26.25 and 72.24 pJ. The first attempt (release 1.1, commit 5f66847) spent 36.20, 35.00 and 97.16 pJ. The whole engine spends 205.47 pJ per step against its limit of 519.3 pJ, the window LIFO 46.68 pJ against 254.58 pJ, and the energy per block is 43.40 uJ against the 74.24 uJ budget, so the block meets its energy budget while three parts miss theirs. The split inside each part was not measured. The output unit, which still forms alpha of the odd step again from the LIFO entry with eight ``max*`` per pair, is the first place to look.
+* The energy per LDPC code block has not been measured. ``make power`` needs the synthesized top, and the top with the LDPC decoder (about 811,000 cells by the two syntheses) has not been synthesized. The netlist build of commit 31bd2b6 took 1,311 s and about 9.4 GB in Verilator.
+* The power figures are taken on the synthesized netlist before layout, so they have no clock tree and no wire load. OpenSTA does not use the annotation of the SRAM macros' output pins (1,686 pins in the busy runs of commits 5f66847 and 31bd2b6), so their net switching power is left out. Verilator counts one toggle too many on each net that is high when the window opens. The constant-pin list of ``make power`` matched no pin in any run, so its exclusion has never been exercised. The split by unit places unnamed cells by the named cells they feed, which is a heuristic.
 * Each recursion loop of ``kfec_siso`` takes at most 9.67 ns with ideal wires at the slow corner (``make synth TOP=kfec_siso LISTS=kfec_turbo_dec``, commit 1227fc5), within the 10.4 ns guide. Synthesis of the same design varies by about 0.5 ns and 3,000 cells from run to run, and the loops are no shorter than at release 1.1 (9.53 and 9.60 ns). Only the routed layout can show whether taking the window-start select out of the backward loop closes the unit.
 * CI_ITEM
 * The LDPC decoder has 7.28 mm², about twice the turbo decoder. Its layer FIFO holds 20,736 bits in flops, and a second read port of the APP memory with a second shifter, which would form the Q values again instead, was not tried.

@@ -109,44 +109,44 @@ COV_ROW
 MUT_ROW
 FORMAL_ROW
 | units alone after synthesis, 15.6 ns clock, setup with every fanout buffered | no negative slack | `kfec_siso` +5.76 ns slow and +6.13 ns fast (94,854 cells, 6,130 flops), with its forward loop at 9.67 ns and its backward loop at 9.60 ns against the 10.4 ns guide, commit 1227fc5. `kfec_ldpc_dec` +6.07 ns slow and +6.16 ns fast (386,064 cells, 73,671 flops, 3 SRAM macros, 7.28 mm²), hold -0.36 ns slow before clock-tree synthesis on flop-to-SRAM-input paths. `kfec_turbo_dec` +5.53 ns slow and +6.18 ns fast at commit bca3ea3 (215,793 cells in 4.09 mm²), before the engine rework. The other units have routed figures in the layout table | `make synth TOP=<unit> LISTS=<list>` |
-| whole top after synthesis, 15.6 ns clock | no negative slack at either corner | at commit 5f66847, before the LDPC decoder: 441,046 cells with 79 SRAM macros and 31,917 flops, 13.03 mm², setup +5.01 ns slow and +6.13 ns fast with every fanout buffered. The top with the LDPC decoder has not been synthesized | `make synth TOP=kfec_top LISTS=kfec_top` |
+| whole top after synthesis, 15.6 ns clock | no negative slack at either corner | at commit 31bd2b6, with the reworked engines and before the LDPC decoder: 425,397 cells with 79 SRAM macros and 31,627 flops, 12.89 mm², setup +3.01 ns slow (from the AXI write-address ready input) and +6.13 ns fast with every fanout buffered. The top with the LDPC decoder has not been synthesized | `make synth TOP=kfec_top LISTS=kfec_top` |
 | gate-level check of the synthesized top | decode and encode end to end, control outputs known after reset from X | at commit bd51889 (441,046 cells): `tb_cells`, `tb_gate` from X, and `gate_jobs`, `smoke`, `turbo_dec` and `cc_dec` of `tb_top` on the netlist pass. Not run on the current design | `make gate` |
 | layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | LAYOUT_SUMMARY | `make pnr` |
 CI_ROW
-| idle power, one queue enabled and empty, typical corner, netlist of commit 5f66847 | under 5 % of busy | idle 1.035 mW, busy 137.6 mW on back-to-back K = 6,144 decodes in max-log mode: 0.75 %, before layout (no clock tree or wire load) | `make power` |
-| energy of one K = 6,144 block, eight fixed iterations (busy power times the block interval of the same simulation), max-log mode, netlist of commit 5f66847 | no higher than release 1.0 by the same method (74.24 uJ) | 53.81 uJ (137.57 mW, 25,072.5 cycles): met. The engines of commit 1227fc5 have not been measured | `make power` |
-| the same in log-MAP mode with the reset table | reported | 56.78 uJ (145.18 mW) | `make power` |
-| energy per LDPC code block | reported | not measured | `make power` |
+| idle power, one queue enabled and empty, typical corner, netlist of commit 31bd2b6 | under 5 % of busy | idle 1.033 mW, busy 111.0 mW on back-to-back K = 6,144 decodes in max-log mode: 0.93 %, before layout (no clock tree or wire load) | `make power` |
+| energy of one K = 6,144 block, eight fixed iterations (busy power times the block interval of the same simulation), max-log mode, netlist of commit 31bd2b6 | no higher than release 1.0 by the same method (74.24 uJ) | 43.40 uJ (111.02 mW, 25,058 cycles): met | `make power` |
+| the same in log-MAP mode with the reset table | reported | 47.96 uJ (122.70 mW) | `make power` |
+| energy per LDPC code block | reported | not measured, because the top with the LDPC decoder has not been synthesized | `make power` |
 
 Busy power by unit (`make power`), in mW, each design measured from its own commit's netlist with the same method: activity of every pin from a zero-delay simulation of the synthesized top over 100,000 cycles of back-to-back K = 6,144 decodes at eight iterations, every clock-gate output checked against its enabled cycles, typical corner, no clock tree or wire load. These figures replace those of the earlier method, which propagated the activity of unnamed nets in OpenSTA and read the engines far higher (268.8 mW against 78.2 mW for commit 5f66847).
 
-| unit | release 1.0 | radix-4, before log-MAP | commit 5f66847, max-log mode | commit 5f66847, log-MAP mode |
-|---|---|---|---|---|
-| turbo decoder engines | 49.32 | 96.10 | 78.17 | 85.77 |
-| turbo memories | 13.00 | 65.45 | 17.38 | 17.38 |
-| LLR buffer | 9.87 | 14.72 | 14.72 | 14.72 |
-| loader | 10.89 | 14.50 | 14.77 | 14.77 |
-| unit clock gates | 2.31 | 8.47 | 3.02 | 3.02 |
-| turbo decoder control | 2.15 | 2.68 | 2.78 | 2.78 |
-| DMA read and write | 3.49 | 3.38 | 3.38 | 3.38 |
-| descriptor fetch | 2.25 | 1.57 | 1.62 | 1.62 |
-| rest | 2.05 | 1.74 | 1.74 | 1.74 |
-| busy power | 95.33 | 208.59 | 137.57 | 145.18 |
-| block interval, cycles | 49,922.5 | 25,072.5 | 25,072.5 | 25,072.5 |
-| energy per block | 74.24 uJ | 81.58 uJ | 53.81 uJ | 56.78 uJ |
+| unit | release 1.0 | radix-4, before log-MAP | release 1.1, max-log mode | commit 31bd2b6, max-log mode | commit 31bd2b6, log-MAP mode |
+|---|---|---|---|---|---|
+| turbo decoder engines | 49.32 | 96.10 | 78.17 | 51.67 | 63.36 |
+| turbo memories | 13.00 | 65.45 | 17.38 | 17.39 | 17.38 |
+| LLR buffer | 9.87 | 14.72 | 14.72 | 14.72 | 14.72 |
+| loader | 10.89 | 14.50 | 14.77 | 14.78 | 14.78 |
+| unit clock gates | 2.31 | 8.47 | 3.02 | 2.95 | 2.95 |
+| turbo decoder control | 2.15 | 2.68 | 2.78 | 2.78 | 2.78 |
+| DMA read and write | 3.49 | 3.38 | 3.38 | 3.38 | 3.38 |
+| descriptor fetch | 2.25 | 1.57 | 1.62 | 1.62 | 1.62 |
+| rest | 2.05 | 1.74 | 1.74 | 1.74 | 1.74 |
+| busy power | 95.33 | 208.59 | 137.57 | 111.02 | 122.70 |
+| block interval, cycles | 49,922.5 | 25,072.5 | 25,072.5 | 25,058.0 | 25,058.0 |
+| energy per block | 74.24 uJ | 81.58 uJ | 53.81 uJ | 43.40 uJ | 47.96 uJ |
 
-Energy per trellis step of one engine (`make power`), in pJ: the part's power per engine times the block interval over the 49,152 steps an engine takes per block (16 half-iterations of 3,072 steps). The limit of each part is its radix-2 value. The engine limit is the budget power (release 1.0's 74.24 uJ over commit 5f66847's block interval, 189.81 mW) less everything outside the engines (59.42 mW), so 130.40 mW for both engines or 518.8 pJ per step of one.
+Energy per trellis step of one engine (`make power`), in pJ: the part's power per engine times the block interval over the 49,152 steps an engine takes per block (16 half-iterations of 3,072 steps). The limit of each part is its radix-2 value. The engine limit is the budget power (release 1.0's 74.24 uJ over the block interval of commit 31bd2b6, 189.92 mW) less everything outside the engines (59.35 mW), so 130.57 mW for both engines or 519.3 pJ per step of one. The sum of the part limits, 390.70 pJ, is inside it.
 
-| part | release 1.0 (limit) | radix-4, before log-MAP | commit 5f66847, max-log mode | commit 5f66847, log-MAP mode |
-|---|---|---|---|---|
-| forward | 17.42 | 26.35 | 36.20 | 44.06 |
-| backward | 26.25 | 27.85 | 35.00 | 40.74 |
-| output | 72.24 | 74.67 | 97.16 | 114.19 |
-| window LIFO | 254.58 | 243.43 | 133.17 | 132.78 |
-| NII and engine control | 20.22 | 10.05 | 9.47 | 9.48 |
-| engine | 390.70 | 382.35 | 311.00 | 341.25 |
+| part | release 1.0 (limit) | radix-4, before log-MAP | release 1.1, max-log mode | commit 31bd2b6, max-log mode | commit 31bd2b6, log-MAP mode |
+|---|---|---|---|---|---|
+| forward | 17.42 | 26.35 | 36.20 | 32.77 | 46.39 |
+| backward | 26.25 | 27.85 | 35.00 | 29.59 | 38.53 |
+| output | 72.24 | 74.67 | 97.16 | 92.00 | 116.07 |
+| window LIFO | 254.58 | 243.43 | 133.17 | 46.68 | 46.50 |
+| NII and engine control | 20.22 | 10.05 | 9.47 | 4.44 | 4.45 |
+| engine | 390.70 | 382.35 | 311.00 | 205.47 | 251.94 |
 
-Release 1.0 is commit 30adf2c, and the radix-4 column is commit 44e95f3, the radix-4 decoder before its energy work and before the log-MAP mode. Commit 5f66847 is release 1.1. The forward, backward and output parts of release 1.1 spend more per step than their radix-2 limits, while the whole engine stays well inside its limit. The engine rework since (commit 1227fc5) has not been measured by this method, because its netlist build takes about an hour.
+Release 1.0 is commit 30adf2c, the radix-4 column is commit 44e95f3, the radix-4 decoder before its energy work and before the log-MAP mode, and release 1.1 is commit 5f66847. Commit 31bd2b6 has the reworked engines (window start vectors loaded at the register input, log-MAP logic held still in max-log mode, beta registered as it leaves the recursion, bit-reversed LIFO addresses, LIFO popped from its read register) and no LDPC decoder, whose top has not been synthesized. Its engine RTL is the same as on main. In max-log mode the engines draw 51.67 mW, well below the 96.10 mW of commit 44e95f3, and the whole engine spends 205.47 pJ per step against its limit of 519.3 pJ. The forward, backward and output parts still spend more per step than their radix-2 limits, a miss after two attempts listed in `doc/known_issues.rst`.
 
 Unit layouts (`make pnr`), routed figures at the slow and fast corners:
 
