@@ -195,7 +195,7 @@ The plan for closing the radix-4 engine (energy and layout) and for the QC-LDPC 
 
 Lower-ranked findings, each now in the design:
 
-- The 10.4 ns loop guide grown by half is the whole period, so it is a guide for synthesis and the routed layout is the judge. ``make synth TOP=kfec_siso LISTS=kfec_turbo_dec`` reports each recursion loop by name. At commit 1227fc5 the loops take 9.67 and 9.60 ns. The layout of ``kfec_siso`` has not been run on that RTL (known issues).
+- The 10.4 ns loop guide grown by half is the whole period, so it is a guide for synthesis and the routed layout is the judge. ``make synth TOP=kfec_siso LISTS=kfec_turbo_dec`` reports each recursion loop by name. At commit 1227fc5 the loops take 9.67 and 9.60 ns. Two layout attempts of ``kfec_siso`` on that RTL left them at -0.019 and -0.321 ns of setup slack after global routing, so the guide held in synthesis and did not close the unit (known issues).
 - A block row is limited to 20 circulants, the size of the layer FIFO. The table check refuses a longer row (``tb_top/ldpc_table_errors_1``, ``tb_dma/ldpc_random``), and ``kfec_ldpc_sched_checker`` asserts the limit.
 - The decision copies hold natural bit order whatever rotation the APP words are stored in. ``tb_ldpc`` compares every copy in natural order against the model, from random starting words.
 - The code table is read as a header request and an entry request of at most 192 bytes, which the DMA splits into bursts of at most 16 beats. ``tb_top/ldpc_table_bus_error_1`` and ``tb_top/ldpc_table_bus_error_2`` fail header and entry beats.

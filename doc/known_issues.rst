@@ -9,15 +9,17 @@ Targets not met or not measured
 * The whole top has not been placed, so its timing after layout is not known. After synthesis (``make synth TOP=kfec_top LISTS=kfec_top``, netlist of commit 5f66847, before the LDPC decoder) it had 441,046 cells, 31,917 flops and 79 SRAM macros in 13.03 mm². With every fanout buffered and no wires, setup slack was +5.01 ns at the slow corner and +6.13 ns at the fast one, and hold slack -0.71 ns slow and -0.26 ns fast before clock-tree synthesis, on flop-to-SRAM-input paths. The top with the LDPC decoder has not been synthesized.
 * The layout is not closed. ``make pnr`` lays the block out unit by unit, because the top has far more than 40,000 cells and no size parameter would bring it under that, and the turbo decoder goes as its engine (``kfec_siso``) and its memories (``kfec_turbo_mem``). Every figure comes from ``syn/config.mk`` and ``syn/constraint.sdc`` as committed at the time of the run. KLayout DRC and LVS were not run.
 
-LAYOUT_ITEMS
+  - ``kfec_siso`` is a miss after two attempts, both on the engine RTL of commit 1227fc5 (about 60,000 cells after placement). The first attempt, on the 25 % core at 0.42 density and the platform's track file, reached -0.019 ns of setup slack at the slow corner after global routing, on the recursion loops, with no routing overflow, and then had 59,822, 31,205 and 28,172 violations after its first three detailed-routing passes, nearly all Metal2 shorts and spacing. Its cause was traced to the track file, which puts the Metal2 tracks 0.42 um apart against the 0.48 um site and LEF pitch, so that 57 % of the cell pins have no via position on a track. The second attempt (commit ec9709f) took tracks at the LEF pitches (``syn/make_tracks.tcl``) and a 35 % core at 0.55 density to shorten the loops. Metal2 spacing violations fell from 26,531 to 8,748 in the first pass, but the Metal2 shorts stayed near 20,000, with 41,025 and 24,369 violations after two passes, and setup was -0.321 ns after global routing, at the end-beta register of the backward loop. Both runs were stopped in detailed routing. The best figures are -0.019 ns after global routing and 24,369 violations. Synthesis times the loops at 9.67 and 9.60 ns with ideal wires, so placement adds about 6 ns to them, and closing the unit needs a shorter loop in the RTL as well as the cause of the remaining Metal2 shorts, which is not yet known.
+  - ``kfec_turbo_mem`` closed (commit 1a524e9) after the rows that the power grid does not reach were removed: 60 rows on 30 rails without a via, then every net routed with no router violation and both supply nets connected.
+  - ``kfec_viterbi`` and ``kfec_rate_recovery`` missed hold on flop-to-SRAM-input paths after three and two attempts at release 1.1 (-0.190 and -0.054 ns at the slow corner). Those paths lost up to 0.39 ns of hold slack between the global-route estimate and extraction, because the flow repairs hold only on estimated wires, so both repair steps now see 0.5 ns of extra hold uncertainty at the macro clock pins (``syn/hold_guard.tcl``). ``kfec_turbo_mem`` closed hold with it (+0.470 ns slow, +0.193 ns fast). VIT_RESULT ``kfec_rate_recovery`` has not been laid out again, and its RTL has changed since with the LDPC walk.
   - ``kfec_ldpc_dec`` has not been laid out. After ``make synth TOP=kfec_ldpc_dec LISTS=kfec_ldpc_dec`` it has 386,064 cells, 73,671 flops and three 256x32 SRAM macros in 7.28 mm² (1.7 mm² of it buffers that the timing script removes), with setup slack +6.07 ns slow and +6.16 ns fast after fanout buffering and hold -0.36 ns slow and -0.14 ns fast before clock-tree synthesis, on flop-to-SRAM-input paths. It is far past the size at which this flow has routed a unit, and it will have to go as its parts, as the turbo decoder does.
   - The LDPC decode changed ``kfec_desc_fetch``, ``kfec_rate_recovery`` and ``kfec_rx_output`` after their layouts, so their figures in the README are those of the design before it.
 * ``make gate`` has not been run on the current design, because the netlist build must not run beside layouts and the top with the LDPC decoder has not been synthesized. Its last run was on the netlist of commit bd51889, where ``tb_cells``, ``tb_gate`` from unknown state and the four top-level tests on the netlist passed.
 * The forward, backward and output parts of each engine spend more per trellis step than their radix-2 limits, a miss after two attempts. By ``make power`` on the netlist of commit 31bd2b6 (the reworked engines, max-log mode) they spend 32.77, 29.59 and 92.00 pJ per step against limits of 17.42, 26.25 and 72.24 pJ. The first attempt (release 1.1, commit 5f66847) spent 36.20, 35.00 and 97.16 pJ. The whole engine spends 205.47 pJ per step against its limit of 519.3 pJ, the window LIFO 46.68 pJ against 254.58 pJ, and the energy per block is 43.40 uJ against the 74.24 uJ budget, so the block meets its energy budget while three parts miss theirs. The split inside each part was not measured. The output unit, which still forms alpha of the odd step again from the LIFO entry with eight ``max*`` per pair, is the first place to look.
 * The energy per LDPC code block has not been measured. ``make power`` needs the synthesized top, and the top with the LDPC decoder (about 811,000 cells by the two syntheses) has not been synthesized. The netlist build of commit 31bd2b6 took 1,311 s and about 9.4 GB in Verilator.
 * The power figures are taken on the synthesized netlist before layout, so they have no clock tree and no wire load. OpenSTA does not use the annotation of the SRAM macros' output pins (1,686 pins in the busy runs of commits 5f66847 and 31bd2b6), so their net switching power is left out. Verilator counts one toggle too many on each net that is high when the window opens. The constant-pin list of ``make power`` matched no pin in any run, so its exclusion has never been exercised. The split by unit places unnamed cells by the named cells they feed, which is a heuristic.
-* Each recursion loop of ``kfec_siso`` takes at most 9.67 ns with ideal wires at the slow corner (``make synth TOP=kfec_siso LISTS=kfec_turbo_dec``, commit 1227fc5), within the 10.4 ns guide. Synthesis of the same design varies by about 0.5 ns and 3,000 cells from run to run, and the loops are no shorter than at release 1.1 (9.53 and 9.60 ns). Only the routed layout can show whether taking the window-start select out of the backward loop closes the unit.
-* CI_ITEM
+* Each recursion loop of ``kfec_siso`` takes at most 9.67 ns with ideal wires at the slow corner (``make synth TOP=kfec_siso LISTS=kfec_turbo_dec``, commit 1227fc5), within the 10.4 ns guide. Synthesis of the same design varies by about 0.5 ns and 3,000 cells from run to run, and the loops are no shorter than at release 1.1 (9.53 and 9.60 ns). The top netlist of commit 31bd2b6 timed the forward loop at 10.688 ns, over the guide. Both layout attempts of the unit left the loops at or past the clock after global routing (see above), so the guide does not close the unit.
+* CI misses its half-hour aim. ``.ci/run`` on a clean clone of commit e63a09c with an empty ``HOME`` took 3,065 s on five of the eight cores, held there by ``taskset`` while a layout ran on the others, and ``make test`` took 2,230 s of it. That stays inside the two-hour limit. A run on two cores, as on the smallest CI machine, was last measured at release 1.1 (4,066 s, 279 tests), and we have not measured one with the LDPC tests.
 * The LDPC decoder has 7.28 mm², about twice the turbo decoder. Its layer FIFO holds 20,736 bits in flops, and a second read port of the APP memory with a second shifter, which would form the Q values again instead, was not tried.
 
 Weaknesses
@@ -45,12 +47,13 @@ Weaknesses
 * The queue scheduler and DMA proofs of ``make formal`` are bounded (depth 40, and 15 and 12 for the DMA tasks). That every job eventually completes is not proved, only that none completes twice or out of order. The Q-channel proof assumes that the register port drains within three cycles of closing, which is not proved for ``kfec_csr``. The loader proof cuts out the LLR gather and the walk and lets a write-back response arrive at any time, which only adds behaviour. The DMA proofs compile the flop RAMs with their word gates as write enables, so no proof covers the gated clocks themselves. The flop branch of the two RAM wrappers also repeats its word-gate array in both files, once more for the proofs' branch.
 * Every deliberate test bug of ``dv/formal/planted_bugs.sh`` is caught, but the two in the QPP generator only by its helper assertions (``a_run_recursion`` and ``a_setup_state``), so no planted bug has been shown to break ``a_range`` or ``a_permutation`` themselves. The unreduced ``pi`` and the loader bug fail only the induction step, and neither gives a trace from reset within the proofs' depth of 3.
 * For an ABORTED entry, and for a BUS_ERROR entry whose descriptor was read, ``cb_count`` and ``half_iters`` depend on timing, so the statistics tests check ``STAT_CBS`` and ``STAT_HALF_ITERS`` between bounds after such jobs.
-* Six branches and five lines stay unhit in ``make coverage`` without exclusion (CI run of commit 8db25f5):
+* Ten branches and eleven lines stay unhit in ``make coverage`` without exclusion (CI run of commit e63a09c):
 
   - The implied else of the convolutional encoder's hand-over wait, a branch only. We believe it unreachable but have not proved it.
   - The ``default`` arms of the register write decode and of the Q-channel state ``case``, a line and a branch each.
-  - An ``if`` arm in ``kfec_qpp_agen`` that ends in ``return``, after which Verilator places its counter, a line and a branch.
+  - Arms that end in ``return`` inside functions, after which Verilator places their counters: one in ``kfec_qpp_agen`` (a line and a branch), the two saturation arms of the APP update in ``kfec_ldpc_cnu`` (four lines and two branches) and the wrap of the LDPC walk's next position in ``kfec_rr_ldpc_walk`` (two lines and a branch). ``tb_ldpc/test_codes`` requires APP writes at their limits, and every LDPC walk with E above N wraps, so these arms run in the tests.
   - The two arms of the walk's interlock that hold a read whose buffer word has a write pending, a line and a branch each. The read-modify-write of the walk takes two cycles and a parity word comes back no sooner than eight, so the interlock never fires, which the walk checker's assertion that no read meets a pending write also shows in every test.
+  - The branch of the LDPC block control for a kill that arrives before the first iteration has ended while no decision copy is free. We have not shown whether it can be reached.
 * The zero-syndrome stop of the LDPC decoder needs a whole iteration in which every check holds and no decision changes, so it stops one or more iterations after the decisions first form a codeword: 4.427 mean iterations against 2.857 with the CRC stop on the same 2,000 blocks at 3.135 dB (``make test TB=top TEST=fig_ldpc_et``).
 * The LDPC decoder stalls a read of a block column that an earlier layer has still to write, with no forwarding, so a table order in which each layer first reads the column that the previous layer writes last costs the most cycles. Only the budget code's order is measured (``make test TB=ldpc TEST=throughput``).
 * The layer proof of ``make formal`` (``ldpc_layer``) is bounded: depth 30 at nb = 4 with four circulants, and depth 22 with six circulants. It does not reach a whole iteration of a worst-case table, and an unbounded attempt did not finish. The shifter proof (``ldpc_shift``) is complete for every Z up to 96 and every shift.

@@ -105,14 +105,14 @@ Each figure below was measured by the make target beside it. The paragraph after
 | floating-point layered normalized min-sum 1 % frame error point, that code, eight iterations, one code block per TB with a 24-bit TB CRC | reference | 2.135 dB (95 % interval 2.126 to 2.146 dB) | `make float` |
 | LDPC frame error rate, 2,000 code blocks of that code at 2.385 dB (0.25 dB above that point) | 1 % | 0.10 % (2 blocks; 95 % interval 0.03 to 0.36 %), no block passing its CRC with wrong data | `make test TB=top TEST=fig_ldpc_fer` |
 | LDPC mean iterations with CRC early termination, 2,000 code blocks at 3.135 dB | 3.0, and within 0.1 of the floating-point model's 2.889 | 2.857, no block passing its CRC with wrong data. With the zero-syndrome stop the same blocks take 4.427 | `make test TB=top TEST=fig_ldpc_et` |
-COV_ROW
-MUT_ROW
-FORMAL_ROW
+| line and branch coverage of the RTL, whole suite | 90 % each, every cover point hit | 99.8 % of lines (5,428 of 5,439), 99.6 % of branches (2,645 of 2,655), every cover point hit, LDPC ones included | `make coverage` |
+| mutants | 30 rows, each killed or proved equivalent, at most two waived, and the rows added for later units | 42 rows: 39 killed, 2 proved equivalent with eqy, 1 waived (`tx-03`). The four log-MAP rows and the eight LDPC rows are killed | `make mutants`, `make mutants-equivalence` |
+| formal | every task proved or bounded at its stated depth | 11 full proofs, 8 bounded tasks (depths 12 to 40), 9 cover tasks reached | `make formal` |
 | units alone after synthesis, 15.6 ns clock, setup with every fanout buffered | no negative slack | `kfec_siso` +5.76 ns slow and +6.13 ns fast (94,854 cells, 6,130 flops), with its forward loop at 9.67 ns and its backward loop at 9.60 ns against the 10.4 ns guide, commit 1227fc5. `kfec_ldpc_dec` +6.07 ns slow and +6.16 ns fast (386,064 cells, 73,671 flops, 3 SRAM macros, 7.28 mm²), hold -0.36 ns slow before clock-tree synthesis on flop-to-SRAM-input paths. `kfec_turbo_dec` +5.53 ns slow and +6.18 ns fast at commit bca3ea3 (215,793 cells in 4.09 mm²), before the engine rework. The other units have routed figures in the layout table | `make synth TOP=<unit> LISTS=<list>` |
 | whole top after synthesis, 15.6 ns clock | no negative slack at either corner | at commit 31bd2b6, with the reworked engines and before the LDPC decoder: 425,397 cells with 79 SRAM macros and 31,627 flops, 12.89 mm², setup +3.01 ns slow (from the AXI write-address ready input) and +6.13 ns fast with every fanout buffered. The top with the LDPC decoder has not been synthesized | `make synth TOP=kfec_top LISTS=kfec_top` |
 | gate-level check of the synthesized top | decode and encode end to end, control outputs known after reset from X | at commit bd51889 (441,046 cells): `tb_cells`, `tb_gate` from X, and `gate_jobs`, `smoke`, `turbo_dec` and `cc_dec` of `tb_top` on the netlist pass. Not run on the current design | `make gate` |
 | layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | LAYOUT_SUMMARY | `make pnr` |
-CI_ROW
+| CI, `.ci/run` on a clean clone with an empty `HOME` | about half an hour, within the two-hour limit | 332 tests passed, every target passed. Five of the eight cores (`taskset`), commit e63a09c, beside a layout on the other cores: 3,065 s (lint 161 s, elab 64 s, test 2,230 s, coverage 18 s, formal 217 s, mutants 372 s) | `.ci/run` |
 | idle power, one queue enabled and empty, typical corner, netlist of commit 31bd2b6 | under 5 % of busy | idle 1.033 mW, busy 111.0 mW on back-to-back K = 6,144 decodes in max-log mode: 0.93 %, before layout (no clock tree or wire load) | `make power` |
 | energy of one K = 6,144 block, eight fixed iterations (busy power times the block interval of the same simulation), max-log mode, netlist of commit 31bd2b6 | no higher than release 1.0 by the same method (74.24 uJ) | 43.40 uJ (111.02 mW, 25,058 cycles): met | `make power` |
 | the same in log-MAP mode with the reset table | reported | 47.96 uJ (122.70 mW) | `make power` |
@@ -164,8 +164,8 @@ Unit layouts (`make pnr`), routed figures at the slow and fast corners:
 | `kfec_llr_buf` | 14,309 | 159,734 um² and 48 macros | +3.27 / +5.04 ns | +0.254 / +0.194 ns | closed |
 VIT_ROW
 | `kfec_turbo_mem` | 10,372 | 126,190 um² and 18 macros | +1.219 / +4.163 ns | +0.470 / +0.193 ns | closed, with the rows that the power grid does not reach removed |
-RR_ROW
-SISO_ROW
-| `kfec_ldpc_dec` | | | | | not laid out |
+| `kfec_rate_recovery` | 30,065 | 431,655 um² and 2 macros | +0.492 / +3.968 ns | -0.054 / -0.005 ns | miss after two attempts at release 1.1, before the LDPC walk: routed with no violation, hold missed into a staging macro's address. Not laid out since the hold guard |
+| `kfec_siso` | about 60,000 cells after placement | | -0.019 ns slow after global routing | | miss after two attempts on the engine of commit 1227fc5: detailed routing stopped at 24,369 violations, mostly Metal2 shorts |
+| `kfec_ldpc_dec` | | | | | not laid out, about 386,000 cells after synthesis |
 
-COMMIT_PARAGRAPH The decoding figures are also checked bit for bit against the reference model in every block.
+The six CI targets ran on a clean clone of commit e63a09c, and after it only documents changed. The power figures and the synthesis of the whole top come from the netlist of commit 31bd2b6, which has the engine RTL of main and no LDPC decoder. The engine synthesis is that of commit 1227fc5, whose engine RTL main keeps, and the synthesis of `kfec_ldpc_dec` that of commit fae9d21, whose decoder RTL main keeps. The simulated figures of the table above come from `make test` on the commit of the CI run. Each layout row names its commit or release, and the routed figures of units whose RTL has changed since say so. The layout is not closed and the gate-level check has not been run on the current design, see `doc/known_issues.rst`. The decoding figures are also checked bit for bit against the reference model in every block.
