@@ -37,6 +37,8 @@ Weaknesses
 * With the radix-4 engine a pair that does not permute never makes an extrinsic read and write meet in one cycle at the top level, because the engine's read-to-write latency keeps one parity. ``tb_top/audit_bad_qpp`` therefore passes without exercising the RAM checker's exemption for such pairs, which only ``tb_turbo_dec/bad_qpp`` exercises, by moving extrinsic writes onto same-cycle reads from the testbench.
 * A combine job at E = E_MAX makes the loader, not the decoder, set the pace of back-to-back blocks. No target covers that case, and we have not measured it.
 * The turbo, Viterbi and LDPC decoders take turns on the LLR buffer, so blocks of two decoders never decode at the same time.
+* ``tb_ldpc/crc_overlap`` misses the CRC half of the wait at an iteration boundary, the fault it was written for. Every iteration of its codes outlasts the check of the copy before it, so with the CRC wait taken out of ``run_drained`` of ``kfec_ldpc_ctrl`` in a copy of the tree (a deliberate test bug) the check still ends before the next boundary and the test passes. The same copy fails 16 other tests of ``tb_ldpc``, ``crc_first`` and ``stall_mixed`` among them, on ``a_crc_single``. With the output half of the wait taken out instead, ``crc_overlap`` fails on ``a_write_not_held``.
+* ``tb_ldpc/stall_mixed`` misses a stage-2 edge of ``kfec_ldpc_sched`` overwritten during a stall, the fault it was written for, and so does ``tb_ldpc/stall``. With stage 2 loading during a stall in a copy of the tree (a deliberate test bug) both pass with their committed seeds, with no model mismatch and no ``a_s2_hold``, so neither stalls stage 2 while stage 1 holds an edge. The same copy fails ``test_codes``, ``random_tables``, ``orders``, ``z_limits`` and ``random_tables_more`` on ``a_s2_hold``, after which the decoder hangs.
 * The transmit path takes one job at a time, and the encoding of block r + 1 waits for the rate matching of block r. No transmit throughput is specified.
 * Every gated unit that takes the kill vector wakes on any kill bit, not only on a kill of a tag it holds, and the scheduler's clock runs whenever any DMA tag is busy. Both cost power while an aborted job drains, never correctness. The LDPC decoder's clock also runs while it holds a table buffer, from the claim of an LDPC job's table on, through the loading of its first code block.
 * ``make gate`` runs the netlist in Verilator with zero delay and two values, and with our own models of the flops, latches and clock gates, because Verilator takes hours to build the library's table-based sequential cells 21,000 times. The models are checked against the library cells on random stimulus in Icarus (``tb_cells``), and only the check from unknown state runs the library's own flops.

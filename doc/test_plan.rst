@@ -222,7 +222,10 @@ test                      seed   what it checks
 ``ldpc_filler_combine``   1318   combines with F up to 63 in code block 0, one block and two to four, over HARQ
                                  regions of random bytes. Every job has filler bytes that saturate to a value
                                  other than +31, and the test fails if one has none. The write-back must hold
-                                 +31 at those positions.
+                                 +31 at those positions. It caught the deliberate test bug it was written for,
+                                 the +31 forcing taken out of the LDPC gather of ``kfec_rr_harq`` in a copy of
+                                 the tree, on ``a_ldpc_gather_words`` and, with that stop suppressed, on the
+                                 output and HARQ bytes of every job.
 ``ldpc_multi_block``      1305   C of 2 to 16 with CRC24B per block, e0 and e1 on both sides of N, CRC early
                                  termination per block, noisy jobs with failing CB CRCs, and ``STAT_JOBS``,
                                  ``STAT_CBS`` and ``STAT_HALF_ITERS``, which must add the iterations of the entries
@@ -350,11 +353,17 @@ test                      seed   what it checks
                                  copy before it (K = 96 to 288, Z = 8 to 96), back to back, with the output's
                                  reads at random times and copies held up to 600 cycles. At least 16 passes must
                                  find the next iteration free to run and at least 8 of them must be handed out
-                                 before that iteration could have ended
+                                 before that iteration could have ended. It missed the deliberate test bug it
+                                 was written for, the CRC wait taken out of ``run_drained`` of
+                                 ``kfec_ldpc_ctrl`` in a copy of the tree, and passed because every iteration of
+                                 its codes outlasts the check, though it caught the output half of the wait
+                                 (``next_copy_free`` taken out) on ``a_write_not_held``.
 ``stall_mixed``           19     output ready low in bursts of up to 2,500 cycles, releases up to 2,000 cycles
                                  late, records back to back, short blocks, tables in which every layer overlaps
                                  the one before, and rate-5/6 CRC blocks whose check outlasts an iteration, with
-                                 the port counts below
+                                 the port counts below. It missed the deliberate test bug it was written for, a
+                                 stage 2 of ``kfec_ldpc_sched`` that loads during a stall in a copy of the tree,
+                                 and passed with no model mismatch and no ``a_s2_hold``, as did ``stall``.
 ========================  =====  ================================================================================
 
 The decoder's iteration boundaries and pipeline stages are not visible at its ports, so these two tests count what the ports and the testbench's own timing show.
