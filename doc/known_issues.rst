@@ -6,13 +6,13 @@ Each line is a target not met or not measured, or a weakness we found. Every fea
 Targets not met or not measured
 -------------------------------
 
-* The whole top has not been placed, so its timing after layout is not known. After synthesis (``make synth TOP=kfec_top LISTS=kfec_top``, netlist of commit 5f66847, before the LDPC decoder) it had 441,046 cells, 31,917 flops and 79 SRAM macros in 13.03 mm². With every fanout buffered and no wires, setup slack was +5.01 ns at the slow corner and +6.13 ns at the fast one, and hold slack -0.71 ns slow and -0.26 ns fast before clock-tree synthesis, on flop-to-SRAM-input paths. The top with the LDPC decoder has not been synthesized.
+* The whole top has not been placed, so its timing after layout is not known. After synthesis (``make synth TOP=kfec_top LISTS=kfec_top``, netlist of commit 31bd2b6, with the reworked engines and before the LDPC decoder) it has 425,397 cells, 31,627 flops and 79 SRAM macros in 12.89 mm². With every fanout buffered and no wires, setup slack is +3.01 ns at the slow corner, from the AXI write-address ready input to the write engine's entry register, and +6.13 ns at the fast one, and hold slack -0.71 ns slow and -0.26 ns fast before clock-tree synthesis, on flop-to-SRAM-input paths. The top with the LDPC decoder has not been synthesized, and ``make gate`` cannot run on the current design until it is.
 * The layout is not closed. ``make pnr`` lays the block out unit by unit, because the top has far more than 40,000 cells and no size parameter would bring it under that, and the turbo decoder goes as its engine (``kfec_siso``) and its memories (``kfec_turbo_mem``). Every figure comes from ``syn/config.mk`` and ``syn/constraint.sdc`` as committed at the time of the run. KLayout DRC and LVS were not run.
 
   - ``kfec_siso`` is a miss after two attempts, both on the engine RTL of commit 1227fc5 (about 60,000 cells after placement). The first attempt, on the 25 % core at 0.42 density and the platform's track file, reached -0.019 ns of setup slack at the slow corner after global routing, on the recursion loops, with no routing overflow, and then had 59,822, 31,205 and 28,172 violations after its first three detailed-routing passes, nearly all Metal2 shorts and spacing. Its cause was traced to the track file, which puts the Metal2 tracks 0.42 um apart against the 0.48 um site and LEF pitch, so that 57 % of the cell pins have no via position on a track. The second attempt (commit ec9709f) took tracks at the LEF pitches (``syn/make_tracks.tcl``) and a 35 % core at 0.55 density to shorten the loops. Metal2 spacing violations fell from 26,531 to 8,748 in the first pass, but the Metal2 shorts stayed near 20,000, with 41,025 and 24,369 violations after two passes, and setup was -0.321 ns after global routing, at the end-beta register of the backward loop. Both runs were stopped in detailed routing. The best figures are -0.019 ns after global routing and 24,369 violations. Synthesis times the loops at 9.67 and 9.60 ns with ideal wires, so placement adds about 6 ns to them, and closing the unit needs a shorter loop in the RTL as well as the cause of the remaining Metal2 shorts, which is not yet known.
   - ``kfec_turbo_mem`` closed (commit 1a524e9) after the rows that the power grid does not reach were removed: 60 rows on 30 rails without a via, then every net routed with no router violation and both supply nets connected.
-  - ``kfec_viterbi`` and ``kfec_rate_recovery`` missed hold on flop-to-SRAM-input paths after three and two attempts at release 1.1 (-0.190 and -0.054 ns at the slow corner). Those paths lost up to 0.39 ns of hold slack between the global-route estimate and extraction, because the flow repairs hold only on estimated wires, so both repair steps now see 0.5 ns of extra hold uncertainty at the macro clock pins (``syn/hold_guard.tcl``). ``kfec_turbo_mem`` closed hold with it (+0.470 ns slow, +0.193 ns fast). VIT_RESULT ``kfec_rate_recovery`` has not been laid out again, and its RTL has changed since with the LDPC walk.
-  - ``kfec_ldpc_dec`` has not been laid out. After ``make synth TOP=kfec_ldpc_dec LISTS=kfec_ldpc_dec`` it has 386,064 cells, 73,671 flops and three 256x32 SRAM macros in 7.28 mm² (1.7 mm² of it buffers that the timing script removes), with setup slack +6.07 ns slow and +6.16 ns fast after fanout buffering and hold -0.36 ns slow and -0.14 ns fast before clock-tree synthesis, on flop-to-SRAM-input paths. It is far past the size at which this flow has routed a unit, and it will have to go as its parts, as the turbo decoder does.
+  - ``kfec_viterbi`` and ``kfec_rate_recovery`` missed hold on flop-to-SRAM-input paths after three and two attempts at release 1.1 (-0.190 and -0.054 ns at the slow corner). Those paths lost up to 0.39 ns of hold slack between the global-route estimate and extraction, because the flow repairs hold only on estimated wires, so both repair steps now see 0.5 ns of extra hold uncertainty at the macro clock pins (``syn/hold_guard.tcl``). ``kfec_turbo_mem`` closed hold with it (+0.470 ns slow, +0.193 ns fast). ``kfec_viterbi`` then closed (commit ec9709f, also on tracks at the LEF pitches), with +0.460 ns of hold slack at the slow corner and +0.190 ns at the fast one. A layout of ``kfec_rate_recovery`` with the guard, on the RTL with the LDPC walk and on the platform's track file (commit ec9709f), reached +0.004 ns of setup slack after global routing and was stopped in detailed routing with 33,404 and 18,564 violations after its first two passes, so its hold result is not known. That is its third attempt, and the unit stays a miss with its release 1.1 figures as the best.
+  - ``kfec_ldpc_dec`` has not been laid out. After ``make synth TOP=kfec_ldpc_dec LISTS=kfec_ldpc_dec`` (commit fae9d21, whose decoder RTL main keeps) it has 386,064 cells, 73,671 flops and three 256x32 SRAM macros in 7.28 mm² (1.7 mm² of it buffers that the timing script removes), with setup slack +6.07 ns slow and +6.16 ns fast after fanout buffering and hold -0.36 ns slow and -0.14 ns fast before clock-tree synthesis, on flop-to-SRAM-input paths. It is far past the size at which this flow has routed a unit, and it will have to go as its parts, as the turbo decoder does.
   - The LDPC decode changed ``kfec_desc_fetch``, ``kfec_rate_recovery`` and ``kfec_rx_output`` after their layouts, so their figures in the README are those of the design before it.
 * ``make gate`` has not been run on the current design, because the netlist build must not run beside layouts and the top with the LDPC decoder has not been synthesized. Its last run was on the netlist of commit bd51889, where ``tb_cells``, ``tb_gate`` from unknown state and the four top-level tests on the netlist passed.
 * The forward, backward and output parts of each engine spend more per trellis step than their radix-2 limits, a miss after two attempts. By ``make power`` on the netlist of commit 31bd2b6 (the reworked engines, max-log mode) they spend 32.77, 29.59 and 92.00 pJ per step against limits of 17.42, 26.25 and 72.24 pJ. The first attempt (release 1.1, commit 5f66847) spent 36.20, 35.00 and 97.16 pJ. The whole engine spends 205.47 pJ per step against its limit of 519.3 pJ, the window LIFO 46.68 pJ against 254.58 pJ, and the energy per block is 43.40 uJ against the 74.24 uJ budget, so the block meets its energy budget while three parts miss theirs. The split inside each part was not measured. The output unit, which still forms alpha of the odd step again from the LIFO entry with eight ``max*`` per pair, is the first place to look.

@@ -47,11 +47,12 @@ The VERSION register reads 1.1. Release 1.0 contains every feature of the requir
 
 Since release 1.1, main also carries work that is not yet a release:
 
-- the engines load both window start vectors at the metric register input, hold their log-MAP logic still in max-log mode, and pop the window LIFO from its read register,
+- the engines load both window start vectors at the metric register input, hold their log-MAP logic still in max-log mode, and pop the window LIFO from its read register, which takes the energy per block from 53.81 to 43.40 uJ,
 - a power method that takes the activity of every net from a zero-delay simulation of the synthesized netlist,
+- layout flow fixes (extra hold uncertainty at the SRAM clock pins during repair, rows that the power grid does not reach removed, and tracks at the LEF pitches for the engine and the Viterbi decoder), with which `kfec_turbo_mem` and `kfec_viterbi` close,
 - the LDPC decoder, with its code tables, loader walk, reference model, unit testbench and top-level tests.
 
-The layouts of the reworked engine and of the LDPC decoder have not been run, so neither is released. Those misses and every weakness we know of are listed in `doc/known_issues.rst`, which holds no data corruption and no hang.
+Neither the reworked engine nor the LDPC decoder is released. The engine (`kfec_siso`) misses its layout after two attempts, and the LDPC decoder has been neither laid out nor synthesized within the top, so its energy is not known. Those misses and every weakness we know of are listed in `doc/known_issues.rst`, which holds no data corruption and no hang.
 
 ## Repository
 
@@ -108,10 +109,10 @@ Each figure below was measured by the make target beside it. The paragraph after
 | line and branch coverage of the RTL, whole suite | 90 % each, every cover point hit | 99.8 % of lines (5,428 of 5,439), 99.6 % of branches (2,645 of 2,655), every cover point hit, LDPC ones included | `make coverage` |
 | mutants | 30 rows, each killed or proved equivalent, at most two waived, and the rows added for later units | 42 rows: 39 killed, 2 proved equivalent with eqy, 1 waived (`tx-03`). The four log-MAP rows and the eight LDPC rows are killed | `make mutants`, `make mutants-equivalence` |
 | formal | every task proved or bounded at its stated depth | 11 full proofs, 8 bounded tasks (depths 12 to 40), 9 cover tasks reached | `make formal` |
-| units alone after synthesis, 15.6 ns clock, setup with every fanout buffered | no negative slack | `kfec_siso` +5.76 ns slow and +6.13 ns fast (94,854 cells, 6,130 flops), with its forward loop at 9.67 ns and its backward loop at 9.60 ns against the 10.4 ns guide, commit 1227fc5. `kfec_ldpc_dec` +6.07 ns slow and +6.16 ns fast (386,064 cells, 73,671 flops, 3 SRAM macros, 7.28 mm²), hold -0.36 ns slow before clock-tree synthesis on flop-to-SRAM-input paths. `kfec_turbo_dec` +5.53 ns slow and +6.18 ns fast at commit bca3ea3 (215,793 cells in 4.09 mm²), before the engine rework. The other units have routed figures in the layout table | `make synth TOP=<unit> LISTS=<list>` |
+| units alone after synthesis, 15.6 ns clock, setup with every fanout buffered | no negative slack | `kfec_siso` +5.76 ns slow and +6.13 ns fast (94,854 cells, 6,130 flops), with its forward loop at 9.67 ns and its backward loop at 9.60 ns against the 10.4 ns guide, commit 1227fc5. `kfec_ldpc_dec` +6.07 ns slow and +6.16 ns fast (386,064 cells, 73,671 flops, 3 SRAM macros, 7.28 mm²), hold -0.36 ns slow before clock-tree synthesis on flop-to-SRAM-input paths, commit fae9d21. `kfec_turbo_dec` +5.53 ns slow and +6.18 ns fast at commit bca3ea3 (215,793 cells in 4.09 mm²), before the engine rework. The other units have routed figures in the layout table | `make synth TOP=<unit> LISTS=<list>` |
 | whole top after synthesis, 15.6 ns clock | no negative slack at either corner | at commit 31bd2b6, with the reworked engines and before the LDPC decoder: 425,397 cells with 79 SRAM macros and 31,627 flops, 12.89 mm², setup +3.01 ns slow (from the AXI write-address ready input) and +6.13 ns fast with every fanout buffered. The top with the LDPC decoder has not been synthesized | `make synth TOP=kfec_top LISTS=kfec_top` |
 | gate-level check of the synthesized top | decode and encode end to end, control outputs known after reset from X | at commit bd51889 (441,046 cells): `tb_cells`, `tb_gate` from X, and `gate_jobs`, `smoke`, `turbo_dec` and `cc_dec` of `tb_top` on the netlist pass. Not run on the current design | `make gate` |
-| layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | LAYOUT_SUMMARY | `make pnr` |
+| layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | `kfec_irq`, `kfec_desc_fetch`, `kfec_power_ctrl`, `kfec_queue_sched`, `kfec_rx_output`, `kfec_csr`, `kfec_tx_path`, `kfec_dma_rd`, `kfec_dma_wr`, `kfec_llr_buf`, `kfec_turbo_mem` and `kfec_viterbi` pass. `kfec_siso` is a miss after two attempts, stopped in detailed routing with its recursion loops at -0.019 ns after global routing at best. `kfec_rate_recovery` missed hold by 0.054 ns at release 1.1, and a third attempt was stopped in detailed routing. `kfec_ldpc_dec` has not been laid out. Figures in the table below and in `doc/known_issues.rst` | `make pnr` |
 | CI, `.ci/run` on a clean clone with an empty `HOME` | about half an hour, within the two-hour limit | 332 tests passed, every target passed. Five of the eight cores (`taskset`), commit e63a09c, beside a layout on the other cores: 3,065 s (lint 161 s, elab 64 s, test 2,230 s, coverage 18 s, formal 217 s, mutants 372 s) | `.ci/run` |
 | idle power, one queue enabled and empty, typical corner, netlist of commit 31bd2b6 | under 5 % of busy | idle 1.033 mW, busy 111.0 mW on back-to-back K = 6,144 decodes in max-log mode: 0.93 %, before layout (no clock tree or wire load) | `make power` |
 | energy of one K = 6,144 block, eight fixed iterations (busy power times the block interval of the same simulation), max-log mode, netlist of commit 31bd2b6 | no higher than release 1.0 by the same method (74.24 uJ) | 43.40 uJ (111.02 mW, 25,058 cycles): met | `make power` |
@@ -162,9 +163,9 @@ Unit layouts (`make pnr`), routed figures at the slow and fast corners:
 | `kfec_dma_rd` | 25,325 | 409,523 um² and 2 macros | +3.83 / +8.20 ns | +0.37 / +0.19 ns | closed |
 | `kfec_dma_wr` | 22,103 | 358,402 um² and 2 macros | +2.50 / +4.79 ns | +0.107 / +0.066 ns | closed |
 | `kfec_llr_buf` | 14,309 | 159,734 um² and 48 macros | +3.27 / +5.04 ns | +0.254 / +0.194 ns | closed |
-VIT_ROW
+| `kfec_viterbi` | 25,157 | 345,004 um² and 2 macros | +3.100 / +4.954 ns | +0.460 / +0.190 ns | closed (commit ec9709f), with the hold guard at the SRAM clock pins and tracks at the LEF pitches |
 | `kfec_turbo_mem` | 10,372 | 126,190 um² and 18 macros | +1.219 / +4.163 ns | +0.470 / +0.193 ns | closed, with the rows that the power grid does not reach removed |
-| `kfec_rate_recovery` | 30,065 | 431,655 um² and 2 macros | +0.492 / +3.968 ns | -0.054 / -0.005 ns | miss after two attempts at release 1.1, before the LDPC walk: routed with no violation, hold missed into a staging macro's address. Not laid out since the hold guard |
+| `kfec_rate_recovery` | 30,065 | 431,655 um² and 2 macros | +0.492 / +3.968 ns | -0.054 / -0.005 ns | miss after two attempts at release 1.1, before the LDPC walk: routed with no violation, hold missed into a staging macro's address. A third attempt with the hold guard was stopped in detailed routing |
 | `kfec_siso` | about 60,000 cells after placement | | -0.019 ns slow after global routing | | miss after two attempts on the engine of commit 1227fc5: detailed routing stopped at 24,369 violations, mostly Metal2 shorts |
 | `kfec_ldpc_dec` | | | | | not laid out, about 386,000 cells after synthesis |
 
