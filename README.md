@@ -111,7 +111,7 @@ Each figure below was measured by the make target beside it. The paragraph after
 | formal | every task proved or bounded at its stated depth | 11 full proofs, 8 bounded tasks (depths 12 to 40), 9 cover tasks reached | `make formal` |
 | units alone after synthesis, 15.6 ns clock, setup with every fanout buffered | no negative slack | `kfec_siso` +5.76 ns slow and +6.13 ns fast (94,854 cells, 6,130 flops), with its forward loop at 9.67 ns and its backward loop at 9.60 ns against the 10.4 ns guide, commit 1227fc5. `kfec_ldpc_dec` +6.07 ns slow and +6.16 ns fast (386,064 cells, 73,671 flops, 3 SRAM macros, 7.28 mm²), hold -0.36 ns slow before clock-tree synthesis on flop-to-SRAM-input paths, commit fae9d21. `kfec_turbo_dec` +5.53 ns slow and +6.18 ns fast at commit bca3ea3 (215,793 cells in 4.09 mm²), before the engine rework. The other units have routed figures in the layout table | `make synth TOP=<unit> LISTS=<list>` |
 | whole top after synthesis, 15.6 ns clock | no negative slack at either corner | at commit 31bd2b6, with the reworked engines and before the LDPC decoder: 425,397 cells with 79 SRAM macros and 31,627 flops, 12.89 mm², setup +3.01 ns slow (from the AXI write-address ready input) and +6.13 ns fast with every fanout buffered. The top with the LDPC decoder has not been synthesized | `make synth TOP=kfec_top LISTS=kfec_top` |
-| gate-level check of the synthesized top | decode and encode end to end, control outputs known after reset from X | at commit bd51889 (441,046 cells): `tb_cells`, `tb_gate` from X, and `gate_jobs`, `smoke`, `turbo_dec` and `cc_dec` of `tb_top` on the netlist pass. Not run on the current design | `make gate` |
+| gate-level check of the synthesized top | decode and encode end to end, control outputs known after reset from X | on the netlist of commit 31bd2b6 (425,397 cells, the reworked engines, no LDPC decoder), run with no layout beside it: `tb_cells`, `tb_gate` from X, and `gate_jobs`, `smoke`, `turbo_dec` and `cc_dec` of `tb_top` on the netlist pass, after a netlist build of 427 s. Not run on a design with the LDPC decoder | `make gate` |
 | layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | `kfec_irq`, `kfec_desc_fetch`, `kfec_power_ctrl`, `kfec_queue_sched`, `kfec_rx_output`, `kfec_csr`, `kfec_tx_path`, `kfec_dma_rd`, `kfec_dma_wr`, `kfec_llr_buf`, `kfec_turbo_mem` and `kfec_viterbi` pass. `kfec_siso` is a miss after two attempts, stopped in detailed routing with its recursion loops at -0.019 ns after global routing at best. `kfec_rate_recovery` missed hold by 0.054 ns at release 1.1, and a third attempt was stopped in detailed routing. `kfec_ldpc_dec` has not been laid out. Figures in the table below and in `doc/known_issues.rst` | `make pnr` |
 | CI, `.ci/run` on a clean clone with an empty `HOME` | about half an hour, within the two-hour limit | 332 tests passed, every target passed. Five of the eight cores (`taskset`), commit e63a09c, beside a layout on the other cores: 3,065 s (lint 161 s, elab 64 s, test 2,230 s, coverage 18 s, formal 217 s, mutants 372 s) | `.ci/run` |
 | idle power, one queue enabled and empty, typical corner, netlist of commit 31bd2b6 | under 5 % of busy | idle 1.033 mW, busy 111.0 mW on back-to-back K = 6,144 decodes in max-log mode: 0.93 %, before layout (no clock tree or wire load) | `make power` |
@@ -169,4 +169,4 @@ Unit layouts (`make pnr`), routed figures at the slow and fast corners:
 | `kfec_siso` | about 60,000 cells after placement | | -0.019 ns slow after global routing | | miss after two attempts on the engine of commit 1227fc5: detailed routing stopped at 24,369 violations, mostly Metal2 shorts |
 | `kfec_ldpc_dec` | | | | | not laid out, about 386,000 cells after synthesis |
 
-The six CI targets ran on a clean clone of commit e63a09c, and after it only documents changed. The power figures and the synthesis of the whole top come from the netlist of commit 31bd2b6, which has the engine RTL of main and no LDPC decoder. The engine synthesis is that of commit 1227fc5, whose engine RTL main keeps, and the synthesis of `kfec_ldpc_dec` that of commit fae9d21, whose decoder RTL main keeps. The simulated figures of the table above come from `make test` on the commit of the CI run. Each layout row names its commit or release, and the routed figures of units whose RTL has changed since say so. The layout is not closed and the gate-level check has not been run on the current design, see `doc/known_issues.rst`. The decoding figures are also checked bit for bit against the reference model in every block.
+The six CI targets ran on a clean clone of commit e63a09c, and after it only documents changed. The power figures and the synthesis of the whole top come from the netlist of commit 31bd2b6, which has the engine RTL of main and no LDPC decoder. The engine synthesis is that of commit 1227fc5, whose engine RTL main keeps, and the synthesis of `kfec_ldpc_dec` that of commit fae9d21, whose decoder RTL main keeps. The simulated figures of the table above come from `make test` on the commit of the CI run. Each layout row names its commit or release, and the routed figures of units whose RTL has changed since say so. The gate-level check ran on the same netlist as the power figures. The layout is not closed, see `doc/known_issues.rst`. The decoding figures are also checked bit for bit against the reference model in every block.
