@@ -570,7 +570,8 @@ module kfec_rr_harq
 
   // WRITE-BACK BEATS
   kfec_rr_harq_pack #(
-      .PUSH_BYTES(PAIR_BYTES)
+      .PUSH_BYTES(PAIR_BYTES),
+      .WB_BYTES  (WB_BYTES)
   ) u_pack (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

@@ -4,7 +4,7 @@ module kfec_rr_harq_pack
   import kfec_rx_pkg::*;
 #(
     parameter  int unsigned PUSH_BYTES = 6,
-    localparam int unsigned WB_BYTES   = 32,
+    parameter  int unsigned WB_BYTES   = 32,
     localparam int unsigned WB_W       = 8 * WB_BYTES,
     localparam int unsigned WB_COUNT_W = $clog2(WB_BYTES + 1)
 ) (
