@@ -365,61 +365,60 @@ module kfec_tb_cover (
   // fetch reads one table at a time in descriptor order. A header read therefore ends every
   // table read queued before it, since a failed check cut those short.
   longint unsigned fetch_addrs[$];  // read ID 0 bursts awaiting their data
-  int unsigned     table_tags [$];  // table reads still expected, oldest first
-  longint unsigned table_addrs[$];
-  kfec_ref_bytes_t table_bytes[$];
+
+  // A table read still expected, and the bytes it has brought
+  class table_read;
+    int unsigned     tag;
+    longint unsigned addr;
+    kfec_ref_bytes_t bytes;
+  endclass
+
+  table_read table_reads[$];  // oldest first
 
   function automatic void drop_table_reads(int unsigned sw_tag);
-    for (int i = table_tags.size() - 1; i >= 0; i--) begin
-      if (table_tags[i] == sw_tag) begin
-        table_tags.delete(i);
-        table_addrs.delete(i);
-        table_bytes.delete(i);
-      end
+    for (int i = table_reads.size() - 1; i >= 0; i--) begin
+      if (table_reads[i].tag == sw_tag) table_reads.delete(i);
     end
   endfunction
 
   // A descriptor that fails a check of its own fields has no table read.
   function automatic void expect_table(kfec_ref_desc desc);
-    kfec_ref_bytes_t none;
+    table_read read;
     drop_table_reads(desc.sw_tag);
     if (desc.validate() != CHECK_LDPC_TABLE) return;
-    table_tags.push_back(desc.sw_tag);
-    table_addrs.push_back(desc.ldpc_table_addr());
-    table_bytes.push_back(none);
+    read = new;
+    read.tag = desc.sw_tag;
+    read.addr = desc.ldpc_table_addr();
+    table_reads.push_back(read);
   endfunction
 
   function automatic bit take_table_burst(longint unsigned addr, kfec_ref_bytes_t data, bit error);
     int found = -1;
     int unsigned needed;
-    foreach (table_tags[i]) begin
-      if (table_addrs[i] + table_bytes[i].size() == addr) begin
+    table_read read;
+    foreach (table_reads[i]) begin
+      if (table_reads[i].addr + table_reads[i].bytes.size() == addr) begin
         found = i;
         break;
       end
     end
     if (found < 0) return 0;
 
-    if (table_bytes[found].size() == 0) begin
-      repeat (found) begin
-        void'(table_tags.pop_front());
-        void'(table_addrs.pop_front());
-        void'(table_bytes.pop_front());
-      end
+    if (table_reads[found].bytes.size() == 0) begin
+      repeat (found) void'(table_reads.pop_front());
       found = 0;
     end
+    read = table_reads[found];
     if (error) begin
-      drop_table_reads(table_tags[found]);
+      drop_table_reads(read.tag);
       return 1;
     end
 
-    foreach (data[i]) table_bytes[found].push_back(data[i]);
-    needed = kfec_ref_ldpc_code::HDR_BYTES + 2 * table_bytes[found][3];
-    if (table_bytes[found].size() >= needed) begin
-      code_by_tag[table_tags[found]] = kfec_ref_ldpc_code::from_bytes(table_bytes[found]);
-      table_tags.delete(found);
-      table_addrs.delete(found);
-      table_bytes.delete(found);
+    foreach (data[i]) read.bytes.push_back(data[i]);
+    needed = kfec_ref_ldpc_code::HDR_BYTES + 2 * read.bytes[3];
+    if (read.bytes.size() >= needed) begin
+      code_by_tag[read.tag] = kfec_ref_ldpc_code::from_bytes(read.bytes);
+      table_reads.delete(found);
     end
     return 1;
   endfunction
@@ -452,9 +451,7 @@ module kfec_tb_cover (
       desc_bytes.delete();
       desc_error = 0;
       fetch_addrs.delete();
-      table_tags.delete();
-      table_addrs.delete();
-      table_bytes.delete();
+      table_reads.delete();
       write_bursts.delete();
       write_data.delete();
       write_beats.delete();
