@@ -169,4 +169,4 @@ Unit layouts (`make pnr`), routed figures at the slow and fast corners:
 | `kfec_siso` | about 60,000 cells after placement | | -0.019 ns slow after global routing | | miss after two attempts on the engine of commit 1227fc5: detailed routing stopped at 24,369 violations, mostly Metal2 shorts |
 | `kfec_ldpc_dec` | | | | | not laid out, about 386,000 cells after synthesis |
 
-The six CI targets ran on a clean clone of commit e63a09c, and after it only documents changed. The power figures and the synthesis of the whole top come from the netlist of commit 31bd2b6, which has the engine RTL of main and no LDPC decoder. The engine synthesis is that of commit 1227fc5, whose engine RTL main keeps, and the synthesis of `kfec_ldpc_dec` that of commit fae9d21, whose decoder RTL main keeps. The simulated figures of the table above come from `make test` on the commit of the CI run. Each layout row names its commit or release, and the routed figures of units whose RTL has changed since say so. The gate-level check ran on the same netlist as the power figures. The layout is not closed, see `doc/known_issues.rst`. The decoding figures are also checked bit for bit against the reference model in every block.
+The six CI targets ran on a clean clone of commit e63a09c. After it, besides documents, two commits pass the HARQ write-back queue's size down as a parameter of the same value and keep the cover monitor's expected table reads as one record each. For those we ran lint and elab of the receive path and five top-level tests, whose LDPC cover counts and loader figure match the CI run, not the whole CI. The power figures and the synthesis of the whole top come from the netlist of commit 31bd2b6, which has the engine RTL of main and no LDPC decoder. The engine synthesis is that of commit 1227fc5, whose engine RTL main keeps, and the synthesis of `kfec_ldpc_dec` that of commit fae9d21, whose decoder RTL main keeps. The simulated figures of the table above come from `make test` on the commit of the CI run. Each layout row names its commit or release, and the routed figures of units whose RTL has changed since say so. The gate-level check ran on the same netlist as the power figures. The layout is not closed, see `doc/known_issues.rst`. The decoding figures are also checked bit for bit against the reference model in every block.
