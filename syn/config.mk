@@ -40,10 +40,17 @@ ifneq ($(filter kfec_siso,$(KFEC_TOP)),)
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.55
 endif
-# These units route on tracks at the tech LEF pitches. The platform puts the vertical
-# tracks 0.42 um apart, off the 0.48 um site grid, which leaves over half of all pin
-# vias between two Metal2 tracks, too close to a wire on either.
-ifneq ($(filter kfec_viterbi kfec_siso,$(KFEC_TOP)),)
+# The LDPC decoder at reduced lanes reads a word of every block column through wide
+# selects into the lanes and the shifter, so it gets the engine's spread as well.
+ifneq ($(filter kfec_ldpc_dec,$(KFEC_TOP)),)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.50
+endif
+# Units laid out since the Viterbi decoder route on tracks at the tech LEF pitches.
+# The platform puts the vertical tracks 0.42 um apart, off the 0.48 um site grid,
+# which leaves over half of all pin vias between two Metal2 tracks, too close to a
+# wire on either.
+ifneq ($(filter kfec_viterbi kfec_siso% kfec_ldpc% kfec_rate_recovery kfec_desc_fetch kfec_rx_output,$(KFEC_TOP)),)
 export MAKE_TRACKS = $(KFEC_ROOT)/syn/make_tracks.tcl
 endif
 # Wide channels along the long macro edges, where all of a macro's signal pins leave
