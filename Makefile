@@ -191,7 +191,7 @@ layout:
 # unknown flops in Icarus with the library's models, and GATE_TESTS of dv/tb_top run
 # on it in Verilator. A check that cannot run fails.
 GATE_NETLIST ?= $(SYNTH_WORK)/results/ihp-sg13g2/$(TOP)/base/1_2_yosys.v
-GATE_TESTS ?= gate_jobs smoke turbo_dec cc_dec
+GATE_TESTS ?= gate_jobs gate_ldpc smoke turbo_dec cc_dec
 GATE_TIMEOUT ?= 3600
 GATE_BUILD_TIMEOUT ?= 5400
 GATE_WORK = $(BUILD_DIR)/gate

@@ -14,7 +14,7 @@ Targets not met or not measured
   - ``kfec_viterbi`` and ``kfec_rate_recovery`` missed hold on flop-to-SRAM-input paths after three and two attempts at release 1.1 (-0.190 and -0.054 ns at the slow corner). Those paths lost up to 0.39 ns of hold slack between the global-route estimate and extraction, because the flow repairs hold only on estimated wires, so both repair steps now see 0.5 ns of extra hold uncertainty at the macro clock pins (``syn/hold_guard.tcl``). ``kfec_turbo_mem`` closed hold with it (+0.470 ns slow, +0.193 ns fast). ``kfec_viterbi`` then closed (commit ec9709f, also on tracks at the LEF pitches), with +0.460 ns of hold slack at the slow corner and +0.190 ns at the fast one. A layout of ``kfec_rate_recovery`` with the guard, on the RTL with the LDPC walk and on the platform's track file (commit ec9709f), reached +0.004 ns of setup slack after global routing and was stopped in detailed routing with 33,404 and 18,564 violations after its first two passes, so its hold result is not known. That is its third attempt, and the unit stays a miss with its release 1.1 figures as the best.
   - ``kfec_ldpc_dec`` has not been laid out. After ``make synth TOP=kfec_ldpc_dec LISTS=kfec_ldpc_dec`` (commit fae9d21, whose decoder RTL main keeps) it has 386,064 cells, 73,671 flops and three 256x32 SRAM macros in 7.28 mm² (1.7 mm² of it buffers that the timing script removes), with setup slack +6.07 ns slow and +6.16 ns fast after fanout buffering and hold -0.36 ns slow and -0.14 ns fast before clock-tree synthesis, on flop-to-SRAM-input paths. It is far past the size at which this flow has routed a unit, and it will have to go as its parts, as the turbo decoder does.
   - The LDPC decode changed ``kfec_desc_fetch``, ``kfec_rate_recovery`` and ``kfec_rx_output`` after their layouts, so their figures in the README are those of the design before it.
-* ``make gate`` has not been run on a design with the LDPC decoder, because the top with the LDPC decoder has not been synthesized. Its last run, with no layout beside it, was on the netlist of commit 31bd2b6 (the reworked engines, no LDPC decoder), where ``tb_cells``, ``tb_gate`` from unknown state and the four top-level tests on the netlist passed. None of those four tests runs an LDPC job.
+* ``make gate`` has not been run on a design with the LDPC decoder, because the top with the LDPC decoder has not been synthesized. Its last run, with no layout beside it, was on the netlist of commit 31bd2b6 (the reworked engines, no LDPC decoder), where ``tb_cells``, ``tb_gate`` from unknown state and the four top-level tests on the netlist passed. None of those four tests runs an LDPC job. ``gate_ldpc``, which runs LDPC jobs on codes of Z = 8 and Z = 13 besides a turbo and a convolutional job, has been added to the tests of ``make gate`` and has passed on the RTL (``make test TB=top TEST=gate_ldpc``, about 3,000 cycles), but not yet on a netlist.
 * The forward, backward and output parts of each engine spend more per trellis step than their radix-2 limits, a miss after two attempts. By ``make power`` on the netlist of commit 31bd2b6 (the reworked engines, max-log mode) they spend 32.77, 29.59 and 92.00 pJ per step against limits of 17.42, 26.25 and 72.24 pJ. The first attempt (release 1.1, commit 5f66847) spent 36.20, 35.00 and 97.16 pJ. The whole engine spends 205.47 pJ per step against its limit of 519.3 pJ, the window LIFO 46.68 pJ against 254.58 pJ, and the energy per block is 43.40 uJ against the 74.24 uJ budget, so the block meets its energy budget while three parts miss theirs. The split inside each part was not measured. The output unit, which still forms alpha of the odd step again from the LIFO entry with eight ``max*`` per pair, is the first place to look.
 * The energy per LDPC code block has not been measured. ``make power`` needs the synthesized top, and the top with the LDPC decoder (about 811,000 cells by the two syntheses) has not been synthesized. The netlist build of commit 31bd2b6 took 1,311 s and about 9.4 GB in Verilator.
 * The power figures are taken on the synthesized netlist before layout, so they have no clock tree and no wire load. OpenSTA does not use the annotation of the SRAM macros' output pins (1,686 pins in the busy runs of commits 5f66847 and 31bd2b6), so their net switching power is left out. Verilator counts one toggle too many on each net that is high when the window opens. The constant-pin list of ``make power`` matched no pin in any run, so its exclusion has never been exercised. The split by unit places unnamed cells by the named cells they feed, which is a heuristic.
