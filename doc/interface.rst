@@ -338,6 +338,7 @@ statistics write or clear and an update in one cycle           written value (ze
 doorbell accepted in the cycle the Q-channel request is seen   the descriptor counts as pending work and the request is denied
 ``LOGMAP`` write and the read of a descriptor that selects it  the job has the new table if the write's ``s_axil_bvalid_o`` was first high in the copy cycle or earlier (see `Log-MAP correction tables`_)
 ``qreqn_i`` falls with a HARQ write-back burst outstanding      denied, the burst finishes normally
+HARQ gather of a combine job and an earlier write-back         the gather starts after every HARQ write-back burst of every earlier job, in any queue, has its write response, so it reads the written values
 third LDPC job while two jobs hold table buffers               the fetch reads its header and waits before its entries until a buffer is given back, and every later descriptor waits behind it (see `Table buffers`_)
 write to a code table that a queued job names                  the job uses the table as read, with or without the write, and completes DESC_ERROR if that fails a check
 two jobs that name the same code table                         each reads and keeps its own copy
