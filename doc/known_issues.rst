@@ -39,8 +39,6 @@ Weaknesses
 * With the radix-4 engine a pair that does not permute never makes an extrinsic read and write meet in one cycle at the top level, because the engine's read-to-write latency keeps one parity. ``tb_top/audit_bad_qpp`` therefore passes without exercising the RAM checker's exemption for such pairs, which only ``tb_turbo_dec/bad_qpp`` exercises, by moving extrinsic writes onto same-cycle reads from the testbench.
 * A combine job at E = E_MAX makes the loader, not the decoder, set the pace of back-to-back blocks. No target covers that case, and we have not measured it.
 * The turbo, Viterbi and LDPC decoders take turns on the LLR buffer, so blocks of two decoders never decode at the same time.
-* ``tb_ldpc/crc_overlap`` misses the CRC half of the wait at an iteration boundary, the fault it was written for. Every iteration of its codes outlasts the check of the copy before it, so with the CRC wait taken out of ``run_drained`` of ``kfec_ldpc_ctrl`` in a copy of the tree (a deliberate test bug) the check still ends before the next boundary and the test passes. The same copy fails 16 other tests of ``tb_ldpc``, ``crc_first`` and ``stall_mixed`` among them, on ``a_crc_single``. With the output half of the wait taken out instead, ``crc_overlap`` fails on ``a_write_not_held``.
-* ``tb_ldpc/stall_mixed`` misses a stage-2 edge of ``kfec_ldpc_sched`` overwritten during a stall, the fault it was written for, and so does ``tb_ldpc/stall``. With stage 2 loading during a stall in a copy of the tree (a deliberate test bug) both pass with their committed seeds, with no model mismatch and no ``a_s2_hold``, so neither stalls stage 2 while stage 1 holds an edge. The same copy fails ``test_codes``, ``random_tables``, ``orders``, ``z_limits`` and ``random_tables_more`` on ``a_s2_hold``, after which the decoder hangs.
 * The transmit path takes one job at a time, and the encoding of block r + 1 waits for the rate matching of block r. No transmit throughput is specified.
 * Every gated unit that takes the kill vector wakes on any kill bit, not only on a kill of a tag it holds, and the scheduler's clock runs whenever any DMA tag is busy. Both cost power while an aborted job drains, never correctness. The LDPC decoder's clock also runs while it holds a table buffer, from the claim of an LDPC job's table on, through the loading of its first code block.
 * ``make gate`` runs the netlist in Verilator with zero delay and two values, and with our own models of the flops, latches and clock gates, because Verilator takes hours to build the library's table-based sequential cells 21,000 times. The models are checked against the library cells on random stimulus in Icarus (``tb_cells``), and only the check from unknown state runs the library's own flops.
@@ -61,7 +59,7 @@ Weaknesses
 * The layer proof of ``make formal`` (``ldpc_layer``) is bounded: depth 30 at nb = 4 with four circulants, and depth 22 with six circulants. It does not reach a whole iteration of a worst-case table, and an unbounded attempt did not finish. The shifter proof (``ldpc_shift``) is complete for every Z up to 96 and every shift.
 * An LDPC code table costs the descriptor fetch its header read, then one cycle per entry written into the table buffer, two DMA latencies and a few cycles of checks. A look-ahead read of the next descriptor that was already requested is dropped and read again behind the table, which costs a second read of that descriptor. Its log-MAP table copy is then taken at the second read, as the interface specification states.
 * A table buffer is released on a job's completion by the write response of its completion entry. A job dropped without an entry, behind a failed completion write of its queue, releases its buffer only when its last code block has decoded, which it still does because such jobs are not killed. The completion entry of a table-read bus error carries ``sw_tag`` zero, as every descriptor-fetch bus error does.
-* ``tb_ldpc`` sees no iteration boundary or pipeline stage of the LDPC decoder. ``crc_overlap`` shows a CRC pass landing in the next iteration only by port timing against an iteration length that it measures itself, and ``stall_mixed`` counts the backpressure it creates, not the stage stalls it aims at.
+* ``tb_ldpc`` counts the iteration boundaries held by a CRC check and the stage-2 stalls of the LDPC decoder by reading its internal signals, so those two counts depend on the RTL's names. ``tb_ldpc/stall`` has no stage-2 stall with stage 1 full with its seed, so it passes on a copy whose stage 2 loads during a stall, which ``stall_mixed`` fails.
 * ``tb_ldpc`` allows up to 16 cycles from an event that frees a table buffer to the buffer being free, and accepts a buffer freed as soon as the decoder accepts a job's last code block. The decisions of killed blocks are not compared, and the bits past K in the last decision word are not checked.
 * The top-level LDPC cover points take each job's code table from the read bursts that continue at its table address after its descriptor. A BUS_ERROR on a table read completes with a zero ``sw_tag``, so ``ldpc_status.status.bus_error`` is hit only by bus errors of later transfers (``ldpc_bus_err_llr`` and ``ldpc_bus_err_harq``). The LDPC points were checked on the LDPC tests of ``tb_top`` run one by one with ``COVERAGE=1``, where each is hit, not in a whole ``make coverage``. In a HARQ chain only the last job's HARQ region is compared directly, the earlier ones through the next job's model. The combine phase of ``fig_ldpc_throughput`` uses fresh random HARQ buffers, and ``tb_top/ldpc_two_blocks`` uses a rate-1/2 Z = 87 table drawn in the test, since no committed code fits A = 2,000.
 * The LDPC test codes are random placements in the families' shape, not optimised codes, and only the budget code (rate 1/2, Z = 96) has a frame-error figure. Code ``r56_z8`` has columns of weight 2, because no four-cycle-free shifts of weight 3 exist at that size.

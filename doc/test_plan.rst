@@ -349,32 +349,44 @@ test                      seed   what it checks
 ``throughput``            12     the decoder time figure below
 ``stall``                 13     output ready low 80 % of the time, read gaps, releases up to 3,000 cycles late,
                                  gaps between LLR and entry writes and between records
-``crc_overlap``           18     CRC stops below max_iter on four codes whose iteration outlasts the check of the
-                                 copy before it (K = 96 to 288, Z = 8 to 96), back to back, with the output's
-                                 reads at random times and copies held up to 600 cycles. At least 16 passes must
-                                 find the next iteration free to run and at least 8 of them must be handed out
-                                 before that iteration could have ended. It missed the deliberate test bug it
-                                 was written for, the CRC wait taken out of ``run_drained`` of
-                                 ``kfec_ldpc_ctrl`` in a copy of the tree, and passed because every iteration of
-                                 its codes outlasts the check, though it caught the output half of the wait
-                                 (``next_copy_free`` taken out) on ``a_write_not_held``.
+``crc_overlap``           18     CRC-mode blocks back to back on four codes whose iteration is shorter than the
+                                 check of the copy before it (three tables of few circulants drawn in the test,
+                                 Z = 96, 64 and 40, and ``r56_z96``), with the output's reads at random times
+                                 and copies held up to 600 cycles. Every block must be handed out no sooner
+                                 than its checks in series allow, at least 24 blocks must show the waits and at
+                                 least 100 iteration boundaries must be held by a check. It fails on the
+                                 deliberate test bug it was written for, the CRC wait taken out of
+                                 ``run_drained`` of ``kfec_ldpc_ctrl`` in a copy of the tree, on
+                                 ``a_crc_single``, and on the output half of the wait (``next_copy_free`` taken
+                                 out) on ``a_write_not_held``.
 ``stall_mixed``           19     output ready low in bursts of up to 2,500 cycles, releases up to 2,000 cycles
                                  late, records back to back, short blocks, tables in which every layer overlaps
-                                 the one before, and rate-5/6 CRC blocks whose check outlasts an iteration, with
-                                 the port counts below. It missed the deliberate test bug it was written for, a
-                                 stage 2 of ``kfec_ldpc_sched`` that loads during a stall in a copy of the tree,
-                                 and passed with no model mismatch and no ``a_s2_hold``, as did ``stall``.
+                                 the one before, four tables built to stall stage 2 of the layer pipeline while
+                                 stage 1 holds an edge, and rate-5/6 CRC blocks whose check outlasts an
+                                 iteration, with the counts below. It fails on the deliberate test bug it was
+                                 written for, a stage 2 of ``kfec_ldpc_sched`` that loads during a stall in a
+                                 copy of the tree, on ``a_s2_hold``.
 ========================  =====  ================================================================================
 
-The decoder's iteration boundaries and pipeline stages are not visible at its ports, so these two tests count what the ports and the testbench's own timing show.
+The decoder's iteration boundaries and pipeline stages are not visible at its ports. These two tests check only the model and the ports, and count the cases they aim at with probes in ``tb_ldpc`` that read the decoder by hierarchical reference:
 
-``crc_overlap`` first decodes two blocks of each code alone, early termination off, and takes the shortest time per iteration from the release of the block's LLR half (the start of iteration 1) to its output valid. Each code's iteration must be longer than ``K/8`` cycles, the check of one copy at the eight bits per cycle of the architecture. A CRC pass after iteration ``t < max_iter`` then counts when, at the start of iteration 1, the output held no copy other than the one later handed out and no decoded block was waiting. Only the check of copy ``t`` could then hold iteration ``t + 1`` back. It counts as early when the output valid comes less than ``t + 1`` measured iterations after that start. The committed seed gives 23 such passes, 11 of them early. Whether iteration ``t + 1`` was writing its decision copy in the cycle of the verdict is not observed.
+- a boundary held by a check is a run of cycles inside an iteration, from its start to the start of the check of its copy, in which the scheduler and the decision writes are idle and the CRC check is busy;
+- a stage-2 stall is a run of cycles in which stages 1 and 2 of ``kfec_ldpc_sched`` both hold an edge and do not advance.
 
-``stall_mixed`` aims at a stall of the decoder's second pipeline stage while its first holds work, which is not observed either. The decoder takes no code-block record while a decoded block waits for ``out_dec_ready_i`` (none in 16,095 such cycles of the committed seed), so output backpressure holds the whole decoder rather than letting a second block in. The test requires the conditions it creates:
+``crc_overlap`` first decodes two blocks of each code alone, early termination off, and takes the longest time per iteration from the release of the block's LLR half (the start of iteration 1) to its output valid, rounded up. Each code's iteration must be shorter than ``K/8`` cycles, the check of one copy at the eight bits per cycle of the architecture. The check of copy ``t`` starts when iteration ``t`` ends, and iteration ``t + 1`` cannot end before its verdict, so a CRC-mode block of ``T`` iterations is handed out no sooner than ``T`` checks of ``ceil(K/8) - floor(F/8)`` cycles each after iteration 1 began. Every CRC-mode block is held to that bound. A block shows the waits when ``T`` is 2 or more and the bound is later than ``T`` measured iterations and one check, which is when it could have come without them.
 
+The three drawn codes are dual-diagonal tables with rows of at most eight circulants, every block column used: Z = 96 and 40 at mb = 4 (29 circulants each, ``K`` = 1,920 and 800) and Z = 64 at mb = 6 (39 circulants, ``K`` = 1,152). With the committed seed their iterations take 58, 57 and 79 cycles against checks of 240, 100 and 144, and ``r56_z96`` takes 109 against 240. Of 58 CRC-mode blocks, 33 show the waits, and 121 boundaries are held by a check (13,019 cycles). With the CRC wait taken out in a copy of the tree, the test fails on ``a_crc_single`` at cycle 12,207, in the first CRC-mode block. With that stop ignored (``+verilator+error+limit``) it also fails on the model at cycle 12,795, on a noiseless block that the model stops after iteration 1 and the copy ran to its limit of 8.
+
+``stall_mixed`` aims at a stall of stage 2 while stage 1 holds an edge. Stage 2 holds the first edge of a layer until the layer before has handed its minima to the write-back, and that hand-over waits until the write-back of the layer before it has ended. The stall therefore follows a light layer that comes after a heavy one. Stage 1 holds an edge meanwhile only if the first two block columns of the next layer have no write to come from either layer, because such a read does not issue. Output backpressure does not reach the pipeline, since an iteration that has started never waits for the output. The four stage-2 tables alternate heavy and light block rows on nb = 24 over a dual-diagonal parity part: mb = 4 at Z = 8 with heavy rows of 19 circulants, and mb = 6, 8 and 8 at Z drawn from 8 to 32 with heavy rows of 16, 14 and 12. Light rows have 3 or 4. Each heavy row after the first begins with two columns that neither row before it has, then reads the two columns that the light row before it writes. The parity columns that a light row shares with the heavy row before it come early in that row, so their write-back does not hold the light row back. Every iteration then stalls stage 2 once at each heavy row after the first.
+
+The decoder takes no code-block record while a decoded block waits for ``out_dec_ready_i`` (none in 11,941 such cycles of the committed seed), so output backpressure holds the whole decoder rather than letting a second block in. The test requires:
+
+- at least 150 stage-2 stalls (218 in 1,584 cycles with the committed seed, all on the 16 blocks of the stage-2 tables);
 - at least 5,000 cycles in which a record waits behind a decoded block;
-- at least 30 blocks of two or more iterations that began while the output held a copy and saw it released only during their decode, 12 of them on tables in which every layer overlaps, so that an iteration boundary waited for the release unless the first iteration outlasted it;
+- at least 30 blocks of two or more iterations that began while the output held a copy and saw it released only during their decode, 12 of them on tables in which every layer overlaps (the stage-2 tables among them), so that an iteration boundary waited for the release unless the first iteration outlasted it;
 - at least 6 rate-5/6 ``K = 1,920`` CRC blocks of two or more iterations.
+
+With stage 2 loading during a stall in a copy of the tree, the test fails on ``a_s2_hold`` at cycle 142, in its first block. With that stop ignored the scheduler loses count of its layer FIFO and the iteration never ends, so no block reaches the model. ``stall`` has no stage-2 stall with its seed and passes on that copy.
 
 ===============================  ==============================================================  =========================================
 figure                           how it is measured                                              command

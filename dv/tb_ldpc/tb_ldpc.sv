@@ -181,6 +181,40 @@ module tb_ldpc;
   ) |-> !llr_owned[running_half] || (dec_llr_release && dec_llr_release_half == running_half))
   else $error("decoded block handed out before its LLR half was released");
 
+  // INTERNAL PROBES
+  // Counts of the cases that crc_overlap and stall_mixed aim at, read by hierarchical
+  // reference. Those tests require minimum counts, and every check of results stays on the
+  // model and the ports. An iteration is tracked from the control's outputs rather than its
+  // state register, because Verilator 5.052 reads a hierarchical enum constant as zero.
+  logic iteration_open_q;  // from an iteration's start to the check of its copy or the end
+  logic crc_hold;
+  logic crc_hold_q;
+  logic s2_stall;
+  logic s2_stall_q;
+
+  assign crc_hold = iteration_open_q && !u_dec.u_ctrl.sched_ctrl_busy_i &&
+      !u_dec.u_ctrl.hd_ctrl_busy_i && u_dec.u_crc_chk.crc_ctrl_busy_o;
+  assign s2_stall = u_dec.u_sched.s2_valid_q && u_dec.u_sched.s1_valid_q &&
+      !u_dec.u_sched.advance && !u_dec.u_sched.ctrl_sched_flush_i;
+
+  always @(posedge clk) begin
+    if (tb_if.rst_ni !== 1'b1) begin
+      iteration_open_q <= 1'b0;
+      crc_hold_q <= 1'b0;
+      s2_stall_q <= 1'b0;
+    end else begin
+      if (u_dec.u_ctrl.ctrl_sched_start_o) iteration_open_q <= 1'b1;
+      else if (u_dec.u_ctrl.ctrl_crc_start_o || u_dec.u_ctrl.ctrl_crc_clear_o ||
+               u_dec.u_ctrl.ctrl_sched_flush_o) iteration_open_q <= 1'b0;
+      crc_hold_q <= crc_hold;
+      s2_stall_q <= s2_stall;
+      if (crc_hold) tb_if.crc_hold_cycles++;
+      if (crc_hold && !crc_hold_q) tb_if.crc_holds++;
+      if (s2_stall) tb_if.s2_stall_cycles++;
+      if (s2_stall && !s2_stall_q) tb_if.s2_stalls++;
+    end
+  end
+
   // WATCHDOG
   always @(posedge clk) begin
     if (cycle_count == cycle_limit) begin

@@ -342,6 +342,96 @@ class tb_env;
                        "%0d of %0d blocks whose checks held while a sign changed", found, wanted));
   endfunction
 
+  // STAGE-2 STALL TABLES
+  // Block rows alternate between heavy and light, on nb = 24 over a dual-diagonal parity part.
+  // A light row is accumulated while the write-back of the heavy row before it still runs, so
+  // the first edge of the next heavy row waits in stage 2 for the hand-over. That row begins
+  // with two block columns that neither row before it has, so its second edge waits in stage
+  // 1 meanwhile, and then reads the two columns that the light row writes. The parity columns
+  // that a light row shares with the heavy row before it come first in that heavy row, so
+  // their write-back does not hold the light row back.
+  function tb_code stage_two_code(int unsigned z, int unsigned mb, int unsigned heavy_info);
+    kfec_ref_ldpc_code code = new();
+    int unsigned kb = 24 - mb;
+    int unsigned heavy = mb / 2;
+    int unsigned x = stimulus.rng.range(1, z - 1);
+    int unsigned info[$];
+    int unsigned own[][$];  // info columns of each heavy row alone
+    code.name = "stage-2 stalls";
+    code.z = z;
+    code.nb = 24;
+    code.mb = mb;
+
+    // OWN COLUMNS OF EACH HEAVY ROW
+    // Entry 0 is also read by the light row before it (the last light row takes it from row
+    // 0), and entries 1 and 2 lead the heavy row.
+    for (int unsigned c = 0; c < kb; c++) info.push_back(c);
+    shuffle(info);
+    own = new[heavy];
+    foreach (info[i]) own[i%heavy].push_back(info[i]);
+
+    for (int unsigned i = 0; i < mb; i++) begin
+      kfec_ref_ints_t columns;
+      kfec_ref_ints_t shifts;
+      if (i % 2 == 0) begin
+        int unsigned h = i / 2;
+        int unsigned rest[$];
+        int unsigned pool[$];
+        int unsigned pool_taken = 0;
+        if (i == 0) begin
+          columns = '{kb + 1, kb};
+          shifts = '{0, x};
+          rest = own[0];
+        end else begin
+          columns = '{own[h][1], own[h][2], kb + i + 1, own[h][0], kb + i};
+          shifts = '{stimulus.rng.range(0, z - 1), stimulus.rng.range(0, z - 1), 0,
+                     stimulus.rng.range(0, z - 1), 0};
+          for (int j = 3; j < own[h].size(); j++) rest.push_back(own[h][j]);
+        end
+        // Other columns, apart from the first three of the next heavy row, which must not be
+        // pending when that row and the light row before it are read
+        foreach (info[c]) begin
+          bit taken = 1'b0;
+          foreach (own[h][j]) if (own[h][j] == info[c]) taken = 1'b1;
+          for (int j = 0; j < 3; j++) if (own[(h+1)%heavy][j] == info[c]) taken = 1'b1;
+          if (!taken) pool.push_back(info[c]);
+        end
+        shuffle(pool);
+        while (own[h].size() + pool_taken < heavy_info && pool.size() > 0) begin
+          rest.push_back(pool.pop_front());
+          pool_taken++;
+        end
+        shuffle(rest);
+        foreach (rest[j]) begin
+          columns.push_back(rest[j]);
+          shifts.push_back(stimulus.rng.range(0, z - 1));
+        end
+      end else if (i == 1) begin
+        columns = '{own[1][0], kb + 2, kb, kb + 1};
+        shifts = '{stimulus.rng.range(0, z - 1), 0, 0, 0};
+      end else if (i == mb - 1) begin
+        columns = '{own[0][0], kb, kb + i};
+        shifts = '{stimulus.rng.range(0, z - 1), x, 0};
+      end else begin
+        columns = '{own[(i+1)/2][0], kb + i + 1, kb + i};
+        shifts = '{stimulus.rng.range(0, z - 1), 0, 0};
+      end
+      code.add_row(columns, shifts);
+    end
+    code.default_k0();
+    if (code.check() != "") kfec_tb_log::fatal({code.describe(), ": ", code.check()});
+    return stimulus.add_code(code, 1'b1);
+  endfunction
+
+  function void shuffle(ref int unsigned list[$]);
+    for (int i = list.size() - 1; i > 0; i--) begin
+      int unsigned j = stimulus.rng.range(0, i);
+      int unsigned swap = list[i];
+      list[i] = list[j];
+      list[j] = swap;
+    end
+  endfunction
+
   // TESTS
   // Every committed code, its own order and shuffled, noisy and random LLRs
   task test_test_codes();
@@ -952,71 +1042,90 @@ class tb_env;
     drain(queued_blocks);
   endtask
 
-  // CRC passes before max_iter on codes whose iteration outlasts the check of the copy before
-  // it, so that a pass lands while the next iteration writes the other copy. Output reads at
-  // random times and copies held.
+  // CRC-mode blocks on codes whose iteration is shorter than the check of one copy, so that
+  // each iteration is drained before the check of the copy before it ends, and its boundary
+  // must wait for the verdict. Back to back, with the output's reads at random times and
+  // copies held.
   task test_crc_overlap();
-    localparam int unsigned OVERLAP_MIN = 16;
-    localparam int unsigned EARLY_MIN = 8;
+    localparam int unsigned HOLDS_MIN = 100;
+    localparam int unsigned SHOWN_MIN = 24;
     int unsigned count = (blocks_plusarg > 0) ? blocks_plusarg : 48;
     tb_code codes[4];
-    real ebn0_db[4] = '{-1.0, 1.0, 1.0, 1.0};
-    longint unsigned iteration_cycles[4];  // shortest iteration seen at the ports
-    int unsigned check_cycles[4];
+    real ebn0_db[4] = '{3.0, 3.0, 3.0, 2.6};
+    longint unsigned iteration_cycles[4];  // longest iteration seen at the ports
     tb_block stops[$];
     int stop_code[$];
-    int unsigned overlaps = 0;
-    int unsigned early_out = 0;
-    int unsigned stops_below_limit = 0;
-    codes[0] = code_of_shape(96, 13, 12);
-    codes[1] = code_of_shape(24, 24, 12);
-    codes[2] = code_of_shape(8, 24, 12);
-    codes[3] = code_of_shape(57, 8, 4);
+    int unsigned shown = 0;
+    int unsigned passes_later = 0;
+    int unsigned holds_before;
+
+    // CODES
+    // Few block rows of few circulants give a short iteration, and kb Z of up to 1,920 a
+    // check of up to 240 cycles. Every block column is still used.
+    for (int c = 0; c < 3; c++) begin
+      int unsigned z = (c == 0) ? 96 : (c == 1) ? 64 : 40;
+      int unsigned mb = (c == 1) ? 6 : 4;
+      stimulus.seed_model();
+      codes[c] = stimulus.add_code(kfec_ref_ldpc_code::random_dual_diagonal(z, 24, mb, 8), 1'b1);
+      codes[c].code.name = "few circulants";
+      kfec_tb_log::check(codes[c].code.check() == "" && codes[c].enc != null, $sformatf(
+                         "%s: %s", codes[c].code.describe(), codes[c].code.check()));
+    end
+    codes[3] = code_of_shape(96, 24, 4);
 
     // ITERATION LENGTH
-    // Each block decodes alone with nothing held, so its time from the release of its LLR
-    // half to its output valid is its iterations and the hand-out.
+    // Each block decodes alone with nothing held and early termination off, so its time from
+    // the release of its LLR half to its output valid is its iterations and the hand-out.
     foreach (codes[c]) begin
+      int unsigned check_cycles = codes[c].code.k() / 8;
       iteration_cycles[c] = 0;
-      check_cycles[c] = (codes[c].code.k() + 7) / 8;
       for (int n = 0; n < 2; n++) begin
         int unsigned max_iter = 4 + 4 * n;
         tb_block blk = stimulus.make(codes[c], 0, CRC_SEL_TB, ET_OFF, max_iter, ebn0_db[c],
                                      "iteration length");
+        longint unsigned cycles;
         queue_job(single(blk));
         drain(queued_blocks);
-        if (blk.start_cycle > 0 && blk.copies_out_at_start == 0 && !blk.valid_at_start) begin
-          longint unsigned cycles = (blk.valid_cycle - blk.start_cycle) / max_iter;
-          if (iteration_cycles[c] == 0 || cycles < iteration_cycles[c]) iteration_cycles[c] = cycles;
-        end
+        kfec_tb_log::check(blk.start_cycle > 0 && blk.copies_out_at_start == 0 &&
+                           !blk.valid_at_start, $sformatf("%s: not decoded alone",
+                                                          blk.describe()));
+        cycles = (blk.valid_cycle - blk.start_cycle + max_iter - 1) / max_iter;
+        if (cycles > iteration_cycles[c]) iteration_cycles[c] = cycles;
       end
-      kfec_tb_log::info($sformatf("%s: iteration %0d cycles at the ports, CRC check of K=%0d about %0d",
-                                  codes[c].code.describe(), iteration_cycles[c],
-                                  codes[c].code.k(), check_cycles[c]));
-      kfec_tb_log::check(iteration_cycles[c] > check_cycles[c], $sformatf(
-                         "%s: iteration of %0d cycles does not outlast a check of %0d",
-                         codes[c].code.describe(), iteration_cycles[c], check_cycles[c]));
+      kfec_tb_log::info($sformatf(
+                        "%s: iteration %0d cycles at the ports, CRC check of K=%0d at least %0d",
+                        codes[c].code.describe(), iteration_cycles[c], codes[c].code.k(),
+                        check_cycles));
+      kfec_tb_log::check(iteration_cycles[c] < check_cycles, $sformatf(
+                         "%s: iteration of %0d cycles not shorter than a check of %0d",
+                         codes[c].code.describe(), iteration_cycles[c], check_cycles));
     end
 
-    // CRC STOPS BEFORE MAX_ITER, BACK TO BACK
+    // CRC-MODE BLOCKS, BACK TO BACK
     settings.release_delay_max = 600;
     settings.out_stall_percent = 40;
     settings.read_gap_percent = 30;
     settings.record_gap_max = 0;
+    holds_before = vif.crc_holds;
     for (int unsigned n = 0; n < count; n++) begin
       int unsigned c = n % 4;
       int unsigned blocks = (n % 5 == 2) ? 2 : 1;
       tb_job job = new(codes[c]);
       for (int unsigned b = 0; b < blocks; b++) begin
         kfec_crc_sel_e crc_sel = (blocks > 1) ? CRC_SEL_CB : CRC_SEL_TB;
-        int unsigned max_iter = stimulus.rng.range(2, 8);
+        int unsigned max_iter = stimulus.rng.range(3, 8);
+        int unsigned filler = (b == 0 && n % 3 == 1) ? stimulus.rng.range(1, 63) : 0;
         tb_block blk;
-        if (n % 6 == 0) begin
-          blk = stimulus.make(codes[c], 0, crc_sel, ET_CRC, max_iter, 0.0, "CRC stop at 1", 1'b1);
-        end else begin
-          blk = search(codes[c], crc_sel, ET_CRC, max_iter, ebn0_db[c], 1, max_iter - 1,
-                       "CRC stop below max_iter", 1'b1);
-        end
+        case (n % 6)
+          0: blk = stimulus.make(codes[c], filler, crc_sel, ET_CRC, max_iter, 0.0, "CRC stop at 1",
+                                 1'b1);
+          5: blk = stimulus.make(codes[c], filler, crc_sel, ET_CRC, max_iter, ebn0_db[c] - 1.0,
+                                 "CRC mode, noisy");
+          default: begin
+            blk = search(codes[c], crc_sel, ET_CRC, max_iter, ebn0_db[c], 2, max_iter - 1,
+                         "CRC stop after 2 or more", 1'b1);
+          end
+        endcase
         job.add(blk);
         stops.push_back(blk);
         stop_code.push_back(c);
@@ -1025,46 +1134,55 @@ class tb_env;
     end
     drain(queued_blocks);
 
-    // OVERLAPS
-    // A pass at t below max_iter ends iteration t + 1 early. It wrote the copy other than the
-    // output's, which the output did not hold from the start of iteration 1, and nothing else
-    // waited for the output then, so only the check of copy t could have held it back.
+    // CHECKS IN SERIES
+    // The check of copy t starts when iteration t ends, and iteration t + 1 may end only
+    // after it, so a block of T iterations in CRC mode is handed out no sooner than T whole
+    // checks after iteration 1 began, at one byte per cycle.
     foreach (stops[i]) begin
       tb_block blk = stops[i];
       int unsigned t = blk.model.iterations;
+      int unsigned k = blk.code.code.k();
+      longint unsigned bytes = (k + 7) / 8 - blk.filler / 8;
       longint unsigned length = iteration_cycles[stop_code[i]];
-      if (!blk.model.et_crc_pass || t >= blk.max_iter) continue;
-      stops_below_limit++;
-      if (blk.start_cycle == 0 || blk.valid_at_start || blk.copies_out_at_start[!blk.out_copy]) continue;
-      overlaps++;
-      if (blk.valid_cycle - blk.start_cycle < (t + 1) * length) early_out++;
-      kfec_tb_log::debug($sformatf("%s: pass at %0d, output valid %0d cycles after iteration 1 began, iteration %0d",
-                                   blk.describe(), t, blk.valid_cycle - blk.start_cycle, length));
+      if (blk.et_mode != ET_CRC || blk.crc_sel == CRC_SEL_NONE) continue;
+      if (blk.model.et_crc_pass && t >= 2) passes_later++;
+      kfec_tb_log::check(blk.start_cycle > 0 && blk.valid_cycle >= blk.start_cycle + t * bytes,
+                         $sformatf("%s: %0d iterations handed out %0d cycles after iteration 1 began, checks of %0d bytes each",
+                                   blk.describe(), t, blk.valid_cycle - blk.start_cycle, bytes));
+      // Without the wait it could have come after t iterations and one check.
+      if (t >= 2 && t * bytes > t * length + bytes) shown++;
     end
     kfec_tb_log::info($sformatf(
-                      "%0d blocks, %0d CRC stops below max_iter, %0d with the next iteration free to run, %0d of these handed out before it could have ended",
-                      stops.size(), stops_below_limit, overlaps, early_out));
-    kfec_tb_log::check(overlaps >= OVERLAP_MIN && early_out >= EARLY_MIN, $sformatf(
-                       "%0d CRC passes with the next iteration free to run, %0d handed out before it could have ended, at least %0d and %0d wanted",
-                       overlaps, early_out, OVERLAP_MIN, EARLY_MIN));
+                      "%0d CRC-mode blocks, %0d passes after iteration 2 or later, %0d whose hand-out shows the waits; %0d iteration boundaries held by a check (%0d cycles in all)",
+                      stops.size(), passes_later, shown, vif.crc_holds - holds_before,
+                      vif.crc_hold_cycles));
+    kfec_tb_log::check(shown >= SHOWN_MIN && vif.crc_holds - holds_before >= HOLDS_MIN, $sformatf(
+                       "%0d blocks whose hand-out shows the waits and %0d boundaries held by a check, at least %0d and %0d wanted",
+                       shown, vif.crc_holds - holds_before, SHOWN_MIN, HOLDS_MIN));
   endtask
 
   // Backpressure from every side at once: long bursts of output ready low, late releases,
   // records back to back, short blocks, tables whose every layer reads a column the layer
-  // before writes, and CRC checks that outlast an iteration
+  // before writes, tables that stall stage 2 of the layer pipeline while stage 1 holds an
+  // edge, and CRC checks that outlast an iteration
   task test_stall_mixed();
     localparam int unsigned HELD_BACK_MIN = 5000;
     localparam int unsigned WAITS_MIN = 30;
     localparam int unsigned OVERLAP_WAITS_MIN = 12;
     localparam int unsigned LONG_CHECKS_MIN = 6;
+    localparam int unsigned S2_STALLS_MIN = 150;
     int unsigned count = (blocks_plusarg > 0) ? blocks_plusarg : 40;
     tb_code overlap[$];
+    tb_code stalling[$];
     tb_code long_check = code_of_shape(96, 24, 4);
     tb_block mixed[$];
     bit on_overlap[$];
     int unsigned waits = 0;
     int unsigned overlap_waits = 0;
     int unsigned long_checks = 0;
+    int unsigned stall_blocks = 0;
+    int unsigned s2_stalls_before = vif.s2_stalls;
+    int unsigned s2_cycles_before = vif.s2_stall_cycles;
     settings.out_stall_percent = 30;
     settings.ready_burst_percent = 60;
     settings.ready_burst_max = 2500;
@@ -1080,15 +1198,34 @@ class tb_env;
       entry = stimulus.add_code(kfec_ref_ldpc_code::random_dual_diagonal(
           z, stimulus.rng.range(4, 12) + 12, 12 - 2 * n), 1'b1);
       entry.code.name = "every layer overlaps";
-      kfec_tb_log::check(entry.code.overlapping_layers() == entry.code.mb, $sformatf(
-                         "%s: %0d of %0d layers overlap", entry.code.describe(),
-                         entry.code.overlapping_layers(), entry.code.mb));
       overlap.push_back(entry);
+    end
+    stalling.push_back(stage_two_code(8, 4, 17));
+    stalling.push_back(stage_two_code(stimulus.rng.range(8, 32), 6, 14));
+    stalling.push_back(stage_two_code(stimulus.rng.range(8, 32), 8, 12));
+    stalling.push_back(stage_two_code(stimulus.rng.range(8, 32), 8, 10));
+    foreach (stalling[i]) begin
+      kfec_tb_log::info($sformatf("stage-2 table %s", stalling[i].code.describe()));
+      overlap.push_back(stalling[i]);
+    end
+    foreach (overlap[i]) begin
+      kfec_tb_log::check(overlap[i].code.overlapping_layers() == overlap[i].code.mb, $sformatf(
+                         "%s: %0d of %0d layers overlap", overlap[i].code.describe(),
+                         overlap[i].code.overlapping_layers(), overlap[i].code.mb));
     end
     for (int unsigned n = 0; n < count; n++) begin
       tb_job job;
       case (n % 5)
-        0, 1: job = random_job(overlap[stimulus.rng.range(0, overlap.size() - 1)], "mixed stalls", 0);
+        0: begin
+          tb_code entry = stalling[(n/5)%stalling.size()];
+          job = new(entry);
+          for (int b = 0; b < 2; b++) begin
+            job.add(stimulus.make(entry, 0, CRC_SEL_CB, random_mode(), stimulus.rng.range(4, 8),
+                                  0.5 + 0.25 * real'(stimulus.rng.range(0, 8)),
+                                  "mixed stalls, stage 2", 1'b0, stimulus.rng.chance(20)));
+          end
+        end
+        1: job = random_job(overlap[stimulus.rng.range(0, 3)], "mixed stalls", 0);
         2: job = random_job(test_codes[stimulus.rng.range(0, test_codes.size() - 1)], "mixed stalls", 0);
         3: job = random_job(stimulus.random_code(1'b1, stimulus.rng.range(8, 24)), "mixed stalls", 0);
         default: begin
@@ -1099,6 +1236,7 @@ class tb_env;
       foreach (job.blocks[b]) begin
         mixed.push_back(job.blocks[b]);
         on_overlap.push_back(n % 5 < 2);
+        if (n % 5 == 0) stall_blocks++;
       end
       queue_job(job);
     end
@@ -1120,12 +1258,19 @@ class tb_env;
                       "%0d cycles a record waited behind a decoded block, %0d accepted behind one; %0d blocks of two or more iterations began with a copy held and saw it released (%0d on overlapping tables); %0d CRC blocks whose check outlasts an iteration",
                       records_held_back, accepts_behind_waiting, waits, overlap_waits,
                       long_checks));
+    kfec_tb_log::info($sformatf(
+                      "%0d blocks on the stage-2 tables; stage 2 stalled with an edge in stage 1 %0d times, %0d cycles",
+                      stall_blocks, vif.s2_stalls - s2_stalls_before,
+                      vif.s2_stall_cycles - s2_cycles_before));
     kfec_tb_log::check(records_held_back >= HELD_BACK_MIN && waits >= WAITS_MIN &&
                            overlap_waits >= OVERLAP_WAITS_MIN && long_checks >= LONG_CHECKS_MIN,
                        $sformatf(
                        "backpressure: %0d, %0d, %0d and %0d, at least %0d, %0d, %0d and %0d wanted",
                        records_held_back, waits, overlap_waits, long_checks, HELD_BACK_MIN,
                        WAITS_MIN, OVERLAP_WAITS_MIN, LONG_CHECKS_MIN));
+    kfec_tb_log::check(vif.s2_stalls - s2_stalls_before >= S2_STALLS_MIN, $sformatf(
+                       "stage 2 stalled with an edge in stage 1 %0d times, at least %0d wanted",
+                       vif.s2_stalls - s2_stalls_before, S2_STALLS_MIN));
   endtask
 
   task run();
@@ -1191,6 +1336,9 @@ class tb_env;
                         "compared blocks in which the model clamped a Q value: %0d, an APP write: %0d, capped a magnitude at 31: %0d",
                         scoreboard.blocks_q_saturated, scoreboard.blocks_app_saturated,
                         scoreboard.blocks_capped));
+      kfec_tb_log::info($sformatf(
+                        "iteration boundaries held by a CRC check: %0d (%0d cycles); stage-2 stalls with stage 1 full: %0d (%0d cycles)",
+                        vif.crc_holds, vif.crc_hold_cycles, vif.s2_stalls, vif.s2_stall_cycles));
     end
     kfec_tb_log::info($sformatf(
                       "%0d blocks compared (%0d decisions), %0d killed, %0d table grants, %0d retires, %0d checks, %0d errors",

@@ -7,6 +7,12 @@ interface tb_ldpc_if
   longint unsigned cycle;
   int unsigned reset_violations = 0;  // cycles in reset with a ready or valid high
 
+  // INTERNAL COUNTS, FOR COVERAGE ONLY
+  int unsigned crc_hold_cycles = 0;  // iteration drained, boundary held by a running check
+  int unsigned crc_holds = 0;  // boundaries so held
+  int unsigned s2_stall_cycles = 0;  // stage 2 stalled while stage 1 holds an edge
+  int unsigned s2_stalls = 0;  // such stalls
+
   // JOB EVENTS
   logic [NUM_TAGS-1:0] job_kill;
   logic [NUM_TAGS-1:0] job_retire;
