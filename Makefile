@@ -60,7 +60,7 @@ FLOW_ENV = KFEC_ROOT=$(CURDIR) KFEC_TOP=$(TOP) KFEC_TOP_PARAMS="$(subst =, ,$(su
 	KFEC_INCLUDE_DIRS="$$(sed -n 's/^+incdir+//p' $(SYNTH_WORK)/elab/files.f | tr '\n' ' ')" \
 	KFEC_MACROS="$$(tr '\n' ' ' < $(SYNTH_WORK)/elab/macros.txt)"
 
-.PHONY: all lint test elab formal synth sta-report pnr layout gate gate-build power power-build coverage mutants mutants-equivalence float clean
+.PHONY: all lint test elab formal synth synth-split sta-report pnr layout gate gate-build power power-build coverage mutants mutants-equivalence float clean
 
 all: lint test elab
 
@@ -132,10 +132,17 @@ synth:
 	  KFEC_PARAMS="$(subst $(comma), ,$(PARAMS))" $(YOSYS) -q -l $(SYNTH_WORK)/elab/elab.log -c syn/elab.tcl
 	TMPDIR=/tmp $(FLOW_ENV) $(FLOW_MAKE) synth
 	$(MAKE) --no-print-directory sta-report TOP=$(TOP) SYNTH_WORK=$(SYNTH_WORK)
+	$(if $(filter kfec_ldpc_dec,$(TOP)),$(MAKE) --no-print-directory synth-split TOP=$(TOP) SYNTH_WORK=$(SYNTH_WORK))
 
 sta-report:
 	TMPDIR=/tmp $(FLOW_ENV) $(FLOW_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/sta_report.tcl \
 	  RUN_LOG_NAME_STEM=kfec_sta_report | grep -v '^\[INFO'
+
+# Cell area and flops of the LDPC decoder by part, on the netlist of make synth, alone or
+# inside the top, with the parts of the power split in syn/power_units.py
+synth-split:
+	python3 syn/synth_split.py --prefix=$(if $(filter kfec_ldpc_dec,$(TOP)),,u_rx_path.u_ldpc_dec.) \
+	  $(GATE_NETLIST) $(SYNTH_WORK)/reports/ihp-sg13g2/$(TOP)/base/synth_stat.txt $(POWER_LIBS)
 
 # LAYOUT
 # make pnr lays out each entry of PNR_UNITS (<list>:<top>[:<parameter>=<value>,...])

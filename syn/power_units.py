@@ -1,4 +1,5 @@
 #!/usr/bin/env python3
+import argparse
 import re
 import sys
 from collections import Counter, deque
@@ -15,6 +16,7 @@ UNITS = [
     ("loader", r"u_rx_path\.u_loader\."),
     ("Viterbi decoder", r"u_rx_path\.u_viterbi\."),
     ("decode output", r"u_rx_path\.u_output\."),
+    ("LDPC decoder", r"u_rx_path\.u_ldpc_dec\."),
     ("receive path, other", r"u_rx_path\."),
     ("transmit path", r"u_tx_path\."),
     ("DMA read", r"u_dma_rd\."),
@@ -35,6 +37,23 @@ ENGINES = 2
 # of K/2 steps
 STEPS = 16 * 6144 // 2
 UNIT_PATTERN = [(name, re.compile(pattern)) for name, pattern in UNITS]
+# Parts of the LDPC decoder by the prefix below it, first match taken. The cyclic shifter
+# feeds only the stage-1 APP register, whose flops give its cells their name. The decision
+# copies keep their own one-bit shifter. Control is the rest: block and iteration control,
+# layer scheduler, channel copy and CRC check.
+LDPC = "u_rx_path.u_ldpc_dec."
+LDPC_PARTS = [
+    ("APP memory", r"u_cnu\.u_app_ram\."),
+    ("check messages", r"u_cnu\.u_msg_ram\."),
+    ("edge signs", r"u_cnu\.(?:u_sign_ram\.|sign_q\[|s1_sign_q\[|sign_rd_valid_q)"),
+    ("layer FIFO", r"u_cnu\.u_fifo_ram\."),
+    ("decision copies", r"u_hd\."),
+    ("code tables", r"u_table\."),
+    ("cyclic shifter", r"u_cnu\.app_q\["),
+    ("check-node lanes", r"u_cnu\."),
+]
+LDPC_REST = "control"
+LDPC_PATTERN = [(name, re.compile(pattern)) for name, pattern in LDPC_PARTS]
 ANONYMOUS = re.compile(r"_\d+_$")
 MODULES_SHOWN = 15
 
@@ -49,6 +68,16 @@ def unit_of(name):
         if pattern.match(name):
             return unit
     return REST
+
+
+# Part of the LDPC decoder that a cell's owner names, below the decoder's prefix
+def ldpc_part_of(owner, prefix):
+    if owner is None or not owner.startswith(prefix):
+        return LDPC_REST
+    for part, pattern in LDPC_PATTERN:
+        if pattern.match(owner, len(prefix)):
+            return part
+    return LDPC_REST
 
 
 def net_name(text):
@@ -95,8 +124,17 @@ def module_of(name):
 # A cell that synthesis left without a hierarchical name goes with the nearest named
 # cell that its output reaches, because logic sits in the unit whose flops it feeds. A
 # cell whose output reaches no named cell goes with the nearest named cell before it.
-def attribute(names, drives, reads):
+# With nets set, an unnamed cell that drives a named net takes the net's name first, so
+# that the arithmetic of a datapath stays with its own wires rather than with the memory
+# words its result is written to.
+def attribute(names, drives, reads, nets=False):
     units = {name: name for name in names if not ANONYMOUS.match(name)}
+    if nets:
+        for name in names:
+            if name not in units:
+                wire = next((net for net in drives.get(name, []) if not ANONYMOUS.match(net)), None)
+                if wire is not None:
+                    units[name] = wire
     named = len(units)
     driver = {}
     loads = {}
@@ -129,58 +167,95 @@ def attribute(names, drives, reads):
     return units, (named, by_fanout, by_fanin)
 
 
+def ldpc_table(label, what, owners, powers, prefix, block):
+    """Power and energy per code block of each LDPC part, from each cell's net-placed owner"""
+    power = Counter()
+    cells = Counter()
+    for name, owner in owners.items():
+        part = ldpc_part_of(owner, prefix)
+        power[part] += powers[name]
+        cells[part] += 1
+    empty = [part for part, _ in LDPC_PARTS + [(LDPC_REST, None)] if cells[part] == 0]
+    if empty:
+        fail(f"no cell of the LDPC decoder in {', '.join(empty)}")
+    summed = sum(power.values())
+    print(f"{label} power of the LDPC decoder by part{what}, energy per code block")
+    print(f"{'part':<26} {'cells':>8} {'mW':>9} {'share':>7} {'uJ/block':>9}")
+    for part in [part for part, _ in LDPC_PARTS] + [LDPC_REST]:
+        print(f"{part:<26} {cells[part]:>8} {power[part] * 1e3:>9.3f} {100 * power[part] / summed:>6.1f}% "
+              f"{power[part] * block * 1e6:>9.3f}")
+    print(f"{'LDPC decoder':<26} {len(owners):>8} {summed * 1e3:>9.3f} {'':>7} {summed * block * 1e6:>9.3f}")
+
+
 def main():
-    arguments = sys.argv[1:]
-    label = "busy"
-    if arguments and arguments[0].startswith("--label="):
-        label = arguments.pop(0)[len("--label="):]
-    if len(arguments) < 5:
-        fail("usage: power_units.py [--label=<run>] <netlist> <instance power> <power report> <simulation log> "
-             "<liberty>...")
-    netlist, instances, report, log = (Path(argument) for argument in arguments[:4])
-    for path in (netlist, instances, report, log):
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--label", default="busy")
+    parser.add_argument("--top", default="kfec_top", help="kfec_ldpc_dec for the decoder's netlist alone")
+    parser.add_argument("--decoder", choices=("turbo", "ldpc"), default="turbo",
+                        help="the decoder of the run, whose block gives the energy per block")
+    parser.add_argument("netlist", type=Path)
+    parser.add_argument("instances", type=Path, help="power of each instance")
+    parser.add_argument("report", type=Path, help="OpenSTA power report")
+    parser.add_argument("log", type=Path, help="simulation log with the block interval")
+    parser.add_argument("libs", nargs="+")
+    args = parser.parse_args()
+    label = args.label
+    alone = args.top == "kfec_ldpc_dec"
+    for path in (args.netlist, args.instances, args.report, args.log):
         if not path.is_file():
             fail(f"{path} is missing")
     powers = {}
-    for line in instances.read_text().splitlines():
+    for line in args.instances.read_text().splitlines():
         name, power = line.split()
         powers[name] = float(power)
-    total = re.search(r"^Total\s+\S+\s+\S+\s+\S+\s+(\S+)", report.read_text(), re.MULTILINE)
+    text = args.report.read_text()
+    total = re.search(r"^Total\s+\S+\s+\S+\s+\S+\s+(\S+)", text, re.MULTILINE)
     if total is None:
-        fail(f"{report} has no Total line")
+        fail(f"{args.report} has no Total line")
     total = float(total.group(1))
-    period = re.search(r"^clock period (\S+) ns", report.read_text(), re.MULTILINE)
-    interval = re.search(r"^block interval: \d+ intervals in the window, mean (\S+)", log.read_text(),
+    period = re.search(r"^clock period (\S+) ns", text, re.MULTILINE)
+    interval = re.search(r"^block interval: \d+ intervals in the window, mean (\S+)", args.log.read_text(),
                          re.MULTILINE)
     if period is None or interval is None:
-        fail(f"no clock period in {report} or no block interval in {log}")
+        fail(f"no clock period in {args.report} or no block interval in {args.log}")
     block = float(interval.group(1)) * float(period.group(1)) * 1e-9
 
-    drives, reads = connections(netlist, output_pins(arguments[4:]))
+    drives, reads = connections(args.netlist, output_pins(args.libs))
     if set(drives) != set(powers):
-        fail(f"{len(set(powers) ^ set(drives))} instances differ between {instances} and {netlist}")
-    units, (named, by_fanout, by_fanin) = attribute(powers, drives, reads)
+        fail(f"{len(set(powers) ^ set(drives))} instances differ between {args.instances} and {args.netlist}")
+    summed = sum(powers.values())
+    if abs(summed - total) > 1e-3 * total:
+        fail(f"instance powers add up to {summed * 1e3:.3f} mW, the report's total is {total * 1e3:.3f} mW")
+    by_net, (named, by_fanout, by_fanin) = attribute(powers, drives, reads, nets=True)
 
+    # DECODER ALONE
+    if alone:
+        print(f"{label} power of kfec_ldpc_dec alone: {named} cells placed by name or by the named net they "
+              f"drive, {by_fanout} by the cells they feed, {by_fanin} by the cells that feed them, "
+              f"{len(powers) - len(by_net)} by neither")
+        ldpc_table(label, "", {name: by_net.get(name) for name in powers}, powers, "", block)
+        print_modules(label, powers, by_net, summed)
+        return
+
+    units, (named, by_fanout, by_fanin) = attribute(powers, drives, reads)
     power = Counter()
     cells = Counter()
-    modules = Counter()
     parts = Counter()
     part_cells = Counter()
     engines = set()
+    ldpc_owners = {}
     for name, value in powers.items():
         owner = units.get(name)
         unit = unit_of(owner) if owner is not None else REST
         power[unit] += value
         cells[unit] += 1
-        modules[module_of(owner) if owner is not None else REST] += value
+        if unit == "LDPC decoder":
+            ldpc_owners[name] = by_net.get(name)
         engine = ENGINE.match(owner) if owner is not None else None
         if engine:
             engines.add(engine.group(1))
             parts[ENGINE_PARTS[engine.group(2)]] += value
             part_cells[ENGINE_PARTS[engine.group(2)]] += 1
-    summed = sum(power.values())
-    if abs(summed - total) > 1e-3 * total:
-        fail(f"instance powers add up to {summed * 1e3:.3f} mW, the report's total is {total * 1e3:.3f} mW")
 
     print(f"{label} power by unit: {named} cells placed by name, {by_fanout} by the cells they feed, "
           f"{by_fanin} by the cells that feed them, {len(powers) - len(units)} by neither")
@@ -193,16 +268,30 @@ def main():
     # ENGINE PARTS
     if len(engines) != ENGINES:
         fail(f"cells of {len(engines)} decoder engines found, expected {ENGINES}")
-    engine_total = sum(parts.values())
-    print(f"{label} power of the engine parts, both engines, with their clock gates, and energy per trellis "
-          f"step of one engine ({STEPS} steps per block)")
-    print(f"{'part':<26} {'cells':>8} {'mW':>9} {'mW/engine':>10} {'pJ/step':>8}")
-    for part in ENGINE_PARTS.values():
-        print(f"{part:<26} {part_cells[part]:>8} {parts[part] * 1e3:>9.3f} {parts[part] / ENGINES * 1e3:>10.3f} "
-              f"{parts[part] / ENGINES * block / STEPS * 1e12:>8.2f}")
-    print(f"{'engines':<26} {sum(part_cells.values()):>8} {engine_total * 1e3:>9.3f} "
-          f"{engine_total / ENGINES * 1e3:>10.3f} {engine_total / ENGINES * block / STEPS * 1e12:>8.2f}")
+    if args.decoder == "turbo":
+        engine_total = sum(parts.values())
+        print(f"{label} power of the engine parts, both engines, with their clock gates, and energy per trellis "
+              f"step of one engine ({STEPS} steps per block)")
+        print(f"{'part':<26} {'cells':>8} {'mW':>9} {'mW/engine':>10} {'pJ/step':>8}")
+        for part in ENGINE_PARTS.values():
+            print(f"{part:<26} {part_cells[part]:>8} {parts[part] * 1e3:>9.3f} "
+                  f"{parts[part] / ENGINES * 1e3:>10.3f} {parts[part] / ENGINES * block / STEPS * 1e12:>8.2f}")
+        print(f"{'engines':<26} {sum(part_cells.values()):>8} {engine_total * 1e3:>9.3f} "
+              f"{engine_total / ENGINES * 1e3:>10.3f} {engine_total / ENGINES * block / STEPS * 1e12:>8.2f}")
+    # LDPC PARTS
+    # The cells of the unit, split again with the named nets as further anchors
+    if ldpc_owners:
+        ldpc_table(label, ", cells of the unit above", ldpc_owners, powers, LDPC, block)
+    elif args.decoder == "ldpc":
+        fail("no cell of the LDPC decoder in the netlist")
+    print_modules(label, powers, units, summed)
 
+
+def print_modules(label, powers, units, summed):
+    modules = Counter()
+    for name, value in powers.items():
+        owner = units.get(name)
+        modules[module_of(owner) if owner is not None else REST] += value
     print(f"{label} power of the {MODULES_SHOWN} largest modules, generate copies added together")
     for module, value in modules.most_common(MODULES_SHOWN):
         print(f"{value * 1e3:>9.3f} mW {100 * value / summed:>5.1f}% {module}")
