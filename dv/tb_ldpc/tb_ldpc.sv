@@ -1,6 +1,9 @@
-module tb_ldpc;
+module tb_ldpc
   import kfec_pkg::*;
   import tb_ldpc_pkg::*;
+#(
+    parameter int unsigned MAX_Z = LDPC_Z_MAX  // lanes of the decoder
+);
 
   localparam realtime CLOCK_PERIOD = 10ns;
   localparam int unsigned PAIR = 2;
@@ -56,7 +59,9 @@ module tb_ldpc;
   );
 
   // DESIGN
-  kfec_ldpc_dec u_dec (
+  kfec_ldpc_dec #(
+      .MAX_Z(MAX_Z)
+  ) u_dec (
       .clk_i                       (clk),
       .rst_ni                      (tb_if.rst_ni),
       .job_kill_i                  (tb_if.job_kill),

@@ -935,6 +935,39 @@ class tb_env;
                        THROUGHPUT_BUDGET));
   endtask
 
+  // Back-to-back blocks of the rate-1/2 test code of Z = +z=<Z> (96 unless given) at eight
+  // fixed iterations, with no stall or gap, as in the top's LDPC throughput figure. A
+  // reduced decoder takes a Z up to its lanes.
+  task test_back_to_back();
+    int unsigned z = LDPC_Z_MAX;
+    int unsigned count = (blocks_plusarg > 0) ? blocks_plusarg : 12;
+    tb_code entry;
+    tb_block list[$];
+    longint unsigned worst = 0;
+    void'($value$plusargs("z=%d", z));
+    entry = code_of_shape(z, 24, 12);
+    settings.out_stall_percent = 0;
+    settings.read_gap_percent = 0;
+    settings.release_delay_max = 0;
+    settings.record_gap_max = 0;
+    settings.write_gap_percent = 0;
+    for (int unsigned n = 0; n < count; n++) begin
+      tb_block blk = stimulus.make(entry, 0, CRC_SEL_TB, ET_OFF, 8, 1.0 + 0.2 * (n % 8), "back to back");
+      list.push_back(blk);
+      queue_job(single(blk));
+    end
+    drain(queued_blocks);
+    for (int unsigned i = 1; i < list.size(); i++) begin
+      longint unsigned interval = list[i].valid_cycle - list[i-1].valid_cycle;
+      if (interval > worst) worst = interval;
+    end
+    kfec_tb_log::info($sformatf("%0d blocks at Z = %0d, worst interval between outputs %0d cycles",
+                                list.size(), z, worst));
+    kfec_tb_log::check(list.size() > 1 && worst <= THROUGHPUT_BUDGET, $sformatf(
+                       "back-to-back blocks %0d cycles apart, above the budget of %0d", worst,
+                       THROUGHPUT_BUDGET));
+  endtask
+
   // Heavy backpressure, gaps and late releases
   task test_stall();
     int unsigned count = (blocks_plusarg > 0) ? blocks_plusarg : 16;
@@ -1157,6 +1190,7 @@ class tb_env;
       "crc_filler": test_crc_filler();
       "reset": test_reset();
       "throughput": test_throughput();
+      "back_to_back": test_back_to_back();
       "stall": test_stall();
       "crc_overlap": test_crc_overlap();
       "stall_mixed": test_stall_mixed();
