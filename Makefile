@@ -350,6 +350,135 @@ $(POWER_SIM): $(POWER_SOURCES)
 	&& echo "power build: done in $$((SECONDS - start)) s" \
 	|| { echo "power build: FAILED, see $(POWER_WORK)/build.log"; rm -f $@; exit 1; }
 
+# LDPC DECODER POWER
+# The top with the LDPC decoder is too large for a netlist simulation, so the decoder's
+# netlist runs alone in dv/power/tb_ldpc_replay.sv, driven cycle by cycle from a trace of
+# its ports that kfec_power_ldpc_trace records, bound to the decoder, in an RTL simulation
+# from reset on. The replay fails on any output other than recorded and writes SAIF over
+# its window, and the checks, OpenSTA report and split of make power follow, with the
+# decoder's parts in place of the units. POWER_LDPC_SOURCE=top records tb_top: busy in
+# power_ldpc (back-to-back N = 2,304, rate 1/2, Z = 96 code blocks at eight fixed
+# iterations, new data) and idle in power_idle. POWER_LDPC_SOURCE=ldpc records busy from
+# tb_ldpc/back_to_back with the decoder at the lane count of the netlist, for a reduced
+# decoder. make power-ldpc-rtl replays the traces into the RTL instead, without a netlist.
+POWER_LDPC_WORK ?= $(BUILD_DIR)/power_ldpc
+POWER_LDPC_SOURCE ?= top
+POWER_LDPC_LANES ?= $(or $(patsubst MAX_Z=%,%,$(filter MAX_Z=%,$(subst $(comma), ,$(PARAMS)))),96)
+POWER_LDPC_RUNS ?= busy idle
+POWER_LDPC_CYCLES ?= 40000
+POWER_LDPC_BUSY_START ?= 20000
+# Code blocks of the busy run, enough that decoding goes on past the end of its window
+POWER_LDPC_BLOCKS ?= $(if $(filter ldpc,$(POWER_LDPC_SOURCE)),60,30)
+POWER_LDPC_IDLE_START ?= 20000
+POWER_LDPC_Z ?= $(POWER_LDPC_LANES)
+POWER_LDPC_top_busy = +test=power_ldpc +blocks=$(POWER_LDPC_BLOCKS) +dump_start=$(POWER_LDPC_BUSY_START)
+POWER_LDPC_top_idle = +test=power_idle +dump_start=$(POWER_LDPC_IDLE_START)
+POWER_LDPC_ldpc_busy = +test=back_to_back +z=$(POWER_LDPC_Z) +blocks=$(POWER_LDPC_BLOCKS)
+POWER_LDPC_START_busy = $(POWER_LDPC_BUSY_START)
+POWER_LDPC_START_idle = $(POWER_LDPC_IDLE_START)
+LDPC_TRACE_SIM = $(POWER_LDPC_WORK)/rtl_$(POWER_LDPC_SOURCE)_$(POWER_LDPC_LANES)/sim
+LDPC_TRACE_top = dv/tb_top/tb.f dv/power/tb.f
+LDPC_TRACE_ldpc = dv/tb_ldpc/tb.f
+LDPC_TRACE_FLAGS_top = +define+KFEC_POWER_TESTS --top-module tb_top
+LDPC_TRACE_FLAGS_ldpc = +define+KFEC_POWER_CLOCK=tb_ldpc.clk -GMAX_Z=$(POWER_LDPC_LANES) --top-module tb_ldpc
+LDPC_REPLAY_FILES = dv/power/kfec_power_ldpc_pkg.sv dv/power/tb_ldpc_replay.sv
+LDPC_REPLAY_SIM = $(POWER_LDPC_WORK)/replay/sim
+LDPC_REPLAY_RTL_SIM = $(POWER_LDPC_WORK)/replay_rtl_$(POWER_LDPC_LANES)/sim
+RTL_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
+	--x-assign unique --x-initial unique -j $(JOBS)
+
+.PHONY: power-ldpc power-ldpc-rtl power-ldpc-trace
+
+power-ldpc: power-ldpc-trace $(LDPC_REPLAY_SIM)
+	@rm -f $(POWER_LDPC_WORK)/*.saif $(POWER_LDPC_WORK)/*.pins $(POWER_LDPC_WORK)/*.nets $(POWER_LDPC_WORK)/power_*
+	@export POWER_WORK=$(POWER_LDPC_WORK) POWER_SIM=$(LDPC_REPLAY_SIM) POWER_CYCLES=$(POWER_LDPC_CYCLES) \
+	  POWER_TIMEOUT=$(POWER_TIMEOUT) KFEC_GATED_CLOCK=1 $(POWER_ENV) KFEC_SCOPE=tb_ldpc_replay/dut; \
+	printf '%s\n' $(foreach run,$(POWER_LDPC_RUNS),"$(run) +trace=$(POWER_LDPC_WORK)/$(run).trace \
+	  +dump_start=$(POWER_LDPC_START_$(run))") | xargs -P $(JOBS) -L 1 dv/power/power_run.sh
+	@echo "make power-ldpc on RTL commit $$(git rev-parse --short HEAD), netlist $(GATE_NETLIST), traces from $(POWER_LDPC_SOURCE)"
+	@for run in $(filter busy%,$(POWER_LDPC_RUNS)); do \
+	  python3 syn/power_units.py --label=$$run --top=kfec_ldpc_dec --decoder=ldpc $(GATE_NETLIST) \
+	    $(POWER_LDPC_WORK)/$${run}_instances.txt $(POWER_LDPC_WORK)/power_$$run.rpt \
+	    $(POWER_LDPC_WORK)/power_$${run}_sim.log $(POWER_LIBS) || exit 1; \
+	done
+	python3 syn/power_report.py --decoder=ldpc --constant=dv/power/constant_pins.txt $(POWER_LDPC_WORK) \
+	  $(POWER_LDPC_RUNS)
+
+# Each run of the RTL with the recorder, from reset to the end of its window
+power-ldpc-trace: $(LDPC_TRACE_SIM)
+	@failed=0; \
+	while read -r run args; do \
+	  if [[ -z $$args ]]; then echo "power-ldpc trace $$run: FAILED, no $$run run from $(POWER_LDPC_SOURCE)"; failed=1; continue; fi; \
+	  log=$(POWER_LDPC_WORK)/$${run}_rtl.log; \
+	  start=$$SECONDS; \
+	  if timeout --kill-after=10 $(POWER_TIMEOUT) $(LDPC_TRACE_SIM) $$args +seed=301 +dump=none \
+	       +dump_cycles=$(POWER_LDPC_CYCLES) +ldpc_trace=$(POWER_LDPC_WORK)/$$run.trace \
+	       +out_dir=$(POWER_LDPC_WORK) +verilator+rand+reset+2 +verilator+seed+301 > $$log 2>&1 \
+	     && grep -q '^LDPC port trace: ' $$log && ! grep -qE '^(TEST FAILED|%Error)' $$log; then \
+	    echo "power-ldpc trace $$run: $$(sed -n 's/^LDPC port trace: //p' $$log), in $$((SECONDS - start)) s"; \
+	  else \
+	    echo "power-ldpc trace $$run: FAILED, see $$log"; failed=1; \
+	  fi; \
+	done < <(printf '%s\n' $(foreach run,$(POWER_LDPC_RUNS),"$(run) $(POWER_LDPC_$(POWER_LDPC_SOURCE)_$(run))")); \
+	exit $$failed
+
+$(LDPC_TRACE_SIM): $(wildcard rtl/* dv/power/* dv/tb_top/* dv/tb_ldpc/* dv/models/* dv/ref/*)
+	@mkdir -p $(POWER_LDPC_WORK)
+	@syn/filelist.sh $(LDPC_TRACE_$(POWER_LDPC_SOURCE)) > $(POWER_LDPC_WORK)/rtl_$(POWER_LDPC_SOURCE)_$(POWER_LDPC_LANES).f \
+	&& printf '%s\n' $(abspath dv/power/kfec_power_ldpc_pkg.sv dv/power/kfec_power_ldpc_trace.sv \
+	     dv/power/kfec_power_ldpc_bind.sv) >> $(POWER_LDPC_WORK)/rtl_$(POWER_LDPC_SOURCE)_$(POWER_LDPC_LANES).f \
+	&& start=$$SECONDS \
+	&& $(RTL_BUILD) $(LDPC_TRACE_FLAGS_$(POWER_LDPC_SOURCE)) -f $(POWER_LDPC_WORK)/rtl_$(POWER_LDPC_SOURCE)_$(POWER_LDPC_LANES).f \
+	  --Mdir $(dir $@) -o sim > $(POWER_LDPC_WORK)/rtl_$(POWER_LDPC_SOURCE)_$(POWER_LDPC_LANES)_build.log 2>&1 \
+	&& echo "power-ldpc RTL build of $(POWER_LDPC_SOURCE) with the recorder: done in $$((SECONDS - start)) s" \
+	|| { echo "power-ldpc RTL build: FAILED, see $(POWER_LDPC_WORK)/rtl_$(POWER_LDPC_SOURCE)_$(POWER_LDPC_LANES)_build.log"; exit 1; }
+
+# The replay on the netlist, with the clock-gate counters of make power-build
+$(LDPC_REPLAY_SIM): $(wildcard $(GATE_NETLIST) dv/tb_gate/gate_netlist.py dv/tb_gate/*.sv dv/power/* dv/models/*)
+	@test "$(TOP)" = kfec_ldpc_dec || { echo "power-ldpc: FAILED, it takes the netlist of TOP=kfec_ldpc_dec"; exit 1; }
+	@test -f $(GATE_NETLIST) || { echo "power-ldpc: FAILED, no netlist at $(GATE_NETLIST), run make synth first"; exit 1; }
+	@mkdir -p $(POWER_LDPC_WORK)
+	@start=$$SECONDS; \
+	python3 dv/tb_gate/gate_netlist.py $(GATE_NETLIST) $(CELL_MODELS)/sg13g2_stdcell.v \
+	  dv/tb_gate/kfec_gate_cells.sv $(POWER_LDPC_WORK)/netlist.v $(POWER_LDPC_WORK)/cells.v \
+	  > $(POWER_LDPC_WORK)/replay_build.log 2>&1 \
+	&& sed -n 's/^module \(sg13g2_lgcp_1__[0-9]*\).*/bind \1 kfec_power_gate_count u_power_gate_count (.clk_i(CLK), .enable_latched_i(enable));/p' \
+	  $(POWER_LDPC_WORK)/cells.v > $(POWER_LDPC_WORK)/gate_binds.sv \
+	&& { printf '%s\n' dv/power/trace.vlt rtl/kfec_pkg.sv $(POWER_LDPC_WORK)/netlist.v $(CELL_MODELS)/sg13g2_udp.v \
+	       $(POWER_LDPC_WORK)/cells.v dv/power/kfec_power_gate_count.sv $(LDPC_REPLAY_FILES) \
+	       $(POWER_LDPC_WORK)/gate_binds.sv; echo "-f dv/models/models.f"; } > $(POWER_LDPC_WORK)/replay.f \
+	&& syn/filelist.sh $(POWER_LDPC_WORK)/replay.f > $(POWER_LDPC_WORK)/replay_files.f \
+	&& timeout --kill-after=10 $(GATE_BUILD_TIMEOUT) $(RTL_BUILD) --trace-saif --trace-underscore \
+	  +define+KFEC_GATE_NETLIST +define+KFEC_REPLAY_LANES=$(POWER_LDPC_LANES) \
+	  +define+KFEC_POWER_WINDOW=tb_ldpc_replay.window_open -MAKEFLAGS "$(GATE_OPT)" \
+	  --top-module tb_ldpc_replay -f $(POWER_LDPC_WORK)/replay_files.f --Mdir $(dir $@) -o sim \
+	  >> $(POWER_LDPC_WORK)/replay_build.log 2>&1 \
+	&& echo "power-ldpc replay build on the netlist: done in $$((SECONDS - start)) s" \
+	|| { echo "power-ldpc replay build: FAILED, see $(POWER_LDPC_WORK)/replay_build.log"; rm -f $@; exit 1; }
+
+# The traces replayed into the RTL decoder, a check of the recorder and the replay
+power-ldpc-rtl: power-ldpc-trace $(LDPC_REPLAY_RTL_SIM)
+	@failed=0; \
+	while read -r run start; do \
+	  log=$(POWER_LDPC_WORK)/$${run}_replay_rtl.log; \
+	  if $(LDPC_REPLAY_RTL_SIM) +trace=$(POWER_LDPC_WORK)/$$run.trace +dump=none +dump_start=$$start \
+	       +dump_cycles=$(POWER_LDPC_CYCLES) +verilator+rand+reset+2 +verilator+seed+302 > $$log 2>&1 \
+	     && grep -q '^TEST PASSED' $$log; then \
+	    echo "power-ldpc replay of $$run into the RTL: $$(sed -n 's/^replay: //p' $$log)"; \
+	  else \
+	    echo "power-ldpc replay of $$run into the RTL: FAILED, see $$log"; failed=1; \
+	  fi; \
+	done < <(printf '%s\n' $(foreach run,$(POWER_LDPC_RUNS),"$(run) $(POWER_LDPC_START_$(run))")); \
+	exit $$failed
+
+$(LDPC_REPLAY_RTL_SIM): $(wildcard rtl/* dv/power/* dv/models/*)
+	@mkdir -p $(POWER_LDPC_WORK)
+	@{ syn/filelist.sh rtl/kfec_ldpc_dec.f rtl/kfec_ldpc_dec_sva.f dv/models/models.f; \
+	   printf '%s\n' $(abspath $(LDPC_REPLAY_FILES)); } > $(POWER_LDPC_WORK)/replay_rtl.f \
+	&& $(RTL_BUILD) +define+KFEC_REPLAY_LANES=$(POWER_LDPC_LANES) --top-module tb_ldpc_replay \
+	  -f $(POWER_LDPC_WORK)/replay_rtl.f --Mdir $(dir $@) -o sim > $(POWER_LDPC_WORK)/replay_rtl_build.log 2>&1 \
+	|| { echo "power-ldpc RTL replay build: FAILED, see $(POWER_LDPC_WORK)/replay_rtl_build.log"; exit 1; }
+
 # Line and branch coverage of the RTL over every test, with the test plan's cover points.
 # The data and verdicts of make test COVERAGE=1 are taken when its whole run was made from
 # the same sources and flags, and otherwise the suite runs here.

@@ -6,6 +6,14 @@ link_design $::env(KFEC_TOP)
 read_sdc $::env(KFEC_ROOT)/syn/constraint.sdc
 puts "clock period [get_property [get_clocks clk_i] period] ns"
 
+# A clock port that is itself gated, as the LDPC decoder's is when its netlist runs alone,
+# would carry the ideal clock's rate on every pin it drives, since OpenSTA takes no
+# annotation on a clock's own net. The clock is removed once its period is known, and
+# the port's net keeps the activity of the SAIF like any other.
+if {[info exists ::env(KFEC_GATED_CLOCK)] && $::env(KFEC_GATED_CLOCK)} {
+  delete_clock [get_clocks clk_i]
+}
+
 read_saif -scope $::env(KFEC_SCOPE) $::env(KFEC_ACTIVITY)
 report_activity_annotation -report_unannotated
 
@@ -50,6 +58,19 @@ foreach cell $gates {
   puts "gated clock [get_full_name $cell] net [get_full_name $net] activity $gated\
     loads [llength $loads] differing $differing"
 }
+
+# ROOT CLOCK
+# The clock port and the clock pins it drives directly, for a design whose clock port is
+# itself gated, as the LDPC decoder's is when its netlist runs alone.
+set root_activity [get_property [get_ports clk_i] activity]
+set root_loads [get_pins -of_objects [get_nets clk_i] -filter "direction == input"]
+set differing 0
+foreach load $root_loads {
+  if {[activity_differs $root_activity [get_property $load activity]]} {
+    incr differing
+  }
+}
+puts "root clock clk_i activity $root_activity loads [llength $root_loads] differing $differing"
 
 # UNUSED ACTIVITY
 # Output pins that OpenSTA runs below their simulated rate, with the toggles lost. It

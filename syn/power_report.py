@@ -43,7 +43,8 @@ def simulation(path, gates):
         fail(f"the enabled-cycle counts of {path} differ from those traced in {gates}")
     interval = re.search(r"^block interval: (\d+) intervals in the window, mean (\S+) worst (\d+)", text,
                          re.MULTILINE)
-    return int(window.group(1)), counts, interval
+    root = re.search(r"^root clock enabled cycles (\d+)$", text, re.MULTILINE)
+    return int(window.group(1)), counts, interval, int(root.group(1)) if root else None
 
 
 # ANNOTATION
@@ -143,6 +144,38 @@ def check_gates(name, text, period, cycles, counts):
           f"({enabled} enabled at some time)")
 
 
+# ROOT CLOCK
+# When the LDPC decoder's netlist runs alone, its clock port is the gated clock of the
+# decoder, and it and every clock pin on it must carry two toggles per cycle in which
+# the replay ran the clock.
+def check_root(name, text, period, cycles, enabled):
+    if enabled is None:
+        fail(f"{name}: the simulation gives no count of cycles with the root clock running")
+    match = re.search(r"^root clock clk_i activity (\S+) (\S+) (\S+)\s+loads (\d+) differing (\d+)$", text,
+                      re.MULTILINE)
+    if match is None:
+        fail(f"{name} has no activity of the root clock")
+    density, duty, origin, loads, differing = (float(match.group(1)), float(match.group(2)), match.group(3),
+                                               int(match.group(4)), int(match.group(5)))
+    density_expected = 2 * enabled / (cycles * period)
+    duty_expected = enabled / (2 * cycles)
+    errors = []
+    if origin != "saif":
+        errors.append(f"clk_i has {origin} activity, not annotated")
+    if abs(density - density_expected) > TOLERANCE * density_expected + 2 / (cycles * period):
+        errors.append(f"clk_i toggles {density:.6g} per second, its {enabled} running cycles give "
+                      f"{density_expected:.6g}")
+    if abs(duty - duty_expected) > TOLERANCE + 0.0005:
+        errors.append(f"clk_i has duty {duty:.3f}, its running cycles give {duty_expected:.3f}")
+    if loads == 0 or differing != 0:
+        errors.append(f"{differing} of the {loads} clock pins on clk_i have another activity")
+    for error in errors:
+        print(f"{name}: {error}")
+    if errors:
+        fail(f"the root clock of {name} does not match its running cycles")
+    print(f"{name}: root clock and its {loads} clock pins match its {enabled} running cycles of {cycles}")
+
+
 # DECODING MODE
 # The log-MAP enable flop of the engines, from the named nets of the SAIF: never high in a
 # max-log run, high through the whole window of a log-MAP run. Synthesis may merge the two
@@ -172,6 +205,8 @@ def check_mode(name, path, logmap):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--constant", required=True)
+    parser.add_argument("--decoder", choices=("top", "ldpc"), default="top",
+                        help="ldpc for the LDPC decoder's netlist alone, whose runs have no turbo mode")
     parser.add_argument("work")
     parser.add_argument("runs", nargs="+")
     args = parser.parse_args()
@@ -188,9 +223,13 @@ def main():
         print(f"{report.name}: the SAIF holds {driven} cell and macro output pins, one per driven net, and "
               f"{named} named nets of the netlist")
         period, power = total_power(report.name, text)
-        cycles, counts, interval = simulation(work / f"power_{run}_sim.log", work / f"{run}.gates")
+        cycles, counts, interval, root = simulation(work / f"power_{run}_sim.log", work / f"{run}.gates")
         check_gates(report.name, text, period, cycles, counts)
-        if run.startswith("busy"):
+        if args.decoder == "ldpc":
+            check_root(report.name, text, period, cycles, root)
+            if run.startswith("busy") and (power <= 0 or interval is None):
+                fail(f"{run}: busy power {power} W, or no steady-state code-block interval in its window")
+        elif run.startswith("busy"):
             logmap = run == "busy_logmap"
             if not check_mode(run, work / f"{run}.nets", logmap):
                 if logmap or "busy_logmap" in args.runs:
@@ -200,14 +239,18 @@ def main():
                 fail(f"{run}: busy power {power} W, or no steady-state block interval in its window")
         results[run] = (period, power, interval)
 
+    block = "code block" if args.decoder == "ldpc" else "block"
     for run, (period, power, interval) in results.items():
         print(f"{run} power {power * 1e3:.3f} mW")
         if interval is not None and run.startswith("busy"):
             blocks, mean, worst = int(interval.group(1)), float(interval.group(2)), int(interval.group(3))
-            print(f"{run} block interval {mean:.1f} cycles, mean of {blocks} in the window (worst {worst})")
-            print(f"{run} energy per block {power * mean * period * 1e6:.2f} uJ (power x mean block interval x "
+            print(f"{run} {block} interval {mean:.1f} cycles, mean of {blocks} in the window (worst {worst})")
+            print(f"{run} energy per {block} {power * mean * period * 1e6:.2f} uJ (power x mean {block} interval x "
                   f"{period * 1e9:g} ns)")
-    if "idle" in results and "busy" in results:
+    # The idle target is the whole block's, so the decoder alone gives its ratio only.
+    if args.decoder == "ldpc" and "idle" in results and "busy" in results:
+        print(f"LDPC decoder alone, idle / busy {results['idle'][1] / results['busy'][1] * 100:.2f} %")
+    elif "idle" in results and "busy" in results:
         ratio = results["idle"][1] / results["busy"][1]
         print(f"idle / busy {ratio * 100:.2f} %, target under {TARGET_RATIO * 100:.0f} %")
         if ratio >= TARGET_RATIO:

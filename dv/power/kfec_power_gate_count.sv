@@ -1,3 +1,8 @@
+// The window flag is tb_top's unless the build names another.
+`ifndef KFEC_POWER_WINDOW
+`define KFEC_POWER_WINDOW tb_top.u_power_dump.window_open
+`endif
+
 module kfec_power_gate_count (
     input logic clk_i,
     input logic enable_latched_i
@@ -8,7 +13,7 @@ module kfec_power_gate_count (
   // the latched enable high. The window flag is set on the falling edge before. The
   // power build binds this module to every copy of the clock-gate cell model.
   always @(posedge clk_i) begin
-    if (tb_top.u_power_dump.window_open && enable_latched_i) enabled_cycles <= enabled_cycles + 1;
+    if (`KFEC_POWER_WINDOW && enable_latched_i) enabled_cycles <= enabled_cycles + 1;
   end
 
   final begin

@@ -17,10 +17,12 @@ if [[ $status -ne 0 ]] || ! grep -q "^activity of $POWER_CYCLES cycles" "$log"; 
   exit 1
 fi
 echo "power $run: netlist simulated in $((SECONDS - start)) s"
-grep -E '^(window|block interval)' "$log" | sed "s/^/power $run: /"
+grep -E '^(window|block interval|root clock|replay)' "$log" | sed "s/^/power $run: /"
 
-python3 dv/power/saif_window.py "$work/$run.raw.saif" "$KFEC_SCOPE" "$work/$run.saif" "$work/$run" \
-  $KFEC_POWER_LIBS | sed "s/^/power $run: /" || exit 1
+window_options=()
+[[ ${KFEC_GATED_CLOCK:-0} == 1 ]] && window_options+=(--gated-clock)
+python3 dv/power/saif_window.py "${window_options[@]}" "$work/$run.raw.saif" "$KFEC_SCOPE" "$work/$run.saif" \
+  "$work/$run" $KFEC_POWER_LIBS | sed "s/^/power $run: /" || exit 1
 rm -f "$work/$run.raw.saif"
 
 KFEC_ACTIVITY=$work/$run.saif KFEC_PINS=$work/$run.pins KFEC_INSTANCE_POWER=$work/${run}_instances.txt \

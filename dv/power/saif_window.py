@@ -4,7 +4,8 @@ import sys
 
 # Verilator's SAIF counts toggles and high time from $dumpvars on, but its duration and
 # low time from time zero. The window is the high time of the scope's rst_ni, and every
-# entry gets that duration. Only the scope is kept, below its path. The output pins of the library cells and macros are
+# entry gets that duration. With --gated-clock the scope's clk_i is a gated clock, high
+# for at most half the window, as the LDPC decoder's is when it runs alone. Only the scope is kept, below its path. The output pins of the library cells and macros are
 # listed with their toggle counts, for the check of the rates that OpenSTA uses, and the
 # named nets of the scope with their high time, for the check of the decoding mode. Bit 0
 # of each clock-gate counter toggles once per enabled cycle, which gives each gate cell's
@@ -53,10 +54,14 @@ def scoped(source):
 
 
 def main():
-    if len(sys.argv) < 5:
-        sys.exit("usage: saif_window.py <in.saif> <scope a/b> <out.saif> <out prefix> <liberty>...")
-    source, scope, target, prefix = sys.argv[1:5]
-    outputs = output_pins(sys.argv[5:])
+    arguments = sys.argv[1:]
+    gated = bool(arguments) and arguments[0] == "--gated-clock"
+    if gated:
+        arguments.pop(0)
+    if len(arguments) < 4:
+        sys.exit("usage: saif_window.py [--gated-clock] <in.saif> <scope a/b> <out.saif> <out prefix> <liberty>...")
+    source, scope, target, prefix = arguments[:4]
+    outputs = output_pins(arguments[4:])
     path = scope.split("/")
 
     # WINDOW
@@ -75,7 +80,12 @@ def main():
     window = times.get("rst_ni", 0)
     if unit is None:
         sys.exit(f"saif_window: no TIMESCALE in {source}")
-    if len(times) != 2 or window == 0 or abs(2 * times["clk_i"] - window) > 1e-3 * window:
+    if len(times) != 2 or window == 0:
+        sys.exit(f"saif_window: no clk_i and rst_ni under {scope} in {source} ({times})")
+    if gated and 2 * times["clk_i"] > window * (1 + 1e-3):
+        sys.exit(f"saif_window: the gated clk_i under {scope} in {source} is high for more than half the window "
+                 f"({times})")
+    if not gated and abs(2 * times["clk_i"] - window) > 1e-3 * window:
         sys.exit(f"saif_window: no steady clk_i and rst_ni under {scope} in {source} ({times})")
 
     # REWRITE
