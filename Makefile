@@ -301,6 +301,11 @@ POWER_TIMEOUT ?= 7200
 POWER_RUN_busy = +test=fig_throughput +blocks=$(POWER_BUSY_BLOCKS) +dump_start=$(POWER_BUSY_START)
 POWER_RUN_busy_logmap = $(POWER_RUN_busy) +logmap=1
 POWER_RUN_idle = +test=power_idle +dump_start=$(POWER_IDLE_START)
+# busy_ldpc is left out of POWER_RUNS by default, because the top with the LDPC decoder is
+# too large to simulate as a netlist within the machine's memory (see make power-ldpc).
+# It decodes back-to-back code blocks of the budget code as the busy run of power-ldpc does.
+POWER_LDPC_TOP_BLOCKS ?= 50
+POWER_RUN_busy_ldpc = +test=power_ldpc +blocks=$(POWER_LDPC_TOP_BLOCKS) +dump_start=$(POWER_LDPC_BUSY_START)
 POWER_LIBS = $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_typ_1p20V_25C.lib \
 	$(foreach macro,$(shell cat $(SYNTH_WORK)/elab/macros.txt 2>/dev/null),\
 	$(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/$(macro)_typ_1p20V_25C.lib)
@@ -320,7 +325,8 @@ power: $(POWER_SIM)
 	  | xargs -P $(JOBS) -L 1 dv/power/power_run.sh
 	@echo "make power on RTL commit $$(git rev-parse --short HEAD), netlist $(GATE_NETLIST)"
 	@for run in $(filter busy%,$(POWER_RUNS)); do \
-	  python3 syn/power_units.py --label=$$run $(GATE_NETLIST) $(POWER_WORK)/$${run}_instances.txt \
+	  python3 syn/power_units.py --label=$$run --decoder=$$([[ $$run == *ldpc* ]] && echo ldpc || echo turbo) \
+	    $(GATE_NETLIST) $(POWER_WORK)/$${run}_instances.txt \
 	    $(POWER_WORK)/power_$$run.rpt $(POWER_WORK)/power_$${run}_sim.log $(POWER_LIBS) || exit 1; \
 	done
 	python3 syn/power_report.py --constant=dv/power/constant_pins.txt $(POWER_WORK) $(POWER_RUNS)
