@@ -17,7 +17,7 @@ Targets not met or not measured
 * ``make gate`` has not been run on a design with the LDPC decoder, because the top with the LDPC decoder has not been synthesized. Its last run, with no layout beside it, was on the netlist of commit 31bd2b6 (the reworked engines, no LDPC decoder), where ``tb_cells``, ``tb_gate`` from unknown state and the four top-level tests on the netlist passed. None of those four tests runs an LDPC job.
 * The forward, backward and output parts of each engine spend more per trellis step than their radix-2 limits, a miss after two attempts. By ``make power`` on the netlist of commit 31bd2b6 (the reworked engines, max-log mode) they spend 32.77, 29.59 and 92.00 pJ per step against limits of 17.42, 26.25 and 72.24 pJ. The first attempt (release 1.1, commit 5f66847) spent 36.20, 35.00 and 97.16 pJ. The whole engine spends 205.47 pJ per step against its limit of 519.3 pJ, the window LIFO 46.68 pJ against 254.58 pJ, and the energy per block is 43.40 uJ against the 74.24 uJ budget, so the block meets its energy budget while three parts miss theirs. The split inside each part was not measured. The output unit, which still forms alpha of the odd step again from the LIFO entry with eight ``max*`` per pair, is the first place to look.
 * The energy per LDPC code block has not been measured. ``make power`` needs the synthesized top, and the top with the LDPC decoder (about 811,000 cells by the two syntheses) has not been synthesized. The netlist build of commit 31bd2b6 took 1,311 s and about 9.4 GB in Verilator.
-* The power figures are taken on the synthesized netlist before layout, so they have no clock tree and no wire load. OpenSTA does not use the annotation of the SRAM macros' output pins (1,686 pins in the busy runs of commits 5f66847 and 31bd2b6), so their net switching power is left out. Verilator counts one toggle too many on each net that is high when the window opens. The constant-pin list of ``make power`` matched no pin in any run, so its exclusion has never been exercised. The split by unit places unnamed cells by the named cells they feed, which is a heuristic.
+* The power figures are taken on the synthesized netlist before layout, so they have no clock tree and no wire load. OpenSTA does not use the annotation of the SRAM macros' output pins (1,686 pins in the busy runs of commits 5f66847 and 31bd2b6), so their net switching power is left out. Verilator counts one toggle too many on each net that is high when the window opens. The constant-pin list of ``make power`` matched no pin in any run, so its exclusion has never been exercised. The split by unit places unnamed cells by the named cells they feed, which is a heuristic. The LDPC decoder is measured on its netlist alone (``make power-ldpc``), replayed from a trace of its ports recorded in the RTL simulation of the same run, because the top with it is too large to simulate as a netlist. Its unit clock gate is outside it, the logic around it keeps no activity of that run, and its data outputs are compared with the trace only while their valid is high, since the registers behind them are not reset.
 * Each recursion loop of ``kfec_siso`` takes at most 9.67 ns with ideal wires at the slow corner (``make synth TOP=kfec_siso LISTS=kfec_turbo_dec``, commit 1227fc5), within the 10.4 ns guide. Synthesis of the same design varies by about 0.5 ns and 3,000 cells from run to run, and the loops are no shorter than at release 1.1 (9.53 and 9.60 ns). The top netlist of commit 31bd2b6 timed the forward loop at 10.688 ns, over the guide. Both layout attempts of the unit left the loops at or past the clock after global routing (see above), so the guide does not close the unit.
 * CI misses its half-hour aim. ``.ci/run`` on a clean clone of commit e63a09c with an empty ``HOME`` took 3,065 s on five of the eight cores, held there by ``taskset`` while a layout ran on the others, and ``make test`` took 2,230 s of it. That stays inside the two-hour limit. A run on two cores, as on the smallest CI machine, was last measured at release 1.1 (4,066 s, 279 tests), and we have not measured one with the LDPC tests.
 * The LDPC decoder has 7.28 mm², about twice the turbo decoder. Its layer FIFO holds 20,736 bits in flops, and a second read port of the APP memory with a second shifter, which would form the Q values again instead, was not tried.

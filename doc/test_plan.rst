@@ -99,6 +99,18 @@ busy, idle and energy per block   OpenSTA on the synthesized top, typical corner
                                   counted enabled cycles and checked against the rate
                                   OpenSTA uses. The energy is busy power times the mean
                                   block interval of the same simulation.
+energy per LDPC code block        OpenSTA on the synthesized ``kfec_ldpc_dec`` alone,         ``make power-ldpc TOP=kfec_ldpc_dec``
+                                  typical corner. Its netlist is replayed cycle by cycle
+                                  from a trace of its ports recorded from reset in the RTL
+                                  simulation of ``tb_top``, with 40,000-cycle windows of
+                                  back-to-back code blocks of the N = 2,304, rate-1/2,
+                                  Z = 96 code at eight fixed iterations (``power_ldpc``) and
+                                  of an idle queue. A reduced decoder takes its trace from
+                                  the ``back_to_back`` test of ``tb_ldpc`` at its own lanes.
+                                  The replay fails on any output other than recorded, and
+                                  the decoder's clock port is checked like a gated clock.
+                                  The energy is busy power times the mean interval between
+                                  decoded code blocks at the decoder's output.
 loader time at K = 6,144          K = 6,144, E = 18,444, eight fixed iterations, alone in     ``make test TB=top TEST=loader_time``
                                   the block, memory latency 2 cycles without backpressure.
                                   The time runs from the first read of the LLR input to the
