@@ -370,7 +370,8 @@ $(POWER_SIM): $(POWER_SOURCES)
 POWER_LDPC_WORK ?= $(BUILD_DIR)/power_ldpc
 POWER_LDPC_SOURCE ?= top
 POWER_LDPC_LANES ?= $(or $(patsubst MAX_Z=%,%,$(filter MAX_Z=%,$(subst $(comma), ,$(PARAMS)))),96)
-POWER_LDPC_RUNS ?= busy idle
+# tb_ldpc runs the decoder's clock in every cycle, so it gives no idle run
+POWER_LDPC_RUNS ?= $(if $(filter ldpc,$(POWER_LDPC_SOURCE)),busy,busy idle)
 POWER_LDPC_CYCLES ?= 40000
 POWER_LDPC_BUSY_START ?= 20000
 # Code blocks of the busy run, enough that decoding goes on past the end of its window

@@ -83,7 +83,7 @@ The test command is `make test`. The other targets are:
 | `make pnr` | layout of each unit in `PNR_UNITS` from the same configuration and constraints, then the routed figures. The top is laid out unit by unit because it is far past the 40,000 cells up to which a whole layout is asked for, and most of its logic does not shrink with smaller K or E. The turbo decoder goes as its engine (`kfec_siso`) and its memories (`kfec_turbo_mem`) |
 | `make gate` | the flop, latch and clock-gate models of the netlist build against the library cells in Icarus, the synthesized netlist from unknown state in Icarus, and top-level tests on the netlist in Verilator |
 | `make power` | OpenSTA power at the typical corner on the synthesized top, with the activity of every pin from a zero-delay Verilator simulation of the netlist (SAIF): busy in max-log and in log-MAP mode, and idle. The run fails if a clock-gate output is not used exactly twice per enabled cycle, if a pin outside the listed constant set (`dv/power/constant_pins.txt`) has no activity, or if the annotated count is missing. It prints busy power split by unit, energy per trellis step of each engine part, and the energy per K = 6,144 block. The netlist build takes about an hour and 10 GB |
-| `make power-ldpc TOP=kfec_ldpc_dec` | OpenSTA power at the typical corner on the synthesized LDPC decoder alone, because the top with it is too large to simulate as a netlist. Its netlist is replayed cycle by cycle from a trace of its ports that a recorder bound to it writes in the RTL simulation of `tb_top` from reset: busy on back-to-back N = 2,304, rate-1/2, Z = 96 code blocks at eight fixed iterations, and idle. The replay fails on any output other than recorded, and the checks of `make power` apply, with the decoder's own clock port checked against the cycles in which it ran. It prints busy power by part, the code-block interval, the energy per code block and idle power. `POWER_LDPC_SOURCE=ldpc` takes the trace from `tb_ldpc` at the lanes of a reduced decoder, and `POWER_RUNS` of `make power` takes `busy_ldpc`, the same run on the whole top, where that netlist can be simulated |
+| `make power-ldpc TOP=kfec_ldpc_dec` | OpenSTA power at the typical corner on the synthesized LDPC decoder alone, because the top with it is too large to simulate as a netlist. Its netlist is replayed cycle by cycle from a trace of its ports that a recorder bound to it writes in the RTL simulation of `tb_top` from reset: busy on back-to-back N = 2,304, rate-1/2, Z = 96 code blocks at eight fixed iterations, and idle. The replay fails on any output other than recorded, and the checks of `make power` apply, with the decoder's own clock port checked against the cycles in which it ran. It prints busy power by part, the code-block interval, the energy per code block and idle power. `POWER_LDPC_SOURCE=ldpc` takes a busy trace alone from `tb_ldpc` at the lanes of a reduced decoder, and `POWER_RUNS` of `make power` takes `busy_ldpc`, the same run on the whole top, where that netlist can be simulated |
 | `make power-ldpc-rtl` | the traces of `make power-ldpc` replayed into the RTL decoder, a check of the recorder and the replay without a netlist |
 
 `.ci/run` installs what it needs and runs lint, elab, test, coverage, formal and the mutants, and prints each target's verdict. CI runs the suite once, instrumented, as `make test COVERAGE=1`, and `make coverage` takes that run's data and verdicts when they were made from the same sources and flags (otherwise it runs the suite itself). Tests start as soon as their testbench is built, longest first, and the seven channel figures of 2,000 blocks run as shards whose per-block results are merged into one figure by `dv/merge_shards.py`. The plain testbenches of the mutant table are built in the background while lint and elab run, and every mutant copy takes the objects its change leaves alone from ccache, which keeps its cache in the build folder. The tools are Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, eqy, Icarus Verilog 13, Python 3 with NumPy, and the OpenROAD flow with the IHP SG13G2 kit.
