@@ -301,8 +301,9 @@ POWER_TIMEOUT ?= 7200
 POWER_RUN_busy = +test=fig_throughput +blocks=$(POWER_BUSY_BLOCKS) +dump_start=$(POWER_BUSY_START)
 POWER_RUN_busy_logmap = $(POWER_RUN_busy) +logmap=1
 POWER_RUN_idle = +test=power_idle +dump_start=$(POWER_IDLE_START)
-# busy_ldpc is left out of POWER_RUNS by default, because the top with the LDPC decoder is
-# too large to simulate as a netlist within the machine's memory (see make power-ldpc).
+# busy_ldpc is left out of POWER_RUNS by default. The top with the LDPC decoder has about
+# 810,000 cells, twice the netlist that took 9.4 GB to build, so the decoder's energy is
+# taken from its own netlist by make power-ldpc.
 # It decodes back-to-back code blocks of the budget code as the busy run of power-ldpc does.
 POWER_LDPC_TOP_BLOCKS ?= 50
 POWER_RUN_busy_ldpc = +test=power_ldpc +blocks=$(POWER_LDPC_TOP_BLOCKS) +dump_start=$(POWER_LDPC_BUSY_START)
@@ -357,8 +358,7 @@ $(POWER_SIM): $(POWER_SOURCES)
 	|| { echo "power build: FAILED, see $(POWER_WORK)/build.log"; rm -f $@; exit 1; }
 
 # LDPC DECODER POWER
-# The top with the LDPC decoder is too large for a netlist simulation, so the decoder's
-# netlist runs alone in dv/power/tb_ldpc_replay.sv, driven cycle by cycle from a trace of
+# The decoder's netlist runs alone in dv/power/tb_ldpc_replay.sv, driven cycle by cycle from a trace of
 # its ports that kfec_power_ldpc_trace records, bound to the decoder, in an RTL simulation
 # from reset on. The replay fails on any output other than recorded and writes SAIF over
 # its window, and the checks, OpenSTA report and split of make power follow, with the
