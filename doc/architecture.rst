@@ -74,6 +74,8 @@ The LLR buffer has two halves, so the next block loads while the current one dec
 
 A clear writes all eight banks of the half at once, ``ceil(M/2)`` offsets in all (``K/4`` cycles for turbo), and the tail flops two per cycle alongside. The last offset of an odd convolutional ``M`` is included, because the walk need not touch every position and a parity LLR of an earlier job would otherwise stay. The HARQ gather and the write-back move two positions per cycle, ``k`` and ``k + 1`` in banks ``2h`` and ``2h + 1`` at one offset (``M`` is even for turbo). That is six bytes of the HARQ region per cycle, and the tail follows at two values per cycle. Each takes about ``(K + 12)/2`` cycles.
 
+The HARQ gather takes the read beats into a byte queue of 16 bytes, and a beat enters it when it fits behind the pop of the same cycle. That room depends on the pop and, for an LDPC block, on the scan of the codeword, so the ready to the DMA does not come from it. It comes from a flop, with a skid slot of one beat in front of the queue. A beat that arrives while the queue has no room waits in the slot, and the ready is low while the slot is full. Formed from the room, the ready took 3.92 ns through 19 cells from the code-size register and 3.48 ns from the kill input at the slow corner, and from the flop it takes 0.24 ns. Both figures are from ``make synth TOP=kfec_rate_recovery LISTS=kfec_rx`` and OpenSTA's ``report_checks -to`` the port after the fanout buffering of ``syn/sta_report.tcl``. ``kfec_rr_harq_checker`` asserts that every beat taken at the port enters the queue once and in order.
+
 The walk takes two selected positions ``e`` and ``e + 1`` per cycle when they fall in different banks of both the staging RAM and the LLR buffer, and one otherwise. In the interleaved parity part of the circular buffer two consecutive positions are ``Lp1`` and ``Lp2`` of one row (d indices ``i`` and ``i + 1``), or ``Lp2`` of one row and ``Lp1`` of the next (``i + 1`` and ``i + 32``). They therefore never share a bank. The systematic part and the convolutional streams go one position per cycle, because consecutive positions of a column are 32 apart in one bank. A parity column whose first row has ``Lp1`` NULL starts on ``Lp2``, which then pairs with the row below. We measured 12,324 to 12,348 walk cycles for K = 6,144 at rate 1/3 (E = 18,444, 32 columns) over the four redundancy versions, from the start pulse to done, the division included. No make target reports the walk alone. The figure was recorded at commit e294fae, and ``make test TB=top TEST=loader_time`` includes the walk in the loader time.
 
 The staging RAM holds one block in two banks, chosen by ``(r + c) mod 2`` of the row ``r`` and column ``c`` of each LLR in the channel-interleaver matrix. Positions ``e`` and ``e + 1`` of one row are then always in different banks, and across a row end they are when ``cols`` is odd. With an even ``cols`` the walk splits a pair that straddles a row end. Each bank stores its LLRs densely in channel order, eight to a word, so LLR ``(r, c)`` sits at index ``B_b(c) + floor(r/2)`` of its bank ``b``, where ``B_b(c)`` counts the bank's LLRs in the columns left of ``c``. The walk keeps ``B_0`` and ``B_1`` as it steps along a row. The two banks together hold ``E_MAX`` LLRs, as the single RAM did, because the counts of the banks differ by at most one.

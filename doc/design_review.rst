@@ -191,7 +191,7 @@ The plan for closing the radix-4 engine (energy and layout) and for the QC-LDPC 
    * - A combine at the budget code (N = 2,304, rate 1/2, Z = 96) comes within about 1 % of the 4,000-cycle budget per code block unless the LLR gather overlaps the HARQ gather, by the review's loader estimate of 3,970 cycles.
      - none
      - No change. The budget stands, and both kinds of job are measured against it.
-     - ``tb_top/fig_ldpc_throughput`` (new data 2,677 and combine 3,737 cycles per code block in the longest interval)
+     - ``tb_top/fig_ldpc_throughput`` (new data 2,677 and combine 3,739 cycles per code block in the longest interval)
 
 Lower-ranked findings, each now in the design:
 

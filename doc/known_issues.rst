@@ -67,6 +67,5 @@ Weaknesses
 * The LDPC test codes are random placements in the families' shape, not optimised codes, and only the budget code (rate 1/2, Z = 96) has a frame-error figure. Code ``r56_z8`` has columns of weight 2, because no four-cycle-free shifts of weight 3 exist at that size.
 * The LDPC rate recovery of the reference model is checked by hand-worked cases and by noiseless round trips, not against an independent model, because the NumPy models have no rate recovery.
 * With the HARQ gather's forcing of block 0's filler positions to +31 removed in a copy, ``ldpc_filler`` and ``ldpc_harq_chain`` still pass, because every combine there follows a job that wrote +31 at those positions. ``ldpc_filler_combine`` now combines over regions whose filler bytes are random (381 bytes that saturate to a value other than +31 in its 12 jobs), and the write-back it checks holds +31 there. It has not been run against that copy. The gather assertion ``a_ldpc_gather_words`` of ``kfec_rr_harq_checker`` checks the forcing in every test.
-* The LDPC scan of the HARQ gather drives the read-beat ready to the DMA through logic, not from a flop. No synthesis of the loader has been run since the LDPC walk was added, so the length of that path is not known.
 * Mutant ``ldpc-02`` (the bit count of the first byte fed to the early-termination CRC) survived ``tb_ldpc`` when no test there had a CRC-mode block whose filler count is not a multiple of 8. The top-level tests ``ldpc_filler``, ``ldpc_crc_stop`` and ``ldpc_multi_block`` kill it, and its row names them. ``tb_ldpc/crc_filler`` now runs CRC-mode blocks with every filler residue mod 8, with the TB CRC and with CB CRC24B, and it fails on a copy of the design with ``ldpc-02`` applied (seed 17, from the first block with F mod 8 = 1). Mutant ``ldpc_fetch-01`` (a header-check result after reset) changed nothing that the descriptor fetch uses, and is killed by the assertion ``a_header_check_timing`` of ``kfec_desc_fetch_checker``, added for it.
 * Mutant ``tx-03`` survives and is waived. The flag it changes only gates the encoders' ready, which both encoders ignore while a job is dropped, and the drop lasts until the flag is clear again. eqy finds no proof, because it starts unmatched flops at arbitrary values. An SBY proof at reduced sizes (``dv/mutants/eqy/tx-03.sby``) shows that the changed flag never differs from the real one while a block waits for an encoder outside a drop, which is the invariant the argument rests on. Neither ``make mutants`` nor ``make mutants-equivalence`` runs that proof.

@@ -425,10 +425,54 @@ module kfec_rr_harq
   end
 
   assign gcount_mid = gcount_q - gpop;
-  assign rx_dma_harq_rd_beat_ready_o = (state_q == HARQ_GATHER) && !glast_q
-      && (drop_i || gerr_q || (gcount_mid <= GATHER_COUNT_W'(GATHER_BYTES - BEAT_BYTES)));
-  assign gbeat_accept = rx_dma_harq_rd_beat_ready_o && dma_rx_harq_rd_beat_valid_i;
 
+  // SKID SLOT
+  logic              gready_q;  // ready to the DMA
+  logic              gready_d;
+  logic              gport_accept;
+  logic              gport_last_q;  // last beat taken at the port
+  logic              gport_last_d;
+  logic              gskid_valid_q;
+  logic              gskid_valid_d;
+  kfec_dma_rd_beat_t gskid_q;
+  logic              gbeat_valid;
+  kfec_dma_rd_beat_t gbeat;
+  logic              gbeat_room;
+
+  // The ready to the DMA comes from a flop, because the room in the queue depends on this
+  // cycle's pop and so on the whole LDPC scan. A beat taken while the queue has no room
+  // waits in the skid slot, and the ready is low while the slot is full.
+  assign gport_accept = gready_q && dma_rx_harq_rd_beat_valid_i;
+  assign gbeat_valid = gskid_valid_q || gport_accept;
+  assign gbeat = gskid_valid_q ? gskid_q : dma_rx_harq_rd_beat_i;
+  assign gbeat_room = drop_i || gerr_q
+      || (gcount_mid <= GATHER_COUNT_W'(GATHER_BYTES - BEAT_BYTES));
+  assign gbeat_accept = (state_q == HARQ_GATHER) && gbeat_valid && gbeat_room;
+
+  assign gskid_valid_d = !block_start && gbeat_valid && !gbeat_accept;
+  assign gport_last_d = !block_start
+      && (gport_last_q || (gport_accept && dma_rx_harq_rd_beat_i.last));
+  assign gready_d = (state_d == HARQ_GATHER) && !gport_last_d && !gskid_valid_d;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gready_q      <= 1'b0;
+      gport_last_q  <= 1'b0;
+      gskid_valid_q <= 1'b0;
+    end else begin
+      gready_q      <= gready_d;
+      gport_last_q  <= gport_last_d;
+      gskid_valid_q <= gskid_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (gport_accept && !gbeat_accept) gskid_q <= dma_rx_harq_rd_beat_i;
+  end
+
+  assign rx_dma_harq_rd_beat_ready_o = gready_q;
+
+  // BYTE QUEUE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gbuf_q   <= '0;
@@ -442,16 +486,15 @@ module kfec_rr_harq
       gerr_q   <= 1'b0;
     end else if ((state_q == HARQ_GATHER) && (gop || gbeat_accept)) begin
       if (gbeat_accept && !drop_i && !gerr_q) begin
-        gbuf_q <= (gbuf_q >> (8 * gpop))
-            | (GATHER_W'(dma_rx_harq_rd_beat_i.data) << (8 * gcount_mid));
+        gbuf_q   <= (gbuf_q >> (8 * gpop)) | (GATHER_W'(gbeat.data) << (8 * gcount_mid));
         gcount_q <= gcount_mid + GATHER_COUNT_W'(BEAT_BYTES);
       end else begin
         gbuf_q   <= gbuf_q >> (8 * gpop);
         gcount_q <= gcount_mid;
       end
-      if (gbeat_accept && dma_rx_harq_rd_beat_i.last) begin
+      if (gbeat_accept && gbeat.last) begin
         glast_q <= 1'b1;
-        gerr_q  <= dma_rx_harq_rd_beat_i.err;
+        gerr_q  <= gbeat.err;
       end
     end
   end

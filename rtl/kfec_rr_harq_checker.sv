@@ -10,38 +10,43 @@ module kfec_rr_harq_checker
     parameter int unsigned WB_COUNT_W     = 6,
     parameter int unsigned WB_BYTES       = 32
 ) (
-    input logic                                clk_i,
-    input logic                                rst_ni,
-    input logic           [               3:0] state_q,
-    input kfec_rx_block_t                      block_i,
-    input logic                                drop_i,
-    input logic                                init_start_i,
-    input logic                                wb_start_i,
-    input logic                                clear_rows,
-    input logic                                rows_done_q,
-    input logic           [  LLR_OFFSET_W-1:0] pair_offset_q,
-    input logic           [  LLR_OFFSET_W-1:0] clear_last,
-    input logic           [           K_W-1:0] pair_k_q,
-    input logic                                pair_tail_q,
-    input logic                                tails_done,
-    input logic           [GATHER_COUNT_W-1:0] gcount_q,
-    input logic           [    WB_COUNT_W-1:0] wcount_q,
-    input logic           [    WB_COUNT_W-1:0] winflight_q,
-    input logic                                rd_issue,
-    input logic                                scan_done_q,
-    input logic                                scan_pair,
-    input logic           [      LDPC_N_W-1:0] scan_index_q,
-    input kfec_ldpc_pos_t                      scan_pos_q,
-    input logic           [  HARQ_BEATS_W-1:0] wbeats_left_q,
-    input logic                                wslot_valid_q,
-    input kfec_llr_req_t                       harq_llr_req_o,
-    input logic                                gop,
-    input logic           [              15:0] gather_bytes,
-    input logic           [               1:0] rd_kind_s2_q,
-    input logic           [    WB_COUNT_W-1:0] wpush_n,
-    input logic           [    HARQ_LEN_W-1:0] region_bytes,
-    input logic                                rx_dma_harq_wr_beat_valid_o,
-    input logic                                dma_rx_harq_wr_beat_ready_i
+    input logic                                   clk_i,
+    input logic                                   rst_ni,
+    input logic              [               3:0] state_q,
+    input kfec_rx_block_t                         block_i,
+    input logic                                   drop_i,
+    input logic                                   init_start_i,
+    input logic                                   wb_start_i,
+    input logic                                   clear_rows,
+    input logic                                   rows_done_q,
+    input logic              [  LLR_OFFSET_W-1:0] pair_offset_q,
+    input logic              [  LLR_OFFSET_W-1:0] clear_last,
+    input logic              [           K_W-1:0] pair_k_q,
+    input logic                                   pair_tail_q,
+    input logic                                   tails_done,
+    input logic              [GATHER_COUNT_W-1:0] gcount_q,
+    input logic              [    WB_COUNT_W-1:0] wcount_q,
+    input logic              [    WB_COUNT_W-1:0] winflight_q,
+    input logic                                   rd_issue,
+    input logic                                   scan_done_q,
+    input logic                                   scan_pair,
+    input logic              [      LDPC_N_W-1:0] scan_index_q,
+    input kfec_ldpc_pos_t                         scan_pos_q,
+    input logic              [  HARQ_BEATS_W-1:0] wbeats_left_q,
+    input logic                                   wslot_valid_q,
+    input kfec_llr_req_t                          harq_llr_req_o,
+    input logic                                   gop,
+    input logic              [              15:0] gather_bytes,
+    input logic              [               1:0] rd_kind_s2_q,
+    input logic              [    WB_COUNT_W-1:0] wpush_n,
+    input logic              [    HARQ_LEN_W-1:0] region_bytes,
+    input logic                                   rx_dma_harq_wr_beat_valid_o,
+    input logic                                   dma_rx_harq_wr_beat_ready_i,
+    input logic                                   dma_rx_harq_rd_beat_valid_i,
+    input logic                                   rx_dma_harq_rd_beat_ready_o,
+    input kfec_dma_rd_beat_t                      dma_rx_harq_rd_beat_i,
+    input logic                                   gbeat_accept,
+    input kfec_dma_rd_beat_t                      gbeat
 );
 
   // State encodings of kfec_rr_harq, in declaration order.
@@ -92,6 +97,53 @@ module kfec_rr_harq_checker
   assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
     (wcount_q + winflight_q) <= WB_COUNT_W'(WB_BYTES))
   else $error("write-back queue holds %0d bytes with %0d on their way", wcount_q, winflight_q);
+
+  // GATHER BEATS
+  // Every beat taken at the DMA port enters the byte queue exactly once and in order, at most
+  // one waits between the two, and none is left when the gather ends. The ready is asserted
+  // only in the gather.
+  kfec_dma_rd_beat_t gather_waiting_queue[$];
+  logic gather_port_accept;
+  logic gather_beat_ok;
+  int unsigned gather_waiting;
+
+  assign gather_port_accept = dma_rx_harq_rd_beat_valid_i && rx_dma_harq_rd_beat_ready_o;
+
+  always_comb begin
+    gather_waiting = gather_waiting_queue.size();
+    if (gather_waiting != 0) gather_beat_ok = (gbeat == gather_waiting_queue[0]);
+    else gather_beat_ok = gather_port_accept && (gbeat == dma_rx_harq_rd_beat_i);
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gather_waiting_queue.delete();
+    end else begin
+      if (gather_port_accept) gather_waiting_queue.push_back(dma_rx_harq_rd_beat_i);
+      if (gbeat_accept && (gather_waiting_queue.size() != 0)) begin
+        void'(gather_waiting_queue.pop_front());
+      end
+    end
+  end
+
+  a_gather_ready_state :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
+    rx_dma_harq_rd_beat_ready_o |-> (state_q == ST_GATHER))
+  else $error("HARQ read beat ready outside the gather");
+
+  a_gather_beat_once :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
+    gbeat_accept |-> gather_beat_ok)
+  else $error("HARQ gather queue takes a beat out of order, %0d waiting", gather_waiting);
+
+  a_gather_beat_waiting :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni) gather_waiting <= 1)
+  else $error("%0d HARQ read beats wait for the gather queue", gather_waiting);
+
+  a_gather_beats_taken :
+  assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni)
+    (state_q == ST_INIT_DONE) |-> (gather_waiting == 0))
+  else $error("HARQ gather ended with %0d read beats not taken", gather_waiting);
 
   // POSITIONS
   // Pairs run k = 0, 2, .. K - 2 in decoder order, so the walk of the parity banks follows k.
@@ -330,5 +382,10 @@ bind kfec_rr_harq kfec_rr_harq_checker #(
     .wpush_n                    (wpush_n),
     .region_bytes               (region_bytes),
     .rx_dma_harq_wr_beat_valid_o(rx_dma_harq_wr_beat_valid_o),
-    .dma_rx_harq_wr_beat_ready_i(dma_rx_harq_wr_beat_ready_i)
+    .dma_rx_harq_wr_beat_ready_i(dma_rx_harq_wr_beat_ready_i),
+    .dma_rx_harq_rd_beat_valid_i(dma_rx_harq_rd_beat_valid_i),
+    .rx_dma_harq_rd_beat_ready_o(rx_dma_harq_rd_beat_ready_o),
+    .dma_rx_harq_rd_beat_i      (dma_rx_harq_rd_beat_i),
+    .gbeat_accept               (gbeat_accept),
+    .gbeat                      (gbeat)
 );

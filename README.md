@@ -101,7 +101,7 @@ Each figure below was measured by the make target beside it. The paragraph after
 | both modes on the same 2,000 blocks at 0.998 dB, the floating-point max-log 1 % point | reported | max-log 2.15 % (43 blocks), log-MAP 0.90 % (18 blocks); 25 blocks wrong in max-log mode only, none in log-MAP mode only | `make test TB=top TEST=fig_gain` |
 | turbo half-iteration at K = 6,144, drain included | 1,620 cycles in either mode | 1,566 cycles in both modes | `make test TB=turbo_dec TEST=throughput`, `make test TB=turbo_dec TEST=throughput_logmap` |
 | loader alone, K = 6,144, rate 1/3, first LLR read to last HARQ write response | 24,000 cycles each | new data 17,752 cycles, combine 20,074 cycles | `make test TB=top TEST=loader_time` |
-| LDPC, back to back, N = 2,304, rate 1/2, Z = 96 (79 circulants), eight fixed iterations, DMA included | 4,000 cycles per code block | new data 2,677 cycles in the longest interval (2,627 on average), combine 3,737 (3,674) | `make test TB=top TEST=fig_ldpc_throughput` |
+| LDPC, back to back, N = 2,304, rate 1/2, Z = 96 (79 circulants), eight fixed iterations, DMA included | 4,000 cycles per code block | new data 2,677 cycles in the longest interval (2,627 on average), combine 3,739 (3,678) | `make test TB=top TEST=fig_ldpc_throughput` |
 | LDPC decoder alone, the same code, eight fixed iterations, channel copy included | 2,400 cycles | 1,468 cycles | `make test TB=ldpc TEST=throughput` |
 | floating-point layered normalized min-sum 1 % frame error point, that code, eight iterations, one code block per TB with a 24-bit TB CRC | reference | 2.135 dB (95 % interval 2.126 to 2.146 dB) | `make float` |
 | LDPC frame error rate, 2,000 code blocks of that code at 2.385 dB (0.25 dB above that point) | 1 % | 0.10 % (2 blocks; 95 % interval 0.03 to 0.36 %), no block passing its CRC with wrong data | `make test TB=top TEST=fig_ldpc_fer` |
