@@ -37,7 +37,8 @@ LINT_TOPS ?= \
 	kfec_viterbi:kfec_viterbi \
 	kfec_rx:kfec_rx_path \
 	kfec_power:kfec_power_ctrl \
-	kfec_top:kfec_top
+	kfec_top:kfec_top \
+	kfec_top:kfec_top:LDPC_LANES=16
 
 # make elab and make synth take TOP, LISTS and PARAMS from the command line.
 TOP ?= kfec_top

@@ -32,6 +32,19 @@ port                   dir    width   meaning
 
 While ``rst_ni`` is low, and in the first cycle after the internal reset releases, the block drives no valid and no ready on any AXI channel. Outstanding AXI transactions are abandoned by a reset, so the interconnect must be reset with the block.
 
+Parameters
+~~~~~~~~~~
+
+``kfec_top`` has one parameter:
+
+==============  =======  ========  ===================================================================
+parameter       default  range     meaning
+==============  =======  ========  ===================================================================
+``LDPC_LANES``  96       8 to 96   lanes of the LDPC decoder, and the largest ``z`` of a code table
+==============  =======  ========  ===================================================================
+
+The delivered configuration has 96 lanes, and everything else in this document holds for any value. A build with fewer lanes decodes the same codes up to its lane count. A code table with ``z`` above it fails the table checks (see `Reading and checking`_) and completes with DESC_ERROR, like any other table outside the limits. ``make lint`` checks builds at 96 and at 16 lanes. The tests run at 96 lanes only, so the refusal of a larger ``z`` has not been simulated.
+
 AXI4 manager
 ~~~~~~~~~~~~
 

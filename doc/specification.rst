@@ -263,18 +263,18 @@ The parity-check matrix has ``mb`` block rows and ``nb`` block columns of ``Z x 
 
 The code is systematic. The first ``K = kb Z`` positions carry the code block in segmentation order (filler, TB bits, CB CRC), and the codeword has ``N = nb Z`` positions. A code must stay within these limits:
 
-====================================  ==============================
+====================================  ======================================================
 quantity                              range
-====================================  ==============================
-``Z``                                 8 to 96
+====================================  ======================================================
+``Z``                                 8 to the lane count, 96 in the delivered configuration
 ``nb``                                at most 24
 ``mb``                                4 to 12
 ``kb``                                1 to 20
 circulants in the table               at most 96
 circulants in one block row           2 to 20, no block column twice
-====================================  ==============================
+====================================  ======================================================
 
-So ``K <= 1,920`` and ``N <= 2,304``. The block does not check that the parity columns form an invertible matrix. A table whose parity part is singular is decoded like any other, and the job completes, as with a QPP pair that is not a permutation.
+So ``K <= 1,920`` and ``N <= 2,304`` in the delivered configuration. The lane count is the ``LDPC_LANES`` parameter of the interface specification. The block does not check that the parity columns form an invertible matrix. A table whose parity part is singular is decoded like any other, and the job completes, as with a QPP pair that is not a permutation.
 
 Rate recovery
 ~~~~~~~~~~~~~

@@ -1,7 +1,9 @@
 // Descriptor fetch, validation and expansion into job records, in dispatch order.
 module kfec_desc_fetch
   import kfec_pkg::*;
-(
+#(
+    parameter int unsigned LDPC_LANES = LDPC_Z_MAX
+) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
     input  logic               [NUM_TAGS-1:0] job_kill_i,
@@ -273,7 +275,9 @@ module kfec_desc_fetch
     end
   end
 
-  kfec_ldpc_table_check u_table_check (
+  kfec_ldpc_table_check #(
+      .MAX_Z(LDPC_LANES)
+  ) u_table_check (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .hdr_start_i (hdr_start),

@@ -1,7 +1,9 @@
 // Ordering and handshake rules of the descriptor fetch, bound into kfec_desc_fetch.
 module kfec_desc_fetch_checker
   import kfec_pkg::*;
-(
+#(
+    parameter int unsigned LDPC_LANES = LDPC_Z_MAX
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic [NUM_TAGS-1:0] job_kill_i,
@@ -336,7 +338,7 @@ module kfec_desc_fetch_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     fetch_rx_job_valid_o && fetch_rx_job_o.opcode == OP_LDPC_DEC |->
     fetch_rx_job_o.ldpc.code.z >= LDPC_Z_W'(LDPC_Z_MIN)
-    && fetch_rx_job_o.ldpc.code.z <= LDPC_Z_W'(LDPC_Z_MAX)
+    && fetch_rx_job_o.ldpc.code.z <= LDPC_Z_W'(LDPC_LANES)
     && fetch_rx_job_o.ldpc.code.mb >= LDPC_MB_W'(LDPC_MB_MIN)
     && fetch_rx_job_o.ldpc.code.mb <= LDPC_MB_W'(LDPC_MB_MAX)
     && fetch_rx_job_o.ldpc.code.nb <= LDPC_NB_W'(LDPC_NB_MAX)
@@ -364,7 +366,9 @@ module kfec_desc_fetch_checker
 
 endmodule
 
-bind kfec_desc_fetch kfec_desc_fetch_checker u_desc_fetch_checker (
+bind kfec_desc_fetch kfec_desc_fetch_checker #(
+    .LDPC_LANES(LDPC_LANES)
+) u_desc_fetch_checker (
     .clk_i                      (clk_i),
     .rst_ni                     (rst_ni),
     .job_kill_i                 (job_kill_i),

@@ -1,7 +1,9 @@
 // Stream, table-ownership and decision-copy checks of the LDPC decoder, bound into kfec_ldpc_dec.
 module kfec_ldpc_dec_checker
   import kfec_pkg::*;
-(
+#(
+    parameter int unsigned MAX_Z = LDPC_Z_MAX
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic [NUM_TAGS-1:0] job_kill_i,
@@ -152,7 +154,7 @@ module kfec_ldpc_dec_checker
   a_cb_code :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     ldr_dec_cb_valid_i |-> (ldr_dec_cb_i.ldpc_code.z >= LDPC_Z_W'(LDPC_Z_MIN))
-      && (ldr_dec_cb_i.ldpc_code.z <= LDPC_Z_W'(LDPC_Z_MAX))
+      && (ldr_dec_cb_i.ldpc_code.z <= LDPC_Z_W'(MAX_Z))
       && (ldr_dec_cb_i.ldpc_code.nb <= LDPC_NB_W'(LDPC_NB_MAX))
       && (ldr_dec_cb_i.ldpc_code.mb >= LDPC_MB_W'(LDPC_MB_MIN))
       && (ldr_dec_cb_i.ldpc_code.mb <= LDPC_MB_W'(LDPC_MB_MAX))
@@ -529,7 +531,9 @@ module kfec_ldpc_dec_checker
 
 endmodule
 
-bind kfec_ldpc_dec kfec_ldpc_dec_checker u_ldpc_dec_checker (
+bind kfec_ldpc_dec kfec_ldpc_dec_checker #(
+    .MAX_Z(MAX_Z)
+) u_ldpc_dec_checker (
     .clk_i                      (clk_i),
     .rst_ni                     (rst_ni),
     .job_kill_i                 (job_kill_i),

@@ -2,6 +2,7 @@
 module kfec_ldpc_table_check
   import kfec_pkg::*;
 #(
+    parameter int unsigned MAX_Z = LDPC_Z_MAX,  // lanes of the LDPC decoder
     localparam int unsigned BEAT_ENTRIES = AXI_DATA_W / (8 * LDPC_ENTRY_BYTES)
 ) (
     input  logic                                    clk_i,
@@ -50,7 +51,7 @@ module kfec_ldpc_table_check
   assign kb = LDPC_NB_W'(hdr_i.nb - hdr_i.mb);
   assign a_ltb = SUM_W'(tb_size_i) + SUM_W'(tb_crc_len_i);
   assign lhs = a_ltb + SUM_W'(filler_i) + (multi_block ? SUM_W'(c_i) * SUM_W'(CB_CRC_LEN) : '0);
-  assign limits_ok = hdr_i.z >= 8'(LDPC_Z_MIN) && hdr_i.z <= 8'(LDPC_Z_MAX)
+  assign limits_ok = hdr_i.z >= 8'(LDPC_Z_MIN) && hdr_i.z <= 8'(MAX_Z)
       && hdr_i.nb <= 8'(LDPC_NB_MAX) && hdr_i.mb >= 8'(LDPC_MB_MIN)
       && hdr_i.mb <= 8'(LDPC_MB_MAX) && hdr_i.nb > hdr_i.mb
       && hdr_i.nb - hdr_i.mb <= 8'(LDPC_KB_MAX) && hdr_i.circulants != '0

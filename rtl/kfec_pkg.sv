@@ -245,7 +245,6 @@ package kfec_pkg;
   localparam int unsigned LDPC_N_MAX = LDPC_NB_MAX * LDPC_Z_MAX;
   localparam int unsigned LDPC_K_MAX = LDPC_KB_MAX * LDPC_Z_MAX;
   localparam int unsigned LDPC_NUM_TABLES = 2;  // table buffers, ping-pong by job
-  localparam int unsigned LDPC_LANES = LDPC_Z_MAX;
 
   localparam int unsigned LDPC_Z_W = 7;
   localparam int unsigned LDPC_NB_W = 5;

@@ -4,9 +4,10 @@ module kfec_rx_path
   import kfec_rx_pkg::*;
   import kfec_turbo_pkg::PAIR;
 #(
-    parameter  int unsigned MAX_K    = K_MAX,
-    parameter  int unsigned MAX_E    = E_MAX,
-    localparam int unsigned MAX_CC_K = (MAX_K < CC_K_MAX) ? MAX_K : CC_K_MAX
+    parameter  int unsigned MAX_K      = K_MAX,
+    parameter  int unsigned MAX_E      = E_MAX,
+    parameter  int unsigned LDPC_LANES = LDPC_Z_MAX,
+    localparam int unsigned MAX_CC_K   = (MAX_K < CC_K_MAX) ? MAX_K : CC_K_MAX
 ) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
@@ -477,7 +478,9 @@ module kfec_rx_path
   );
 
   // LDPC DECODER
-  kfec_ldpc_dec u_ldpc_dec (
+  kfec_ldpc_dec #(
+      .MAX_Z(LDPC_LANES)
+  ) u_ldpc_dec (
       .clk_i                      (ldpc_clk),
       .rst_ni                     (rst_ni),
       .job_kill_i                 (job_kill_i),

@@ -1,7 +1,9 @@
 // Top level of the Kupang-FEC forward-error-correction subsystem.
 module kfec_top
   import kfec_pkg::*;
-(
+#(
+    parameter int unsigned LDPC_LANES = LDPC_Z_MAX  // lanes of the LDPC decoder, Z limit
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -347,7 +349,9 @@ module kfec_top
     end
   end
 
-  kfec_desc_fetch u_desc_fetch (
+  kfec_desc_fetch #(
+      .LDPC_LANES(LDPC_LANES)
+  ) u_desc_fetch (
       .clk_i                      (fetch_clk),
       .rst_ni                     (rst_n),
       .job_kill_i                 (job_kill),
@@ -414,7 +418,9 @@ module kfec_top
   // RECEIVE PATH
   logic rx_busy;
 
-  kfec_rx_path u_rx_path (
+  kfec_rx_path #(
+      .LDPC_LANES(LDPC_LANES)
+  ) u_rx_path (
       .clk_i                      (clk_i),
       .rst_ni                     (rst_n),
       .job_kill_i                 (job_kill),
