@@ -46,8 +46,10 @@ module kfec_siso_bwd
   kfec_siso_pos_t [PAIR-1:0] pair_pos_s3;
 
   kfec_metric_vec_t beta_q;
+  kfec_metric_vec_t beta_copy_q;  // beta_q for the output unit
   logic beta_load;
   logic beta_en;
+  kfec_metric_vec_t beta_update;
   kfec_metric_vec_t beta_next;
   kfec_metric_star_t [NUM_STATES-1:0][1:0] beta_level;  // [s][u1], through trellis_next(s, u1)
   kfec_metric_star_t [NUM_STATES-1:0] beta_top;
@@ -157,11 +159,24 @@ module kfec_siso_bwd
   // The start vector is loaded as the window's first pair enters stage 3, so no select
   // sits between the metric register and the compare trees.
   assign beta_load = lifo_bwd_pop_valid_i && lifo_bwd_pop_first_i;
-  assign beta_en   = beta_load || pair_valid_s3;
+  assign beta_en = beta_load || pair_valid_s3;
+  assign beta_update = beta_load ? siso_bwd_beta_start_i : beta_next;
 
   always_ff @(posedge clk_i) begin
     if (beta_en) begin
-      beta_q <= beta_load ? siso_bwd_beta_start_i : beta_next;
+      beta_q <= beta_update;
+    end
+  end
+
+  // BETA COPY
+  // The output unit reads a copy loaded in parallel, so that beta_q drives the compare
+  // trees and nothing else. The copy is reset and beta_q is not, which keeps synthesis
+  // from merging the two.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beta_copy_q <= '0;
+    end else if (beta_en) begin
+      beta_copy_q <= beta_update;
     end
   end
 
@@ -187,7 +202,7 @@ module kfec_siso_bwd
   assign bwd_llr_alpha_o       = pair_alpha_s3;
   assign bwd_llr_gamma_o       = pair_gamma_s3;
   assign bwd_llr_beta_mid_o    = beta_mid;
-  assign bwd_llr_beta_o        = beta_q;
+  assign bwd_llr_beta_o        = beta_copy_q;
   assign bwd_llr_lsa_o         = pair_lsa_s3;
   assign bwd_llr_lp_o          = pair_lp_s3;
   assign bwd_llr_pos_o         = pair_pos_s3;

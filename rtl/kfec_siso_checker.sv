@@ -16,10 +16,15 @@ module kfec_siso_checker
     // forward recursion
     input logic                                                           alpha_en,
     input kfec_metric_vec_t                                               alpha_update,
+    input kfec_metric_vec_t                                               alpha_q,
+    input kfec_metric_vec_t                                               alpha_copy_q,
     input logic                                                           alpha_capture_q,
     input kfec_metric_vec_t                                               fwd_siso_alpha,
     // backward recursion and the odd-step vectors behind it
     input logic                                                           bwd_llr_valid,
+    input logic                                                           beta_en,
+    input kfec_metric_vec_t                                               beta_q,
+    input kfec_metric_vec_t                                               beta_copy_q,
     input kfec_metric_vec_t                                               beta_in,
     input kfec_metric_vec_t                                               beta_next,
     input kfec_metric_vec_t                                               beta_mid,
@@ -108,6 +113,32 @@ module kfec_siso_checker
       beta_mid
   ) <= SPAN_MAX)
   else $error("beta vector of an odd step spans %0d", metric_span(beta_mid));
+
+  // RECURSION COPIES
+  // Each copy is loaded with its recursion register and must hold the same vector from
+  // the first load on.
+  logic alpha_loaded_q;
+  logic beta_loaded_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alpha_loaded_q <= 1'b0;
+      beta_loaded_q  <= 1'b0;
+    end else begin
+      alpha_loaded_q <= alpha_loaded_q || alpha_en;
+      beta_loaded_q  <= beta_loaded_q || beta_en;
+    end
+  end
+
+  a_alpha_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    alpha_loaded_q |-> alpha_copy_q == alpha_q)
+  else $error("alpha copy differs from the recursion register");
+
+  a_beta_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    beta_loaded_q |-> beta_copy_q == beta_q)
+  else $error("beta copy differs from the recursion register");
 
   // PAIRS IN FLIGHT
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -261,10 +292,15 @@ bind kfec_siso kfec_siso_checker u_siso_checker (
     .siso_mem_out_valid_o   (siso_mem_out_valid_o),
     .siso_ctrl_busy_o       (siso_ctrl_busy_o),
     .alpha_en               (u_fwd.alpha_en),
-    .alpha_update           (ctrl_siso_start_i ? ctrl_siso_alpha_init_i : u_fwd.alpha_next),
+    .alpha_update           (u_fwd.alpha_update),
+    .alpha_q                (u_fwd.alpha_q),
+    .alpha_copy_q           (u_fwd.alpha_copy_q),
     .alpha_capture_q        (alpha_capture_q),
     .fwd_siso_alpha         (fwd_siso_alpha),
     .bwd_llr_valid          (bwd_llr_valid),
+    .beta_en                (u_bwd.beta_en),
+    .beta_q                 (u_bwd.beta_q),
+    .beta_copy_q            (u_bwd.beta_copy_q),
     .beta_in                (bwd_llr_beta),
     .beta_next              (u_bwd.beta_next),
     .beta_mid               (bwd_llr_beta_mid),

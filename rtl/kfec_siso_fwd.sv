@@ -42,10 +42,12 @@ module kfec_siso_fwd
   kfec_siso_pos_t      [      PAIR-1:0]            path_pos_s2;
 
   kfec_metric_vec_t                                alpha_q;
+  kfec_metric_vec_t                                alpha_copy_q;  // alpha_q for loads off the loop
   kfec_metric_star_t   [NUM_STATES-1:0][      1:0] alpha_level;  // [s2][k2], through {s2[1:0], k2}
   kfec_metric_star_t   [NUM_STATES-1:0]            alpha_top;
   kfec_metric_vec_t                                alpha_next;
   logic                                            alpha_en;
+  kfec_metric_vec_t                                alpha_update;
   kfec_metric_rel_t                                alpha_rel;
 
   // BRANCH METRICS
@@ -150,17 +152,30 @@ module kfec_siso_fwd
   end
 
   assign alpha_en = siso_fwd_start_i || path_valid_s2;
+  assign alpha_update = siso_fwd_start_i ? siso_fwd_alpha_init_i : alpha_next;
 
   always_ff @(posedge clk_i) begin
     if (alpha_en) begin
-      alpha_q <= siso_fwd_start_i ? siso_fwd_alpha_init_i : alpha_next;
+      alpha_q <= alpha_update;
+    end
+  end
+
+  // ALPHA COPY
+  // The LIFO push and the segment-end capture read a copy loaded in parallel, so that
+  // alpha_q drives the compare trees and nothing else. The copy is reset and alpha_q is
+  // not, which keeps synthesis from merging the two.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alpha_copy_q <= '0;
+    end else if (alpha_en) begin
+      alpha_copy_q <= alpha_update;
     end
   end
 
   // WINDOW LIFO PUSH
   always_comb begin
     for (int unsigned s = 1; s < NUM_STATES; s++) begin
-      alpha_rel[s] = alpha_q[s] - alpha_q[0];
+      alpha_rel[s] = alpha_copy_q[s] - alpha_copy_q[0];
     end
   end
 
@@ -171,7 +186,7 @@ module kfec_siso_fwd
           lp: path_lp_s2,
           pos: path_pos_s2
       };
-  assign fwd_siso_alpha_o = alpha_q;
+  assign fwd_siso_alpha_o = alpha_copy_q;
   assign fwd_siso_busy_o = branch_valid_s1 || path_valid_s2;
 
 endmodule
