@@ -6,7 +6,8 @@ module kfec_siso_bwd
     input logic clk_i,
     input logic rst_ni,
     input logic siso_bwd_clear_i,
-    input kfec_logmap_t siso_bwd_logmap_i,  // table all zero in max-log mode, held
+    input logic siso_bwd_start_i,
+    input kfec_logmap_t siso_bwd_logmap_i,  // held for the block
     // popped pair, registered
     input logic lifo_bwd_pop_valid_i,
     input kfec_siso_entry_t lifo_bwd_pop_entry_i,
@@ -14,22 +15,24 @@ module kfec_siso_bwd
     input logic lifo_bwd_pop_end_i,  // first pair of the window, processed last
     input logic [NW_W-1:0] lifo_bwd_pop_window_i,
     // start vector of the window, valid with lifo_bwd_pop_first_i
-    input kfec_metric_vec_t siso_bwd_beta_start_i,
+    input kfec_metric_vec_t win_bwd_beta_start_i,
     // pair outputs towards the LLR unit, steps 2k and 2k + 1
     output logic bwd_llr_valid_o,
     output kfec_metric_rel_t bwd_llr_alpha_o,  // alpha[2k]
     output kfec_branch_t bwd_llr_gamma_o,  // branch metrics of step 2k
-    output kfec_metric_vec_t bwd_llr_beta_mid_o,  // beta[2k+1]
     output kfec_metric_vec_t bwd_llr_beta_o,  // beta[2k+2]
     output logic [PAIR-1:0][LSA_W-1:0] bwd_llr_lsa_o,
     output logic [PAIR-1:0][LLR_W-1:0] bwd_llr_lp_o,
     output kfec_siso_pos_t [PAIR-1:0] bwd_llr_pos_o,
+    output kfec_metric_vec_t bwd_llr_beta_mid_o,  // beta[2k+1], a cycle after the pair
     // beta at the window start
-    output logic bwd_siso_end_valid_o,
-    output logic [NW_W-1:0] bwd_siso_end_window_o,
-    output kfec_metric_vec_t bwd_siso_end_beta_o
+    output logic bwd_win_end_valid_o,
+    output logic [NW_W-1:0] bwd_win_end_window_o,
+    output kfec_metric_vec_t bwd_win_end_beta_o,
+    output logic bwd_win_busy_o
 );
 
+  kfec_logmap_t logmap_q;
   kfec_branch_t [PAIR-1:0] pop_gamma;
   logic [1:0][METRIC_W-1:0] pop_offset;
 
@@ -54,10 +57,22 @@ module kfec_siso_bwd
   kfec_metric_star_t [NUM_STATES-1:0][1:0] beta_level;  // [s][u1], through trellis_next(s, u1)
   kfec_metric_star_t [NUM_STATES-1:0] beta_top;
   kfec_metric_vec_t beta_mid;
+  kfec_metric_vec_t beta_mid_s4;
 
   logic end_valid_s4;
   logic [NW_W-1:0] end_window_s4;
   kfec_metric_vec_t end_beta_s4;
+  logic busy_q;
+
+  // DECODING MODE
+  // Each unit copies the mode at the start, so that its compare trees read a local flop.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      logmap_q <= '0;
+    end else if (siso_bwd_start_i) begin
+      logmap_q <= logmap_held(siso_bwd_logmap_i);
+    end
+  end
 
   // BRANCH METRICS
   always_comb begin
@@ -128,18 +143,17 @@ module kfec_siso_bwd
         pair_offset_s3[trellis_parity(
           STATE_W'(s1), 1'b0
         )],
-        siso_bwd_logmap_i
+        logmap_q
       );
     end
     for (int unsigned s = 0; s < NUM_STATES; s++) begin
       for (int unsigned u1 = 0; u1 < 2; u1++) begin
         logic [STATE_W-1:0] s1;
         s1 = trellis_next(STATE_W'(s), u1[0]);
-        beta_level[s][u1] =
-            metric_pick(cand[s][u1][0], cand[s][u1][1], first[s1], siso_bwd_logmap_i.enable);
+        beta_level[s][u1] = metric_pick(cand[s][u1][0], cand[s][u1][1], first[s1], logmap_q.enable);
       end
-      beta_top[s]  = metric_star_folded(beta_level[s][0], beta_level[s][1], siso_bwd_logmap_i);
-      beta_next[s] = metric_star_value(beta_top[s], siso_bwd_logmap_i.enable);
+      beta_top[s]  = metric_star_folded(beta_level[s][0], beta_level[s][1], logmap_q);
+      beta_next[s] = metric_star_value(beta_top[s], logmap_q.enable);
     end
   end
 
@@ -151,7 +165,7 @@ module kfec_siso_bwd
       logic u1;
       s = {s1[1], s1[0], 1'b0};
       u1 = s1[2] ^ s1[0];
-      beta_mid[s1] = metric_star_value(beta_level[s][u1], siso_bwd_logmap_i.enable) -
+      beta_mid[s1] = metric_star_value(beta_level[s][u1], logmap_q.enable) -
           gamma_ext(pair_gamma_s3[branch_kind(s, u1)]);
     end
   end
@@ -160,7 +174,7 @@ module kfec_siso_bwd
   // sits between the metric register and the compare trees.
   assign beta_load = lifo_bwd_pop_valid_i && lifo_bwd_pop_first_i;
   assign beta_en = beta_load || pair_valid_s3;
-  assign beta_update = beta_load ? siso_bwd_beta_start_i : beta_next;
+  assign beta_update = beta_load ? win_bwd_beta_start_i : beta_next;
 
   always_ff @(posedge clk_i) begin
     if (beta_en) begin
@@ -197,17 +211,38 @@ module kfec_siso_bwd
     end
   end
 
+  // ODD-STEP BETA
+  // beta[2k+1] is formed inside the recursion, so it is registered here, beside the
+  // stage-4 registers of the output unit, which take the rest of the pair.
+  always_ff @(posedge clk_i) begin
+    if (pair_valid_s3) begin
+      beta_mid_s4 <= beta_mid;
+    end
+  end
+
+  // BUSY
+  // Formed a cycle ahead, so that the port leaves a flop. It follows
+  // pair_valid_s3 || end_valid_s4.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+    end else begin
+      busy_q <= !siso_bwd_clear_i && (lifo_bwd_pop_valid_i || (pair_valid_s3 && pair_end_s3));
+    end
+  end
+
   // OUTPUTS
-  assign bwd_llr_valid_o       = pair_valid_s3;
-  assign bwd_llr_alpha_o       = pair_alpha_s3;
-  assign bwd_llr_gamma_o       = pair_gamma_s3;
-  assign bwd_llr_beta_mid_o    = beta_mid;
-  assign bwd_llr_beta_o        = beta_copy_q;
-  assign bwd_llr_lsa_o         = pair_lsa_s3;
-  assign bwd_llr_lp_o          = pair_lp_s3;
-  assign bwd_llr_pos_o         = pair_pos_s3;
-  assign bwd_siso_end_valid_o  = end_valid_s4;
-  assign bwd_siso_end_window_o = end_window_s4;
-  assign bwd_siso_end_beta_o   = end_beta_s4;
+  assign bwd_llr_valid_o      = pair_valid_s3;
+  assign bwd_llr_alpha_o      = pair_alpha_s3;
+  assign bwd_llr_gamma_o      = pair_gamma_s3;
+  assign bwd_llr_beta_o       = beta_copy_q;
+  assign bwd_llr_lsa_o        = pair_lsa_s3;
+  assign bwd_llr_lp_o         = pair_lp_s3;
+  assign bwd_llr_pos_o        = pair_pos_s3;
+  assign bwd_llr_beta_mid_o   = beta_mid_s4;
+  assign bwd_win_end_valid_o  = end_valid_s4;
+  assign bwd_win_end_window_o = end_window_s4;
+  assign bwd_win_end_beta_o   = end_beta_s4;
+  assign bwd_win_busy_o       = busy_q;
 
 endmodule

@@ -3,18 +3,21 @@ module kfec_siso_fwd
   import kfec_pkg::*;
   import kfec_turbo_pkg::*;
 (
-    input  logic             clk_i,
-    input  logic             rst_ni,
-    input  logic             siso_fwd_clear_i,
-    input  logic             siso_fwd_start_i,
-    input  kfec_logmap_t     siso_fwd_logmap_i,      // table all zero in max-log mode, held
-    input  kfec_metric_vec_t siso_fwd_alpha_init_i,
-    input  logic             siso_fwd_pair_valid_i,
-    input  kfec_siso_pair_t  siso_fwd_pair_i,
-    output logic             fwd_lifo_push_valid_o,
-    output kfec_siso_entry_t fwd_lifo_push_entry_o,
-    output kfec_metric_vec_t fwd_siso_alpha_o,
-    output logic             fwd_siso_busy_o
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic                                   siso_fwd_clear_i,
+    input  logic                                   siso_fwd_start_i,
+    input  kfec_logmap_t                           siso_fwd_logmap_i,      // held for the block
+    input  kfec_metric_vec_t                       siso_fwd_alpha_init_i,
+    input  logic                                   siso_fwd_pair_valid_i,
+    input  kfec_siso_pair_t                        siso_fwd_pair_i,
+    // pair into the window LIFO, with alpha[2k] on fwd_win_alpha_o
+    output logic                                   fwd_win_push_valid_o,
+    output logic             [PAIR-1:0][LSA_W-1:0] fwd_win_push_lsa_o,
+    output logic             [PAIR-1:0][LLR_W-1:0] fwd_win_push_lp_o,
+    output kfec_siso_pos_t   [PAIR-1:0]            fwd_win_push_pos_o,
+    output kfec_metric_vec_t                       fwd_win_alpha_o,
+    output logic                                   fwd_win_busy_o
 );
 
   localparam logic signed [EXT_W:0] LSA_HIGH = (EXT_W + 1)'(LSA_LIMIT);
@@ -22,6 +25,7 @@ module kfec_siso_fwd
   localparam logic signed [EXT_W:0] LSA_HIGH_LOGMAP = (EXT_W + 1)'(LSA_LIMIT_LOGMAP);
   localparam logic signed [EXT_W:0] LSA_LOW_LOGMAP = (EXT_W + 1)'(-LSA_LIMIT_LOGMAP);
 
+  kfec_logmap_t                                    logmap_q;
   logic signed         [       EXT_W:0]            lsa_high;
   logic signed         [       EXT_W:0]            lsa_low;
   logic                [      PAIR-1:0][LSA_W-1:0] step_lsa;
@@ -48,12 +52,22 @@ module kfec_siso_fwd
   kfec_metric_vec_t                                alpha_next;
   logic                                            alpha_en;
   kfec_metric_vec_t                                alpha_update;
-  kfec_metric_rel_t                                alpha_rel;
+  logic                                            busy_q;
+
+  // DECODING MODE
+  // Each unit copies the mode at the start, so that its compare trees read a local flop.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      logmap_q <= '0;
+    end else if (siso_fwd_start_i) begin
+      logmap_q <= logmap_held(siso_fwd_logmap_i);
+    end
+  end
 
   // BRANCH METRICS
   // The a-priori value is already zero in the first half-iteration.
-  assign lsa_high = siso_fwd_logmap_i.enable ? LSA_HIGH_LOGMAP : LSA_HIGH;
-  assign lsa_low  = siso_fwd_logmap_i.enable ? LSA_LOW_LOGMAP : LSA_LOW;
+  assign lsa_high = logmap_q.enable ? LSA_HIGH_LOGMAP : LSA_HIGH;
+  assign lsa_low  = logmap_q.enable ? LSA_LOW_LOGMAP : LSA_LOW;
 
   always_comb begin
     for (int unsigned p = 0; p < PAIR; p++) begin
@@ -138,16 +152,16 @@ module kfec_siso_fwd
       s0 = {s1[1], s1[0], 1'b0};
       s0_other = {s1[1], s1[0], 1'b1};
       a = branch_kind(s0, trellis_input_into(STATE_W'(s1), s0));
-      first[s1] = metric_compare_offset(alpha_q[s0], alpha_q[s0_other], path_offset_s2[a],
-                                        siso_fwd_logmap_i);
+      first[s1] =
+          metric_compare_offset(alpha_q[s0], alpha_q[s0_other], path_offset_s2[a], logmap_q);
     end
     for (int unsigned s2 = 0; s2 < NUM_STATES; s2++) begin
       for (int unsigned k2 = 0; k2 < 2; k2++) begin
         alpha_level[s2][k2] = metric_pick(cand[s2][k2][0], cand[s2][k2][1],
-                                          first[{s2[1], s2[0], k2[0]}], siso_fwd_logmap_i.enable);
+                                          first[{s2[1], s2[0], k2[0]}], logmap_q.enable);
       end
-      alpha_top[s2] = metric_star_folded(alpha_level[s2][0], alpha_level[s2][1], siso_fwd_logmap_i);
-      alpha_next[s2] = metric_star_value(alpha_top[s2], siso_fwd_logmap_i.enable);
+      alpha_top[s2]  = metric_star_folded(alpha_level[s2][0], alpha_level[s2][1], logmap_q);
+      alpha_next[s2] = metric_star_value(alpha_top[s2], logmap_q.enable);
     end
   end
 
@@ -172,21 +186,23 @@ module kfec_siso_fwd
     end
   end
 
-  // WINDOW LIFO PUSH
-  always_comb begin
-    for (int unsigned s = 1; s < NUM_STATES; s++) begin
-      alpha_rel[s] = alpha_copy_q[s] - alpha_copy_q[0];
+  // BUSY
+  // Formed a cycle ahead, so that the port leaves a flop. It follows
+  // branch_valid_s1 || path_valid_s2.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+    end else begin
+      busy_q <= !siso_fwd_clear_i && (siso_fwd_pair_valid_i || branch_valid_s1);
     end
   end
 
-  assign fwd_lifo_push_valid_o = path_valid_s2;
-  assign fwd_lifo_push_entry_o = '{
-          alpha: alpha_rel,
-          lsa: path_lsa_s2,
-          lp: path_lp_s2,
-          pos: path_pos_s2
-      };
-  assign fwd_siso_alpha_o = alpha_copy_q;
-  assign fwd_siso_busy_o = branch_valid_s1 || path_valid_s2;
+  // OUTPUTS
+  assign fwd_win_push_valid_o = path_valid_s2;
+  assign fwd_win_push_lsa_o   = path_lsa_s2;
+  assign fwd_win_push_lp_o    = path_lp_s2;
+  assign fwd_win_push_pos_o   = path_pos_s2;
+  assign fwd_win_alpha_o      = alpha_copy_q;
+  assign fwd_win_busy_o       = busy_q;
 
 endmodule

@@ -12,17 +12,19 @@ module kfec_siso_lifo
     input logic fwd_lifo_push_valid_i,
     input kfec_siso_entry_t fwd_lifo_push_entry_i,
     output logic lifo_siso_push_last_o,  // the segment's last pair is pushed
+    // window taken by the pop side, one cycle before its first read
+    output logic lifo_siso_load_o,
+    output logic [NW_W-1:0] lifo_siso_load_window_o,
+    output logic lifo_siso_load_last_o,  // the window is the segment's last
     // pop issue, one cycle before the RAM data
     output logic lifo_siso_issue_first_o,  // first read of a window
-    output logic [NW_W-1:0] lifo_siso_issue_window_o,
-    output logic lifo_siso_issue_last_o,  // the window is the segment's last
+    output logic lifo_siso_issue_last_o,
     // popped entry, registered
     output logic lifo_bwd_pop_valid_o,
     output kfec_siso_entry_t lifo_bwd_pop_entry_o,
     output logic lifo_bwd_pop_first_o,
     output logic lifo_bwd_pop_end_o,
     output logic [NW_W-1:0] lifo_bwd_pop_window_o,
-    output logic lifo_bwd_pop_last_o,
     output logic lifo_siso_busy_o
 );
 
@@ -65,7 +67,6 @@ module kfec_siso_lifo
   logic                           read_first_s1;
   logic                           read_end_s1;
   logic         [       NW_W-1:0] read_window_s1;
-  logic                           read_last_s1;
 
   // PUSH COUNTER
   assign push_en = fwd_lifo_push_valid_i && !siso_lifo_clear_i;
@@ -196,20 +197,20 @@ module kfec_siso_lifo
       read_first_s1  <= pop_first_q;
       read_end_s1    <= pop_ending;
       read_window_s1 <= pop_number_q;
-      read_last_s1   <= pop_last_q;
     end
   end
 
   // OUTPUTS
-  assign lifo_siso_issue_first_o  = pop_active_q && pop_first_q;
-  assign lifo_siso_issue_window_o = pop_number_q;
-  assign lifo_siso_issue_last_o   = pop_last_q;
-  assign lifo_bwd_pop_valid_o     = read_valid_s1;
-  assign lifo_bwd_pop_entry_o     = ram_rd_data;
-  assign lifo_bwd_pop_first_o     = read_first_s1;
-  assign lifo_bwd_pop_end_o       = read_end_s1;
-  assign lifo_bwd_pop_window_o    = read_window_s1;
-  assign lifo_bwd_pop_last_o      = read_last_s1;
-  assign lifo_siso_busy_o         = push_open_q || pop_active_q || pend_valid_q || read_valid_s1;
+  assign lifo_siso_load_o        = pop_load;
+  assign lifo_siso_load_window_o = pop_load_window.window;
+  assign lifo_siso_load_last_o   = pop_load_window.last;
+  assign lifo_siso_issue_first_o = pop_active_q && pop_first_q;
+  assign lifo_siso_issue_last_o  = pop_last_q;
+  assign lifo_bwd_pop_valid_o    = read_valid_s1;
+  assign lifo_bwd_pop_entry_o    = ram_rd_data;
+  assign lifo_bwd_pop_first_o    = read_first_s1;
+  assign lifo_bwd_pop_end_o      = read_end_s1;
+  assign lifo_bwd_pop_window_o   = read_window_s1;
+  assign lifo_siso_busy_o        = push_open_q || pop_active_q || pend_valid_q || read_valid_s1;
 
 endmodule

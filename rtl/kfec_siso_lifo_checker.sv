@@ -1,4 +1,4 @@
-// Overflow and underflow checks of the window LIFO, bound into kfec_siso_lifo.
+// Overflow, underflow and window-load checks of the window LIFO, bound into kfec_siso_lifo.
 module kfec_siso_lifo_checker
   import kfec_pkg::*;
   import kfec_turbo_pkg::*;
@@ -14,7 +14,13 @@ module kfec_siso_lifo_checker
     input logic              pop_active_q,
     input logic              pop_half_q,
     input logic [ WIN_W-1:0] pop_index_q,
-    input logic              pend_valid_q
+    input logic              pend_valid_q,
+    input logic              pop_load,
+    input logic [  NW_W-1:0] pop_load_number,
+    input logic              pop_load_last,
+    input logic              pop_first_q,
+    input logic [  NW_W-1:0] pop_number_q,
+    input logic              pop_last_q
 );
 
   // CHECK ENABLE
@@ -120,6 +126,36 @@ module kfec_siso_lifo_checker
     pend_valid_q |-> pop_active_q)
   else $error("pending window while the backward unit is free");
 
+  // WINDOW LOAD
+  // The window that the pop side takes is announced a cycle before its first read,
+  // early enough for the NII read of its start vector.
+  logic            load_q;
+  logic [NW_W-1:0] load_number_q;
+  logic            load_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_q <= 1'b0;
+    end else begin
+      load_q <= pop_load && !siso_lifo_start_i && !siso_lifo_clear_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    load_number_q <= pop_load_number;
+    load_last_q   <= pop_load_last;
+  end
+
+  a_load_then_first_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    load_q == (pop_active_q && pop_first_q))
+  else $error("first read of a window without its load a cycle before, or the reverse");
+
+  a_load_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    load_q |-> pop_number_q == load_number_q && pop_last_q == load_last_q)
+  else $error("window %0d read after window %0d was announced", pop_number_q, load_number_q);
+
 endmodule
 
 bind kfec_siso_lifo kfec_siso_lifo_checker u_lifo_checker (
@@ -134,5 +170,11 @@ bind kfec_siso_lifo kfec_siso_lifo_checker u_lifo_checker (
     .pop_active_q     (pop_active_q),
     .pop_half_q       (pop_half_q),
     .pop_index_q      (pop_index_q),
-    .pend_valid_q     (pend_valid_q)
+    .pend_valid_q     (pend_valid_q),
+    .pop_load         (pop_load),
+    .pop_load_number  (pop_load_window.window),
+    .pop_load_last    (pop_load_window.last),
+    .pop_first_q      (pop_first_q),
+    .pop_number_q     (pop_number_q),
+    .pop_last_q       (pop_last_q)
 );

@@ -6,18 +6,19 @@ module kfec_siso_llr
     input logic clk_i,
     input logic rst_ni,
     input logic siso_llr_clear_i,
-    input kfec_logmap_t siso_llr_logmap_i,  // table all zero in max-log mode, held
+    input logic siso_llr_start_i,
+    input kfec_logmap_t siso_llr_logmap_i,  // held for the block
     input logic bwd_llr_valid_i,
     input kfec_metric_rel_t bwd_llr_alpha_i,  // alpha[2k]
     input kfec_branch_t bwd_llr_gamma_i,  // branch metrics of step 2k
-    input kfec_metric_vec_t bwd_llr_beta_mid_i,  // beta[2k+1]
     input kfec_metric_vec_t bwd_llr_beta_i,  // beta[2k+2]
     input logic [PAIR-1:0][LSA_W-1:0] bwd_llr_lsa_i,
     input logic [PAIR-1:0][LLR_W-1:0] bwd_llr_lp_i,
     input kfec_siso_pos_t [PAIR-1:0] bwd_llr_pos_i,
+    input kfec_metric_vec_t bwd_llr_beta_mid_i,  // beta[2k+1], with stage 4
     output logic llr_siso_out_valid_o,
     output kfec_siso_out_pair_t llr_siso_out_o,
-    output logic llr_siso_busy_o
+    output logic llr_win_busy_o
 );
 
   localparam int unsigned TREE_W = NUM_STATES / 4;  // candidates left after two levels
@@ -25,6 +26,7 @@ module kfec_siso_llr
   typedef logic signed [METRIC_W-1:0] rel_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
+  kfec_logmap_t                                                              logmap_q;
   kfec_metric_vec_t                                                          alpha_even;
   kfec_metric_star_t   [NUM_STATES-1:0]                                      alpha_odd_star;
   kfec_metric_vec_t                                                          alpha_odd;
@@ -33,6 +35,7 @@ module kfec_siso_llr
   logic                                                                      valid_s4;
   rel_t                [      PAIR-1:0][NUM_STATES-1:0]                      rel_alpha_s4;
   kfec_metric_vec_t    [      PAIR-1:0]                                      beta_s4;
+  kfec_metric_vec_t                                                          beta_after_s4;
   rel_t                [      PAIR-1:0][NUM_STATES-1:0]                      rel_beta;
   logic                [      PAIR-1:0][     LSA_W-1:0]                      lsa_s4;
   logic                [      PAIR-1:0][     LLR_W-1:0]                      lp_s4;
@@ -64,6 +67,17 @@ module kfec_siso_llr
   kfec_siso_out_pair_t                                                       out_next;
   logic                                                                      valid_s8;
   kfec_siso_out_pair_t                                                       out_s8;
+  logic                                                                      busy_q;
+
+  // DECODING MODE
+  // Each unit copies the mode at the start, so that its compare trees read a local flop.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      logmap_q <= '0;
+    end else if (siso_llr_start_i) begin
+      logmap_q <= logmap_held(siso_llr_logmap_i);
+    end
+  end
 
   // PIPELINE VALID
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -88,6 +102,18 @@ module kfec_siso_llr
     end
   end
 
+  // BUSY
+  // Formed a cycle ahead, so that the port leaves a flop. It follows the valid bits of
+  // stages 4 to 8.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+    end else begin
+      busy_q <= !siso_llr_clear_i
+          && (bwd_llr_valid_i || valid_s4 || valid_s5 || valid_s6 || valid_s7);
+    end
+  end
+
   // RELATIVE METRICS
   // The span bound of 384 makes each METRIC_W difference exact.
   assign alpha_even = {bwd_llr_alpha_i, METRIC_W'(0)};
@@ -103,8 +129,8 @@ module kfec_siso_llr
         cand[k] = alpha_even[s] +
             gamma_ext(bwd_llr_gamma_i[branch_kind(s, trellis_input_into(STATE_W'(sn), s))]);
       end
-      alpha_odd_star[sn] = metric_star(cand[0], cand[1], siso_llr_logmap_i);
-      alpha_odd[sn] = metric_star_value(alpha_odd_star[sn], siso_llr_logmap_i.enable);
+      alpha_odd_star[sn] = metric_star(cand[0], cand[1], logmap_q);
+      alpha_odd[sn] = metric_star_value(alpha_odd_star[sn], logmap_q.enable);
     end
   end
 
@@ -114,13 +140,16 @@ module kfec_siso_llr
         rel_alpha_s4[0][s] <= alpha_even[s];
         rel_alpha_s4[1][s] <= alpha_odd[s] - alpha_odd[0];
       end
-      beta_s4[0] <= bwd_llr_beta_mid_i;
-      beta_s4[1] <= bwd_llr_beta_i;
+      beta_after_s4 <= bwd_llr_beta_i;
       lsa_s4 <= bwd_llr_lsa_i;
       lp_s4 <= bwd_llr_lp_i;
       pos_s4 <= bwd_llr_pos_i;
     end
   end
+
+  // The backward unit registers beta[2k+1] itself.
+  assign beta_s4[0] = bwd_llr_beta_mid_i;
+  assign beta_s4[1] = beta_after_s4;
 
   // Beta is taken relative to its state 0 behind the stage register, so that the
   // subtractions do not pass on the glitches of the backward recursion.
@@ -157,12 +186,12 @@ module kfec_siso_llr
       for (int unsigned u = 0; u < 2; u++) begin
         for (int unsigned i = 0; i < TREE_W; i++) begin
           for (int unsigned j = 0; j < 2; j++) begin
-            tree_level[p][u][i][j] = sum_star(path_sum_s5[p][u][4*i+2*j],
-                                              path_sum_s5[p][u][4*i+2*j+1], siso_llr_logmap_i);
+            tree_level[p][u][i][j] =
+                sum_star(path_sum_s5[p][u][4*i+2*j], path_sum_s5[p][u][4*i+2*j+1], logmap_q);
           end
           tree_top[p][u][i] =
-              sum_star_folded(tree_level[p][u][i][0], tree_level[p][u][i][1], siso_llr_logmap_i);
-          tree_next[p][u][i] = sum_star_value(tree_top[p][u][i], siso_llr_logmap_i.enable);
+              sum_star_folded(tree_level[p][u][i][0], tree_level[p][u][i][1], logmap_q);
+          tree_next[p][u][i] = sum_star_value(tree_top[p][u][i], logmap_q.enable);
         end
       end
     end
@@ -179,7 +208,7 @@ module kfec_siso_llr
   always_comb begin
     for (int unsigned p = 0; p < PAIR; p++) begin
       for (int unsigned u = 0; u < 2; u++) begin
-        q_star[p][u] = sum_star(tree_s6[p][u][0], tree_s6[p][u][1], siso_llr_logmap_i);
+        q_star[p][u] = sum_star(tree_s6[p][u][0], tree_s6[p][u][1], logmap_q);
       end
     end
   end
@@ -188,7 +217,7 @@ module kfec_siso_llr
     if (valid_s6) begin
       for (int unsigned p = 0; p < PAIR; p++) begin
         for (int unsigned u = 0; u < 2; u++) begin
-          q_s7[p][u] <= sum_star_value(q_star[p][u], siso_llr_logmap_i.enable);
+          q_s7[p][u] <= sum_star_value(q_star[p][u], logmap_q.enable);
         end
       end
       lsa_s7 <= lsa_s6;
@@ -210,7 +239,7 @@ module kfec_siso_llr
       llr_decision  = llr_app[LRAW_W-1];
       llr_scaled    = SCALE_W'(llr_raw) + (SCALE_W'(llr_raw) <<< 1) + SCALE_W'(2);
       // Log-MAP mode writes Lraw without the scaling
-      llr_unclamped = siso_llr_logmap_i.enable ? SCALE_W'(llr_raw) : llr_scaled >>> 2;
+      llr_unclamped = logmap_q.enable ? SCALE_W'(llr_raw) : llr_scaled >>> 2;
       if (llr_unclamped > 127) begin
         llr_ext = EXT_W'(127);
       end else if (llr_unclamped < -128) begin
@@ -237,6 +266,6 @@ module kfec_siso_llr
   // OUTPUTS
   assign llr_siso_out_valid_o = valid_s8;
   assign llr_siso_out_o       = out_s8;
-  assign llr_siso_busy_o      = valid_s4 || valid_s5 || valid_s6 || valid_s7 || valid_s8;
+  assign llr_win_busy_o       = busy_q;
 
 endmodule

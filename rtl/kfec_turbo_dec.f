@@ -7,6 +7,7 @@ rtl/kfec_siso_fwd.sv
 rtl/kfec_siso_lifo.sv
 rtl/kfec_siso_bwd.sv
 rtl/kfec_siso_llr.sv
+rtl/kfec_siso_win.sv
 rtl/kfec_siso.sv
 rtl/kfec_turbo_fetch.sv
 rtl/kfec_turbo_tail.sv

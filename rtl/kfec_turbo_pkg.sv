@@ -166,6 +166,17 @@ package kfec_turbo_pkg;
     kfec_correction_t correction;
   } kfec_star_pick_t;
 
+  // Decoding mode as each engine unit holds it, with the table zeroed in max-log mode, so
+  // that every max* there adds nothing
+  function automatic kfec_logmap_t logmap_held(input kfec_logmap_t mode);
+    kfec_logmap_t held;
+    held = mode;
+    if (!mode.enable) begin
+      held.correction.entry = '0;
+    end
+    return held;
+  endfunction
+
   // Index min(m >> S, 7) of a magnitude m, raised by a carry from below
   function automatic logic [LOGMAP_INDEX_W-1:0] logmap_index(
       input logic [DISTANCE_W-1:0] m, input logic [LOGMAP_SHIFT_W-1:0] shift, input logic carry);

@@ -8,8 +8,8 @@ set -uo pipefail
 
 copy=build/flat_compare
 fwd=rtl/kfec_siso_fwd.sv
-grouped='metric_pick\(cand\[s2\]\[k2\]\[0\], cand\[s2\]\[k2\]\[1\],\s*first\[\{s2\[1\], s2\[0\], k2\[0\]\}\], siso_fwd_logmap_i\.enable\)'
-flat='metric_star(cand[s2][0][k2], cand[s2][1][k2], siso_fwd_logmap_i)'
+grouped='metric_pick\(cand\[s2\]\[k2\]\[0\], cand\[s2\]\[k2\]\[1\],\s*first\[\{s2\[1\], s2\[0\], k2\[0\]\}\], logmap_q\.enable\)'
+flat='metric_star(cand[s2][0][k2], cand[s2][1][k2], logmap_q)'
 
 rm -rf "$copy"
 mkdir -p "$copy"
