@@ -143,9 +143,16 @@ sta-report:
 # syn/constraint.sdc. The top is far past the cell count up to which the
 # specification asks for a whole layout, and most of its logic does not shrink with
 # the block sizes, so the units below it are laid out one by one. The turbo decoder
-# alone has about 216,000 cells, so its engine and its memories go separately.
+# alone has about 216,000 cells, so its engine and its memories go separately. The
+# engine itself, about 60,000 cells once placed, did not route whole, so it goes as its
+# four sub-units (forward, backward, output, and the window LIFO with the engine's
+# control and NII). Every signal between two of them leaves its sub-unit from a flop,
+# so the port delays of the constraints stand for the wires between them.
 PNR_UNITS ?= \
-	kfec_turbo_dec:kfec_siso \
+	kfec_turbo_dec:kfec_siso_fwd \
+	kfec_turbo_dec:kfec_siso_bwd \
+	kfec_turbo_dec:kfec_siso_llr \
+	kfec_turbo_dec:kfec_siso_win \
 	kfec_turbo_dec:kfec_turbo_mem \
 	kfec_viterbi:kfec_viterbi \
 	kfec_rx:kfec_rate_recovery \

@@ -31,12 +31,13 @@ export PLACE_DENSITY ?= 0.60
 # The Viterbi butterfly wiring did not converge in detailed routing at the default
 # density, so that unit is spread over a larger core. The radix-4 engine failed the same
 # way at both densities, on the platform's vertical tracks rather than congestion, and
-# its recursion loops need short wires, so it takes a core between the two.
+# its recursion loops need short wires, so it and its sub-units take a core between the
+# two.
 ifneq ($(filter kfec_viterbi,$(KFEC_TOP)),)
 export CORE_UTILIZATION = 25
 export PLACE_DENSITY = 0.42
 endif
-ifneq ($(filter kfec_siso,$(KFEC_TOP)),)
+ifneq ($(filter kfec_siso%,$(KFEC_TOP)),)
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.55
 endif

@@ -26,10 +26,13 @@ UNITS = [
     ("power controller", r"u_power_ctrl\."),
 ]
 REST = "rest"
-# Parts of each engine by the prefix below the engine, clock gates included. Whatever
-# sits at the engine's own level is its NII compression and store and its control.
-ENGINE = re.compile(r"u_rx_path\.u_turbo_dec\.g_siso\[(\d+)\]\.u_siso\.(?:(u_fwd|u_bwd|u_llr|u_lifo)\.)?")
-ENGINE_PARTS = {"u_fwd": "forward", "u_bwd": "backward", "u_llr": "output", "u_lifo": "LIFO", None: "NII and control"}
+# Parts of each engine by the prefix below the engine, clock gates included. The window
+# unit holds the LIFO, and the rest of it is the NII compression and store and the
+# engine's control.
+ENGINE = re.compile(
+    r"u_rx_path\.u_turbo_dec\.g_siso\[(\d+)\]\.u_siso\.(?:(u_fwd|u_bwd|u_llr|u_win\.u_lifo)\.)?")
+ENGINE_PARTS = {"u_fwd": "forward", "u_bwd": "backward", "u_llr": "output", "u_win.u_lifo": "LIFO",
+                None: "NII and control"}
 ENGINES = 2
 # Trellis steps of one engine per K = 6,144 block at eight iterations: 16 half-iterations
 # of K/2 steps

@@ -37,65 +37,72 @@ report_checks -path_delay min -scenes fast -digits 3
 # the period minus that path's slack, which counts the setup time of the register.
 # With ideal wires a loop should take at most two thirds of the period, so that
 # placement, which added about half again, leaves it inside the period.
-# Synthesis names each register after the port it drives. A design that holds an
-# engine (its window LIFO) and lacks one of the registers fails the report.
+# Each loop sits in a unit of the engine (forward or backward) that is synthesized
+# alone or inside a design that holds whole engines, which the window LIFO marks. Its
+# register drives nothing but its own loop, so it keeps its own name. A design that
+# holds the unit and lacks the register fails the report.
 set metric_loops {
-  forward *u_fwd.fwd_siso_alpha_o*
-  backward *u_bwd.bwd_llr_beta_o*
+  forward kfec_siso_fwd u_fwd alpha_q
+  backward kfec_siso_bwd u_bwd beta_q
 }
 set clock_period [get_property [get_clocks clk_i] period]
 set loop_guide [expr {2.0 * $clock_period / 3.0}]
 set all_register_cells [all_registers -cells]
 set engine_present 0
 foreach cell $all_register_cells {
-  if {[string match {*u_lifo.u_window_ram*} [get_full_name $cell]]} {
+  if {[string match {*u_win.u_lifo.u_window_ram*} [get_full_name $cell]]} {
     set engine_present 1
     break
   }
 }
-if {$engine_present} {
-  foreach {loop pattern} $metric_loops {
-    set loop_registers {}
-    foreach cell $all_register_cells {
-      if {[string match $pattern [get_full_name $cell]]} {
-        lappend loop_registers $cell
-      }
+foreach {loop unit instance register} $metric_loops {
+  if {$::env(DESIGN_NAME) eq $unit} {
+    set pattern "$register*"
+  } elseif {$engine_present} {
+    set pattern "*$instance.$register*"
+  } else {
+    continue
+  }
+  set loop_registers {}
+  foreach cell $all_register_cells {
+    if {[string match $pattern [get_full_name $cell]]} {
+      lappend loop_registers $cell
     }
-    if {[llength $loop_registers] == 0} {
-      puts "Error: no register of the $loop recursion matches $pattern"
-      exit 1
-    }
-    set loop_paths [find_timing_paths -path_delay max -scenes slow \
-      -from $loop_registers -to $loop_registers -group_path_count 1]
-    if {[llength $loop_paths] == 0} {
-      puts "Error: no timed path closes the $loop recursion ($pattern)"
-      exit 1
-    }
-    set loop_slack [sta::format_time [[lindex $loop_paths 0] slack] 3]
-    set loop_time [expr {$clock_period - $loop_slack}]
-    set verdict [expr {$loop_time <= $loop_guide ? "within" : "OVER"}]
-    puts [format "Recursion loop %s (%s, %d registers) at the slow corner, after fanout\
-      buffering: %.3f ns of the %.3f ns period, slack %.3f ns, %s the guide of %.3f ns" \
-      $loop $pattern [llength $loop_registers] $loop_time $clock_period $loop_slack \
-      $verdict $loop_guide]
-    report_checks -path_delay max -scenes slow -from $loop_registers -to $loop_registers \
-      -digits 3
+  }
+  if {[llength $loop_registers] == 0} {
+    puts "Error: no register of the $loop recursion matches $pattern"
+    exit 1
+  }
+  set loop_paths [find_timing_paths -path_delay max -scenes slow \
+    -from $loop_registers -to $loop_registers -group_path_count 1]
+  if {[llength $loop_paths] == 0} {
+    puts "Error: no timed path closes the $loop recursion ($pattern)"
+    exit 1
+  }
+  set loop_slack [sta::format_time [[lindex $loop_paths 0] slack] 3]
+  set loop_time [expr {$clock_period - $loop_slack}]
+  set verdict [expr {$loop_time <= $loop_guide ? "within" : "OVER"}]
+  puts [format "Recursion loop %s (%s, %d registers) at the slow corner, after fanout\
+    buffering: %.3f ns of the %.3f ns period, slack %.3f ns, %s the guide of %.3f ns" \
+    $loop $pattern [llength $loop_registers] $loop_time $clock_period $loop_slack \
+    $verdict $loop_guide]
+  report_checks -path_delay max -scenes slow -from $loop_registers -to $loop_registers \
+    -digits 3
 
-    # Paths out of the loop, into the output unit, the LIFO and the NII store
-    set other_registers {}
-    foreach cell $all_register_cells {
-      if {![string match $pattern [get_full_name $cell]]} {
-        lappend other_registers $cell
-      }
+  # Paths out of the loop, which end at its copy and the other registers of the unit
+  set other_registers {}
+  foreach cell $all_register_cells {
+    if {![string match $pattern [get_full_name $cell]]} {
+      lappend other_registers $cell
     }
-    set exit_paths [find_timing_paths -path_delay max -scenes slow \
-      -from $loop_registers -to $other_registers -group_path_count 1]
-    if {[llength $exit_paths] > 0} {
-      set exit_slack [sta::format_time [[lindex $exit_paths 0] slack] 3]
-      set exit_time [expr {$clock_period - $exit_slack}]
-      set verdict [expr {$exit_time <= $loop_guide ? "within" : "OVER"}]
-      puts [format "Worst path out of the %s recursion: %.3f ns to %s, %s the guide" \
-        $loop $exit_time [get_full_name [[lindex $exit_paths 0] pin]] $verdict]
-    }
+  }
+  set exit_paths [find_timing_paths -path_delay max -scenes slow \
+    -from $loop_registers -to $other_registers -group_path_count 1]
+  if {[llength $exit_paths] > 0} {
+    set exit_slack [sta::format_time [[lindex $exit_paths 0] slack] 3]
+    set exit_time [expr {$clock_period - $exit_slack}]
+    set verdict [expr {$exit_time <= $loop_guide ? "within" : "OVER"}]
+    puts [format "Worst path out of the %s recursion: %.3f ns to %s, %s the guide" \
+      $loop $exit_time [get_full_name [[lindex $exit_paths 0] pin]] $verdict]
   }
 }
