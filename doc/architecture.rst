@@ -99,11 +99,13 @@ Two engines split the block into two segments of ``M = K/2`` steps and run in lo
 
 One address generator serves both engines. It runs two recursions, for ``pi(2k)`` and ``pi(2k + 1)``, each stepping by two positions, with increments reduced once per block in four setup cycles, and it is started with every natural half-iteration so that it is ready for the interleaved one. One swap bit per parity steers the crossbar. The encoder uses the same module at one address per cycle. The extrinsic memory (extrinsic and the last decision of each code) uses the four banks.
 
-Each engine runs a forward unit over window ``w`` while its backward unit works on window ``w - 1`` from a window LIFO. A window of 32 steps is 16 pairs. The LIFO carries one entry per pair: the branch inputs of both steps, the forward metrics of the even step relative to state 0, and both write positions, so the backward unit has the address of every extrinsic it writes. The forward unit computes alpha two steps on and the backward unit beta two steps back, each with a four-way add-compare-select per state. The four candidates of a state are grouped by the state between the two steps. The first level compares the two paths through one intermediate state, and the second compares the two winners. Each comparison is then one that a radix-2 step makes, so the spread bound of the specification keeps the 10-bit modulo compare exact. A flat four-way compare would need a bound of its own. For arbitrary metric vectors, candidates through different intermediate states can lie 5G = 635 apart (with the branch-metric spread ``G = 127`` of max-log mode in the specification). Over the paths the decoder can really take they lie at most 381 apart in max-log mode and 388 in log-MAP mode (``make test TB=siso TEST=flat_bound``), so a flat compare would also be exact, but the grouping needs no such argument and fixes the order of the ``max*`` evaluations that the specification defines. The two-step branch sums are registered ahead of each loop, so a loop is one add, two levels of compare and select, and the metric register. The two paths of a first-level compare differ in one step only, where they take branch metrics of opposite index, so that difference is also registered ahead of the loop, and the first level compares two metrics and that offset in one three-input sum, beside the candidate sums. Both units load their start vectors at the input of the metric register, so no select sits inside a loop. With ideal wires at the slow corner each loop should take at most two thirds of the period, and ``make synth`` reports the worst path of each loop by its register. The metrics of the odd step are formed off the loops by one radix-2 step each, beta in the backward unit and alpha in the output unit from the LIFO entry, which keeps the entry at 124 bits. The output unit forms the outputs of both steps per cycle. It registers both beta vectors as they leave the backward unit and takes them relative to state 0 behind that register, so that the glitches of the loop end at the register. Everything outside the loops (input saturation, branch metrics, the eight-state maximum trees and the 0.75 scaling) is pipelined. The half-iteration drains before the next one reads, so every extrinsic is read once and written once per half-iteration, and no bank sees two reads or two writes in one cycle.
+Each engine runs a forward unit over window ``w`` while its backward unit works on window ``w - 1`` from a window LIFO. A window of 32 steps is 16 pairs. The LIFO carries one entry per pair: the branch inputs of both steps, the forward metrics of the even step relative to state 0, and both write positions, so the backward unit has the address of every extrinsic it writes. The forward unit computes alpha two steps on and the backward unit beta two steps back, each with a four-way add-compare-select per state. The four candidates of a state are grouped by the state between the two steps. The first level compares the two paths through one intermediate state, and the second compares the two winners. Each comparison is then one that a radix-2 step makes, so the spread bound of the specification keeps the 10-bit modulo compare exact. A flat four-way compare would need a bound of its own. For arbitrary metric vectors, candidates through different intermediate states can lie 5G = 635 apart (with the branch-metric spread ``G = 127`` of max-log mode in the specification). Over the paths the decoder can really take they lie at most 381 apart in max-log mode and 388 in log-MAP mode (``make test TB=siso TEST=flat_bound``), so a flat compare would also be exact, but the grouping needs no such argument and fixes the order of the ``max*`` evaluations that the specification defines. The two-step branch sums are registered ahead of each loop, so a loop is one add, two levels of compare and select, and the metric register. The two paths of a first-level compare differ in one step only, where they take branch metrics of opposite index, so that difference is also registered ahead of the loop, and the first level compares two metrics and that offset in one three-input sum, beside the candidate sums. Both units load their start vectors at the input of the metric register, so no select sits inside a loop. With ideal wires at the slow corner each loop should take at most two thirds of the period, and ``make synth`` reports the worst path of each loop by its register. The metrics of the odd step are formed off the loops by one radix-2 step each, beta in the backward unit and alpha in the output unit from the LIFO entry, which keeps the entry at 124 bits. The output unit forms the outputs of both steps per cycle. Both beta vectors are registered between the backward and the output unit, and the output unit takes them relative to state 0 behind those registers, so that the glitches of the loop end there. Everything outside the loops (input saturation, branch metrics, the eight-state maximum trees and the 0.75 scaling) is pipelined. The half-iteration drains before the next one reads, so every extrinsic is read once and written once per half-iteration, and no bank sees two reads or two writes in one cycle.
 
 Log-MAP mode uses the same engines. Each maximum of the recursions, of the odd-step metrics and of the output trees is a ``max*``. It compares and selects as in max-log mode, and beside that the magnitude of the difference, shifted and clamped, selects one of the eight table entries, which is added to the winner. The table reaches the engines as a per-block constant from the code-block record, through the iteration controller, and each engine copies it at the start of a half-iteration. In log-MAP mode the second level of the radix-4 tree compares the two first-level winners with their corrections folded into one three-input sum. The corrected first-level metrics, which the odd-step outputs, the NII store and the LIFO need, are then formed beside the loop rather than in it.
 
 In max-log mode the correction logic holds still. Every ``max*`` keeps two winners: the plain maximum, and a copy for the correction terms that is the maximum in log-MAP mode and zero in max-log mode. The correction adders, the three-input compare and the selects of corrected values work only on these copies and on the corrections, whose lookup is masked and whose table is zeroed in max-log mode, so all of them hold still there. Max-log mode compares the plain winners with a two-input compare, and a select on the registered mode takes the plain maximum at the end of each ``max*``. That select is the only logic the correction adds to a loop in max-log mode. An assertion of the engine checker holds every winner copy and correction at zero in max-log mode, and ``dv/tb_siso/maxlog_hold.sh`` applies a copy without the hold as a deliberate test bug, on which every max-log test of ``tb_siso`` fails that assertion while the decoded values stay the same. The grouping stays exact under ``max*``, because a branch metric added to both arguments passes through it, so the engine still equals two radix-2 steps bit for bit. The output trees pair the states by index, as the specification fixes, because ``max*`` with a quantized table is not associative.
+
+Each engine is built from four units, which are laid out one by one because the engine did not route whole. The forward unit (``kfec_siso_fwd``) holds the branch metrics and the alpha recursion, the backward unit (``kfec_siso_bwd``) the beta recursion and the output unit (``kfec_siso_llr``) the output pipeline. The window unit (``kfec_siso_win``) holds the window LIFO, the NII reads and stores, the segment-end alpha and the engine's busy flag, and ``kfec_siso`` only connects the four. Every signal between two units leaves its unit from a flop, so that the port delays of the layout constraints stand for the wires between them. Each recursion register drives only its own loop, and a copy loaded in parallel with it feeds the LIFO push, the segment-end alpha and the output unit. The backward unit registers the odd-step beta itself, each unit copies the decoding mode at the start, and each forms its busy flop a cycle ahead from its stages. The schedule is that of the single module, so the engine's latency and every output are unchanged (``make test TB=turbo_dec TEST=throughput``, 1,566 cycles per half-iteration).
 
 The iteration controller runs up to ``2 max_iter`` half-iterations and checks each finished hard-decision copy with the CRC unit, eight bits per cycle, while the next half-iteration runs. Two copies alternate. A copy handed to the output is not overwritten until the output releases it.
 
@@ -230,7 +232,7 @@ LLR buffer           the clock enable of the loader or of any decoder
 
 The decoder select of the receive path sits on the LLR buffer's clock. The LDPC decoder's clock also runs while it holds a table buffer, so that it sees the kill or retirement that frees the buffer. It therefore runs through an LDPC job from the table claim on, even while the loader works on the first block. While the receive path holds only LDPC jobs, the turbo and Viterbi clocks stay off except on a kill. The register bank, the scheduler with its completion writer, and the statistics wake on their own accesses and work, inside ``kfec_csr`` and ``kfec_queue_sched``. A kill lasts until the job's completion entry is issued, so waking every unit on any kill costs a few hundred cycles per abort and saves a per-tag match in each unit.
 
-Arrays at or below the wrapper's macro threshold are flops, and each word, or a small group of words, has its own ``kfec_clock_gate`` opened only in the cycle that writes it, with the write mask selecting bits inside the word. The group size balances the gate's own clock pin against the flops it clocks. Every array of the design then has one gate per word, except the LDPC code-table buffers (192 words of 13 bits), which have one per four words. The window LIFOs (two engines of 32 entries of 124 bits) then clock one entry per cycle instead of all 32. The read multiplexer of a flop array selects by the lowest address bit in its first level, so the LIFO stores its entries at bit-reversed addresses. The window half, which holds for a window, then drives the first level, and the pair index, which counts down on every read, switches only the last levels. The backward unit takes each entry straight from the array's read register, and the start vector of a window straight from the NII memory's read port, in the cycle after both reads.
+Arrays at or below the wrapper's macro threshold are flops, and each word, or a small group of words, has its own ``kfec_clock_gate`` opened only in the cycle that writes it, with the write mask selecting bits inside the word. The group size balances the gate's own clock pin against the flops it clocks. Every array of the design then has one gate per word, except the LDPC code-table buffers (192 words of 13 bits), which have one per four words. The window LIFOs (two engines of 32 entries of 124 bits) then clock one entry per cycle instead of all 32. The read multiplexer of a flop array selects by the lowest address bit in its first level, so the LIFO stores its entries at bit-reversed addresses. The window half, which holds for a window, then drives the first level, and the pair index, which counts down on every read, switches only the last levels. The backward unit takes each entry straight from the array's read register. The NII read of a window's start vector goes out a cycle before the window's first LIFO read, and the window unit registers the selected vector, so that entry and vector reach the backward unit in the same cycle.
 
 Every SRAM macro sits on its unit's gated clock. The macros have no retention pin, so their low-power state is memory enable low with the clock stopped. The RAM wrappers hold the enable low in every cycle without an access, and the gate stops the clock when the unit has no work.
 
