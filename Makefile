@@ -155,7 +155,9 @@ synth-split:
 # engine itself, about 60,000 cells once placed, did not route whole, so it goes as its
 # four sub-units (forward, backward, output, and the window LIFO with the engine's
 # control and NII). Every signal between two of them leaves its sub-unit from a flop,
-# so the port delays of the constraints stand for the wires between them.
+# so the port delays of the constraints stand for the wires between them. The LDPC
+# cyclic shifter is combinational and goes alone at its full 96 lanes, with its ports
+# timed for its share of the decoder's cycle (syn/config.mk).
 PNR_UNITS ?= \
 	kfec_turbo_dec:kfec_siso_fwd \
 	kfec_turbo_dec:kfec_siso_bwd \
@@ -173,7 +175,8 @@ PNR_UNITS ?= \
 	kfec_dma:kfec_desc_fetch \
 	kfec_dma:kfec_dma_rd \
 	kfec_dma:kfec_dma_wr \
-	kfec_power:kfec_power_ctrl
+	kfec_power:kfec_power_ctrl \
+	kfec_ldpc_dec:kfec_ldpc_shift
 PNR_ROOT ?= /tmp/kfec_pnr
 
 pnr:

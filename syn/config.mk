@@ -5,6 +5,9 @@ export VERILOG_FILES = $(KFEC_FILES)
 export VERILOG_INCLUDE_DIRS = $(KFEC_INCLUDE_DIRS)
 export VERILOG_TOP_PARAMS = $(KFEC_TOP_PARAMS)
 export SDC_FILE = $(KFEC_ROOT)/syn/constraint.sdc
+# Empty port shares leave the constraints' 0.30 of the period on every port.
+export KFEC_INPUT_SHARE =
+export KFEC_OUTPUT_SHARE =
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
@@ -12,6 +15,21 @@ export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 # Extra hold margin for the repair of paths into SRAM inputs
 export PRE_CTS_TCL = $(KFEC_ROOT)/syn/hold_guard.tcl
+
+# LDPC SHIFTER
+# The cyclic shifter is combinational and is laid out alone at 96 lanes, with its
+# ports timed for its share of the decoder's cycle. OpenSTA on the netlist of make
+# synth TOP=kfec_ldpc_dec LISTS=kfec_ldpc_dec PARAMS=MAX_Z=16 at the slow corner gives
+# up to 2.98 ns from the clock edge to a shifter input (the amount of the shift into
+# the decision copies, Z minus a registered shift), and up to 0.70 ns from a shifter
+# output through the lane mask and load enable to the setup of its flop. That logic
+# is flops, one 7-bit subtraction and gates per lane, and the fanout into the lanes
+# is buffered inside the unit, so neither side grows with the lane count. Each share
+# is rounded up to 0.05 of the period (3.12 and 0.78 ns).
+ifneq ($(filter kfec_ldpc_shift,$(KFEC_TOP)),)
+export KFEC_INPUT_SHARE = 0.20
+export KFEC_OUTPUT_SHARE = 0.05
+endif
 
 # SRAM MACROS
 # KFEC_MACROS names the macros that the elaborated design instantiates.

@@ -1,13 +1,31 @@
 set clk_period 15.6
-set clk_port [get_ports clk_i]
 
-create_clock -name clk_i -period $clk_period $clk_port
+# CLOCK
+# A combinational unit has no clock port, so its ports are timed against a virtual
+# clock of the same name and period.
+set clk_port [get_ports -quiet clk_i]
+if {[llength $clk_port] > 0} {
+  create_clock -name clk_i -period $clk_period $clk_port
+} else {
+  create_clock -name clk_i -period $clk_period
+}
 
 # PORT DELAYS
+# The logic outside a unit takes 0.30 of the period before its inputs and after its
+# outputs. A unit cut from a known path sets its own shares in config.mk, with the
+# reason there.
+set input_share 0.30
+set output_share 0.30
+if {[info exists ::env(KFEC_INPUT_SHARE)] && $::env(KFEC_INPUT_SHARE) ne ""} {
+  set input_share $::env(KFEC_INPUT_SHARE)
+}
+if {[info exists ::env(KFEC_OUTPUT_SHARE)] && $::env(KFEC_OUTPUT_SHARE) ne ""} {
+  set output_share $::env(KFEC_OUTPUT_SHARE)
+}
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -clock clk_i -max [expr {0.30 * $clk_period}] $data_inputs
+set_input_delay -clock clk_i -max [expr {$input_share * $clk_period}] $data_inputs
 set_input_delay -clock clk_i -min [expr {0.05 * $clk_period}] $data_inputs
-set_output_delay -clock clk_i -max [expr {0.30 * $clk_period}] [all_outputs]
+set_output_delay -clock clk_i -max [expr {$output_share * $clk_period}] [all_outputs]
 set_output_delay -clock clk_i -min -0.2 [all_outputs]
 
 # RESET
