@@ -157,7 +157,9 @@ synth-split:
 # control and NII). Every signal between two of them leaves its sub-unit from a flop,
 # so the port delays of the constraints stand for the wires between them. The LDPC
 # cyclic shifter is combinational and goes alone at its full 96 lanes, with its ports
-# timed for its share of the decoder's cycle (syn/config.mk).
+# timed for its share of the decoder's cycle (syn/config.mk). The LDPC decoder has about
+# 386,000 cells at its 96 lanes, nearly all of them in the lanes and the word-wide
+# memories, so it goes at 16 lanes with its table, scheduler and control at full size.
 PNR_UNITS ?= \
 	kfec_turbo_dec:kfec_siso_fwd \
 	kfec_turbo_dec:kfec_siso_bwd \
@@ -176,6 +178,7 @@ PNR_UNITS ?= \
 	kfec_dma:kfec_dma_rd \
 	kfec_dma:kfec_dma_wr \
 	kfec_power:kfec_power_ctrl \
+	kfec_ldpc_dec:kfec_ldpc_dec:MAX_Z=16 \
 	kfec_ldpc_dec:kfec_ldpc_shift
 PNR_ROOT ?= /tmp/kfec_pnr
 
