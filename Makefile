@@ -61,7 +61,7 @@ FLOW_ENV = KFEC_ROOT=$(CURDIR) KFEC_TOP=$(TOP) KFEC_TOP_PARAMS="$(subst =, ,$(su
 	KFEC_INCLUDE_DIRS="$$(sed -n 's/^+incdir+//p' $(SYNTH_WORK)/elab/files.f | tr '\n' ' ')" \
 	KFEC_MACROS="$$(tr '\n' ' ' < $(SYNTH_WORK)/elab/macros.txt)"
 
-.PHONY: all lint test elab formal synth synth-split sta-report pnr layout gate gate-build power power-build coverage mutants mutants-equivalence float clean
+.PHONY: all lint test elab formal synth synth-split sta-report pnr layout drc-masters gate gate-build power power-build coverage mutants mutants-equivalence float clean
 
 all: lint test elab
 
@@ -198,6 +198,12 @@ layout:
 	TMPDIR=/tmp $(FLOW_ENV) $(FLOW_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl \
 	  RUN_LOG_NAME_STEM=kfec_pnr_sta | grep -v '^\[INFO'
 	python3 syn/pnr_report.py $(SYNTH_WORK) $(TOP)
+
+# Detailed-route violations of one kind and layer by the cell masters and nets at them
+DRC_ODB ?= $(firstword $(shell ls -t $(SYNTH_WORK)/results/ihp-sg13g2/$(TOP)/base/{5_1_grt,4_1_cts}.odb 2>/dev/null))
+DRC_REPORT ?= $(firstword $(shell ls -t $(SYNTH_WORK)/reports/ihp-sg13g2/$(TOP)/base/5_route_drc.rpt* 2>/dev/null))
+drc-masters:
+	DRC_ODB=$(DRC_ODB) DRC_REPORT=$(DRC_REPORT) openroad -exit -no_splash -threads 1 syn/drc_masters.tcl
 
 # GATE-LEVEL CHECK
 # Three checks on the netlist that make synth left in SYNTH_WORK, each with one
