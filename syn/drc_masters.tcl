@@ -181,7 +181,7 @@ foreach {master hits} [most $master_violations $rows] {
     $instances $hit_cells [percent $hit_cells $instances]]
 }
 puts ""
-puts [format "%-60s %10s %8s" net violations share]
+puts [format "%10s %8s  %s" violations share net]
 foreach {net hits} [most $net_violations $rows] {
-  puts [format "%-60s %10d %8s" $net $hits [percent $hits $count]]
+  puts [format "%10d %8s  %s" $hits [percent $hits $count] $net]
 }
