@@ -378,6 +378,10 @@ test                      seed   what it checks
                                  iteration, with the counts below. It fails on the deliberate test bug it was
                                  written for, a stage 2 of ``kfec_ldpc_sched`` that loads during a stall in a
                                  copy of the tree, on ``a_s2_hold``.
+``back_to_back``          20     noisy code blocks of a rate-1/2 table of 24 block columns (Z = 96, or ``+z``),
+                                 eight iterations, back to back with no gaps and no backpressure, no two outputs
+                                 further apart than the decoder's budget. It is the source of the busy trace of
+                                 ``make power-ldpc`` for a decoder of reduced lanes
 ========================  =====  ================================================================================
 
 The decoder's iteration boundaries and pipeline stages are not visible at its ports. These two tests check only the model and the ports, and count the cases they aim at with probes in ``tb_ldpc`` that read the decoder by hierarchical reference:
