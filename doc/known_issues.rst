@@ -6,26 +6,30 @@ Each line is a target not met or not measured, or a weakness we found. Every fea
 Targets not met or not measured
 -------------------------------
 
-* The whole top has not been placed, so its timing after layout is not known. After synthesis (``make synth TOP=kfec_top LISTS=kfec_top``, netlist of commit 31bd2b6, with the reworked engines and before the LDPC decoder) it has 425,397 cells, 31,627 flops and 79 SRAM macros in 12.89 mm². With every fanout buffered and no wires, setup slack is +3.01 ns at the slow corner, from the AXI write-address ready input to the write engine's entry register, and +6.13 ns at the fast one, and hold slack -0.71 ns slow and -0.26 ns fast before clock-tree synthesis, on flop-to-SRAM-input paths. The top with the LDPC decoder has not been synthesized, and ``make gate`` cannot run on the current design until it is.
-* The layout is not closed. ``make pnr`` lays the block out unit by unit, because the top has far more than 40,000 cells and no size parameter would bring it under that, and the turbo decoder goes as its engine (``kfec_siso``) and its memories (``kfec_turbo_mem``). Every figure comes from ``syn/config.mk`` and ``syn/constraint.sdc`` as committed at the time of the run. KLayout DRC and LVS were not run.
+* The whole top has not been placed, so its timing after layout is not known. After synthesis (``make synth TOP=kfec_top LISTS=kfec_top``, commit c0ee6ca, with the LDPC decoder) it has 827,283 cells, 106,575 flops, 789 clock gates and 82 SRAM macros in 20.22 mm². With every fanout buffered and no wires, setup slack is +3.39 ns at the slow corner, from the AXI write-address ready input to the write engine's entry register, and +6.13 ns at the fast one, and hold slack -0.71 ns slow and -0.26 ns fast before clock-tree synthesis, on flop-to-SRAM-input paths. In the top the engine's loops take 10.65 ns (forward) and 10.77 ns (backward), over the 10.4 ns guide, and the worst path out of the backward loop register, 10.81 ns, ends in the output unit at ``u_llr.tree_s6``, although every signal from the backward unit to the output unit leaves a flop of the backward unit. That path has not been traced. Before the LDPC decoder (commit 31bd2b6) the top had 425,397 cells in 12.89 mm², with +3.01 ns of setup slack at the slow corner and +6.13 ns at the fast one after fanout buffering.
+* The layout is not closed. ``make pnr`` lays the block out unit by unit, because the top has far more than 40,000 cells and no size parameter would bring it under that. The turbo decoder goes as its memories (``kfec_turbo_mem``) and the four units of its engine, and the LDPC decoder at 16 lanes beside its shifter at 96. Every figure comes from ``syn/config.mk`` and ``syn/constraint.sdc`` as committed at the time of the run. KLayout DRC and LVS were not run.
 
-  - ``kfec_siso`` is a miss after two attempts, both on the engine RTL of commit 1227fc5 (about 60,000 cells after placement). The first attempt, on the 25 % core at 0.42 density and the platform's track file, reached -0.019 ns of setup slack at the slow corner after global routing, on the recursion loops, with no routing overflow, and then had 59,822, 31,205 and 28,172 violations after its first three detailed-routing passes, nearly all Metal2 shorts and spacing. Its cause was traced to the track file, which puts the Metal2 tracks 0.42 um apart against the 0.48 um site and LEF pitch, so that 57 % of the cell pins have no via position on a track. The second attempt (commit ec9709f) took tracks at the LEF pitches (``syn/make_tracks.tcl``) and a 35 % core at 0.55 density to shorten the loops. Metal2 spacing violations fell from 26,531 to 8,748 in the first pass, but the Metal2 shorts stayed near 20,000, with 41,025 and 24,369 violations after two passes, and setup was -0.321 ns after global routing, at the end-beta register of the backward loop. Both runs were stopped in detailed routing. The best figures are -0.019 ns after global routing and 24,369 violations. Synthesis times the loops at 9.67 and 9.60 ns with ideal wires, so placement adds about 6 ns to them, and closing the unit needs a shorter loop in the RTL as well as the cause of the remaining Metal2 shorts, which is not yet known.
+  - The engine goes as its four units, and all four close (commit bd76cd8, figures in the README table). The whole engine was a miss after two attempts on the RTL of commit 1227fc5 (about 60,000 cells after placement): -0.019 ns of setup slack after global routing at best, and both attempts stopped in detailed routing with about 20,000 Metal2 shorts left (24,369 violations at best). The LDPC decoder, stopped at the same point, would have looked the same: 51,442, 18,448 and 15,352 violations after its first three passes, then 542 after the fourth and none after the fifteenth, so those two stops came too early to show that the engine does not converge. ``make drc-masters`` sorts the shorts of a report by cell master. The first report of the LDPC layout (after pass 5) held 9 Metal2 shorts on two cells, so no master pattern could be seen.
   - ``kfec_turbo_mem`` closed (commit 1a524e9) after the rows that the power grid does not reach were removed: 60 rows on 30 rails without a via, then every net routed with no router violation and both supply nets connected.
   - ``kfec_viterbi`` and ``kfec_rate_recovery`` missed hold on flop-to-SRAM-input paths after three and two attempts at release 1.1 (-0.190 and -0.054 ns at the slow corner). Those paths lost up to 0.39 ns of hold slack between the global-route estimate and extraction, because the flow repairs hold only on estimated wires, so both repair steps now see 0.5 ns of extra hold uncertainty at the macro clock pins (``syn/hold_guard.tcl``). ``kfec_turbo_mem`` closed hold with it (+0.470 ns slow, +0.193 ns fast). ``kfec_viterbi`` then closed (commit ec9709f, also on tracks at the LEF pitches), with +0.460 ns of hold slack at the slow corner and +0.190 ns at the fast one. A layout of ``kfec_rate_recovery`` with the guard, on the RTL with the LDPC walk and on the platform's track file (commit ec9709f), reached +0.004 ns of setup slack after global routing and was stopped in detailed routing with 33,404 and 18,564 violations after its first two passes, so its hold result is not known. That is its third attempt, and the unit stays a miss with its release 1.1 figures as the best.
-  - ``kfec_ldpc_dec`` has not been laid out. After ``make synth TOP=kfec_ldpc_dec LISTS=kfec_ldpc_dec`` (commit fae9d21, whose decoder RTL main keeps) it has 386,064 cells, 73,671 flops and three 256x32 SRAM macros in 7.28 mm² (1.7 mm² of it buffers that the timing script removes), with setup slack +6.07 ns slow and +6.16 ns fast after fanout buffering and hold -0.36 ns slow and -0.14 ns fast before clock-tree synthesis, on flop-to-SRAM-input paths. It is far past the size at which this flow has routed a unit, and it will have to go as its parts, as the turbo decoder does.
+  - ``kfec_ldpc_dec`` closes at 16 lanes (commit d469753, whose decoder RTL main keeps): 88,741 nets routed with no router violation, setup +2.016 ns slow and +4.482 ns fast, hold +0.311 and +0.172 ns, 89,707 cells in 1.98 mm² on a 30 % core at 0.50 density, in 8,048 s of flow time. At 96 lanes it has 386,064 cells after synthesis, past what this flow routes within a working session. The full-width wiring between the APP memory, the shifter and the lanes is timed only in that synthesis, with no wires (+6.07 ns slow after fanout buffering).
   - The LDPC cyclic shifter (``kfec_ldpc_shift``) goes alone at its full 96 lanes, beside the decoder at 16 lanes, and has not been laid out yet. Its layout times it between ideal port delays taken from the synthesis of the 16-lane decoder (``make synth TOP=kfec_ldpc_dec LISTS=kfec_ldpc_dec PARAMS=MAX_Z=16``, commit d469753, whose decoder RTL main keeps), 3.12 ns before its inputs and 0.78 ns after its outputs (``syn/config.mk``). The full-width wiring from the APP memory through the shifter into the lanes is therefore timed only in synthesis of the whole decoder, with no wires. After ``make synth TOP=kfec_ldpc_shift LISTS=kfec_ldpc_dec`` (RTL of commit 090af5b) the shifter has 13,817 cells in 0.196 mm² (2,776 of them buffers that the timing script removes), with setup slack +8.92 ns slow and +10.54 ns fast after fanout buffering and hold slack +0.82 ns slow and +0.68 ns fast.
-  - The LDPC decode changed ``kfec_desc_fetch``, ``kfec_rate_recovery`` and ``kfec_rx_output`` after their layouts, so their figures in the README are those of the design before it.
-* ``make gate`` has not been run on a design with the LDPC decoder, because the top with the LDPC decoder has not been synthesized. Its last run, with no layout beside it, was on the netlist of commit 31bd2b6 (the reworked engines, no LDPC decoder), where ``tb_cells``, ``tb_gate`` from unknown state and the four top-level tests on the netlist passed. None of those four tests runs an LDPC job. ``gate_ldpc``, which runs LDPC jobs on codes of Z = 8 and Z = 13 besides a turbo and a convolutional job, has been added to the tests of ``make gate`` and has passed on the RTL (``make test TB=top TEST=gate_ldpc``, about 3,000 cycles), but not yet on a netlist.
+  - The LDPC decode changed ``kfec_desc_fetch``, ``kfec_rate_recovery`` and ``kfec_rx_output`` after their layouts. ``kfec_rx_output`` closes again with its LDPC source (commit bd76cd8). ``kfec_desc_fetch`` closes again with the code tables (commit bd76cd8). The fourth attempt at ``kfec_rate_recovery``, on its RTL with the LDPC walk and the registered read-beat ready, has not run, so its README figures are still those of release 1.1.
+* ``make gate`` has not been run on a design with the LDPC decoder. Its last run was on the netlist of commit 31bd2b6 (the reworked engines, no LDPC decoder), where ``tb_cells``, ``tb_gate`` from unknown state and the four top-level tests on the netlist passed. The netlist of the top with the LDPC decoder exists (827,283 cells, commit c0ee6ca), but neither its Verilator build nor ``gate_ldpc`` on it has been run. ``gate_ldpc``, which runs LDPC jobs on codes of Z = 8 and Z = 13 besides a turbo and a convolutional job, has passed on the RTL (``make test TB=top TEST=gate_ldpc``, about 3,000 cycles). The LDPC decoder's own netlist at 96 lanes has run under ``make power-ldpc``: 60,000 busy and 60,000 idle cycles replayed from the ports of ``tb_top``, with every compared output equal to the RTL's. That replay starts from a reset in which the RTL's values are known, so it is no check from unknown state.
 * The forward, backward and output parts of each engine spend more per trellis step than their radix-2 limits, a miss after two attempts. By ``make power`` on the netlist of commit 31bd2b6 (the reworked engines, max-log mode) they spend 32.77, 29.59 and 92.00 pJ per step against limits of 17.42, 26.25 and 72.24 pJ. The first attempt (release 1.1, commit 5f66847) spent 36.20, 35.00 and 97.16 pJ. The whole engine spends 205.47 pJ per step against its limit of 519.3 pJ, the window LIFO 46.68 pJ against 254.58 pJ, and the energy per block is 43.40 uJ against the 74.24 uJ budget, so the block meets its energy budget while three parts miss theirs. The split inside each part was not measured. The output unit, which still forms alpha of the odd step again from the LIFO entry with eight ``max*`` per pair, is the first place to look.
-* The energy per LDPC code block has not been measured. ``make power`` needs the synthesized top, and the top with the LDPC decoder (about 811,000 cells by the two syntheses) has not been synthesized. The netlist build of commit 31bd2b6 took 1,311 s and about 9.4 GB in Verilator.
-* The power figures are taken on the synthesized netlist before layout, so they have no clock tree and no wire load. OpenSTA does not use the annotation of the SRAM macros' output pins (1,686 pins in the busy runs of commits 5f66847 and 31bd2b6), so their net switching power is left out. Verilator counts one toggle too many on each net that is high when the window opens. The constant-pin list of ``make power`` matched no pin in any run, so its exclusion has never been exercised. The split by unit places unnamed cells by the named cells they feed, which is a heuristic. The LDPC decoder is measured on its netlist alone (``make power-ldpc``), replayed from a trace of its ports recorded in the RTL simulation of the same run, because the top with it is too large to simulate as a netlist. Its unit clock gate is outside it, the logic around it keeps no activity of that run, and its data outputs are compared with the trace only while their valid is high, since the registers behind them are not reset.
-* Each recursion loop of ``kfec_siso`` takes at most 9.67 ns with ideal wires at the slow corner (``make synth TOP=kfec_siso LISTS=kfec_turbo_dec``, commit 1227fc5), within the 10.4 ns guide. Synthesis of the same design varies by about 0.5 ns and 3,000 cells from run to run, and the loops are no shorter than at release 1.1 (9.53 and 9.60 ns). The top netlist of commit 31bd2b6 timed the forward loop at 10.688 ns, over the guide. Both layout attempts of the unit left the loops at or past the clock after global routing (see above), so the guide does not close the unit.
-* CI misses its half-hour aim. ``.ci/run`` on a clean clone of commit e63a09c with an empty ``HOME`` took 3,065 s on five of the eight cores, held there by ``taskset`` while a layout ran on the others, and ``make test`` took 2,230 s of it. That stays inside the two-hour limit. A run on two cores, as on the smallest CI machine, was last measured at release 1.1 (4,066 s, 279 tests), and we have not measured one with the LDPC tests.
-* The LDPC decoder has 7.28 mm², about twice the turbo decoder. Its layer FIFO holds 20,736 bits in flops, and a second read port of the APP memory with a second shifter, which would form the Q values again instead, was not tried.
+* The energy per LDPC code block, 8.47 uJ (``make power-ldpc``, netlist of commit 577c509, traces from commit c0ee6ca), is that of the decoder alone: its netlist runs by itself, replayed from a trace of its ports recorded in the RTL simulation of ``tb_top``, because a netlist simulation of the whole top with it (827,283 cells) was not tried. The loader, LLR buffer and DMA that serve it keep no activity of that run, and the idle figure of the top with the LDPC decoder is an addition of the two netlists' idle power, not a run. The turbo figures were not taken again on the netlist with the LDPC decoder.
+* The power figures are taken on the synthesized netlist before layout, so they have no clock tree and no wire load. OpenSTA does not use the annotation of the SRAM macros' output pins (1,686 pins in the busy runs of commits 5f66847 and 31bd2b6), so their net switching power is left out. Verilator counts one toggle too many on each net that is high when the window opens. The constant-pin list of ``make power`` matched no pin in any run, so its exclusion has never been exercised. The split by unit places unnamed cells by the named cells they feed, which is a heuristic. The LDPC decoder is measured on its netlist alone (``make power-ldpc``), replayed from a trace of its ports recorded in the RTL simulation of the same run, because a netlist simulation of the whole top with it was not tried. Its unit clock gate is outside it, the logic around it keeps no activity of that run, and its data outputs are compared with the trace only while their valid is high, since the registers behind them are not reset.
+* The recursion loops grow by half or more once placed, even in a unit of 13,000 cells whose loop register drives only its own loop. The alpha loop of ``kfec_siso_fwd`` takes 9.32 ns after synthesis and has 1.19 ns of setup slack after detailed placement, 0.03 ns after global routing and 0.881 ns once routed. The beta loop of ``kfec_siso_bwd`` takes 8.96 ns after synthesis, with 0.97, 0.05 and 0.617 ns of slack at the same steps (``make pnr``, commit bd76cd8, each time on the path from the loop register to its copy, which takes the same next value). Both units close, but with less than a nanosecond to spare at the slow corner.
+* CI misses its half-hour aim. ``.ci/run`` on two cores (``taskset``), on a clean clone of commit c0ee6ca with an empty ``HOME`` while layouts ran on the other six cores, took 6,989 s, only 211 s inside the two-hour limit. ``make test`` took 5,319 s of it, and the seven channel figures of 2,000 blocks take about three quarters of the suite's simulation time (``fig_gain`` alone about 3,200 core-seconds with coverage). The suite has to get shorter before a two-core CI machine can be relied on, without dropping a test or a figure, for example by running the figures from the plain build that the mutant step makes anyway. On five of eight cores (commit e63a09c) it took 3,065 s.
+* The LDPC decoder has 7.28 mm², nearly twice the turbo decoder. By ``make synth TOP=kfec_ldpc_dec LISTS=kfec_ldpc_dec`` (commit 577c509) the layer FIFO takes 1.45 mm² (21,600 flops), the APP memory 1.31 mm² (19,200 flops), the check messages 1.27 mm² (18,720 flops), the check-node lanes 1.21 mm², the decision copies 0.68 mm², the shifters 0.46 mm², control 0.33 mm², the edge signs 0.31 mm² with their three SRAM macros and the code tables 0.27 mm². A second read port of the APP memory with a second shifter, which would form the Q values again instead of keeping them in the layer FIFO, was not tried. By ``make power-ldpc`` the layer FIFO and the APP memory also draw two thirds of the decoder's busy power (73.8 and 62.8 of 206.6 mW), most of it in the read selects and write logic of their flop arrays, so they are where the energy per code block would be cut first.
 
 Weaknesses
 ----------
 
+* The window unit forms the NII read enable, an output of the engine, through logic from the forward unit's push-valid port and from the segment length. In the engine that path runs from a flop of the forward unit through the window unit to the NII memory, and it is the worst path of ``kfec_siso_win`` alone (+3.26 ns slow once routed).
+* Synthesis merges the backward unit's branch-metric output register with equal bits of the loop's two-step sums, so that register drives both the beta loop and the output unit. It is an input of the loop, not the loop register, but its far load lies on a loop-length path. The copies of the loop registers carry a reset that the loop registers do not, because otherwise synthesis merges each copy with its loop register.
+* The LDPC scan of the HARQ gather also drives the loader's LLR-buffer request outputs through logic. From ``job_kill_i`` to ``ldr_llr_req_o`` this is about 4.2 ns of logic and the worst path of ``kfec_rate_recovery`` alone after synthesis (2.0 ns of slack). The read-beat ready to the DMA now comes from a flop.
+* Every test runs with the LDPC decoder at 96 lanes. A build at fewer lanes (``LDPC_LANES``) has been linted and elaborated at 16, and its decoder laid out at 16, but no simulation has run a table refused for a Z above the lane count.
 
 * In a combine job the LLR gather and the HARQ gather share the 64-bit read port, 4,611 beats at K = 6,144 and rate 1/3, so the walk starts about 4,650 cycles into the block and the block takes 20,074 cycles to load, against 17,752 for new data (``make test TB=top TEST=loader_time``, budget 24,000).
 * The window LIFO of each engine (32 entries of 124 bits) sits in flops, under the 4,096 bits from which the RAM wrapper uses a macro, with a clock gate per entry. The hard-decision copies, which sat in 12,789 flops for the same reason, are in two 512 x 16 macros, and ``kfec_turbo_mem`` has 2,816 cells, 496 flops and 18 SRAM macros in 1.68 mm² after ``make synth TOP=kfec_turbo_mem LISTS=kfec_turbo_dec`` (103,134 cells, 12,789 flops and 16 macros in 3.15 mm² before), with setup slack +5.68 ns at the slow corner with every fanout buffered, on the NII output path as before.

@@ -50,9 +50,12 @@ Since release 1.1, main also carries work that is not yet a release:
 - the engines load both window start vectors at the metric register input, hold their log-MAP logic still in max-log mode, and pop the window LIFO from its read register, which takes the energy per block from 53.81 to 43.40 uJ,
 - a power method that takes the activity of every net from a zero-delay simulation of the synthesized netlist,
 - layout flow fixes (extra hold uncertainty at the SRAM clock pins during repair, rows that the power grid does not reach removed, and tracks at the LEF pitches for the engine and the Viterbi decoder), with which `kfec_turbo_mem` and `kfec_viterbi` close,
-- the LDPC decoder, with its code tables, loader walk, reference model, unit testbench and top-level tests.
+- the LDPC decoder, with its code tables, loader walk, reference model, unit testbench and top-level tests,
+- the engine built from four units that are laid out one by one (forward, backward, output, and the window LIFO with the engine control and NII), with every signal between them leaving a flop and each recursion register driving only its own loop, at the same latency and bit for bit,
+- the read-beat ready of the HARQ gather taken from a flop, and a top parameter `LDPC_LANES` that builds the LDPC decoder with fewer lanes and refuses tables with a larger Z,
+- the energy of the LDPC decoder from its own netlist, replayed from a trace of its ports (`make power-ldpc`), and its area by part (`make synth-split`).
 
-Neither the reworked engine nor the LDPC decoder is released. The engine (`kfec_siso`) misses its layout after two attempts, and the LDPC decoder has been neither laid out nor synthesized within the top, so its energy is not known. Those misses and every weakness we know of are listed in `doc/known_issues.rst`, which holds no data corruption and no hang.
+Neither the reworked engine nor the LDPC decoder is released. The four units of the engine, the LDPC decoder at 16 lanes and `kfec_rx_output` with its LDPC source are laid out and close, but `kfec_rate_recovery` and the LDPC shifter still wait for their layouts, and the gate-level check has not seen the top with the LDPC decoder. Those misses and every weakness we know of are listed in `doc/known_issues.rst`, which holds no data corruption and no hang.
 
 ## Repository
 
@@ -80,10 +83,11 @@ The test command is `make test`. The other targets are:
 | `make float` | the floating-point 1 % frame error points of the NumPy turbo decoder in both modes, and of the NumPy layered min-sum LDPC decoder with its points 0.25 dB and 1 dB above, outside CI |
 | `make synth TOP=<module> LISTS=<list>` | OpenROAD flow synthesis and timing at the slow and fast corners, as synthesized and with every fanout buffered, in `/tmp` |
 | `make synth-split TOP=kfec_ldpc_dec` | cell area and flops of the LDPC decoder by part (APP memory, check messages, edge signs, layer FIFO, decision copies, code tables, cyclic shifter, check-node lanes and the rest as control) on the netlist of `make synth`, which prints it after a synthesis of `kfec_ldpc_dec`. The parts are those of the power split, and the run fails if a part holds no cell or the cells do not add up to the area the flow reports |
-| `make pnr` | layout of each unit in `PNR_UNITS` from the same configuration and constraints, then the routed figures. The top is laid out unit by unit because it is far past the 40,000 cells up to which a whole layout is asked for, and most of its logic does not shrink with smaller K or E. The turbo decoder goes as its engine (`kfec_siso`) and its memories (`kfec_turbo_mem`) |
+| `make pnr` | layout of each unit in `PNR_UNITS` from the same configuration and constraints, then the routed figures. The top is laid out unit by unit because it is far past the 40,000 cells up to which a whole layout is asked for, and most of its logic does not shrink with smaller K or E. The turbo decoder goes as its memories (`kfec_turbo_mem`) and its engine, and the engine, which did not route whole, as its four units. The LDPC decoder goes at 16 lanes with its table, scheduler and control at full size, and its cyclic shifter alone at 96 lanes with its ports timed for its share of the decoder's cycle |
 | `make gate` | the flop, latch and clock-gate models of the netlist build against the library cells in Icarus, the synthesized netlist from unknown state in Icarus, and top-level tests on the netlist in Verilator |
 | `make power` | OpenSTA power at the typical corner on the synthesized top, with the activity of every pin from a zero-delay Verilator simulation of the netlist (SAIF): busy in max-log and in log-MAP mode, and idle. The run fails if a clock-gate output is not used exactly twice per enabled cycle, if a pin outside the listed constant set (`dv/power/constant_pins.txt`) has no activity, or if the annotated count is missing. It prints busy power split by unit, energy per trellis step of each engine part, and the energy per K = 6,144 block. The netlist build takes about an hour and 10 GB |
-| `make power-ldpc TOP=kfec_ldpc_dec` | OpenSTA power at the typical corner on the synthesized LDPC decoder alone, because the top with it is too large to simulate as a netlist. Its netlist is replayed cycle by cycle from a trace of its ports that a recorder bound to it writes in the RTL simulation of `tb_top` from reset: busy on back-to-back N = 2,304, rate-1/2, Z = 96 code blocks at eight fixed iterations, and idle. The replay fails on any output other than recorded, and the checks of `make power` apply, with the decoder's own clock port checked against the cycles in which it ran. It prints busy power by part, the code-block interval, the energy per code block and idle power. `POWER_LDPC_SOURCE=ldpc` takes a busy trace alone from `tb_ldpc` at the lanes of a reduced decoder, and `POWER_RUNS` of `make power` takes `busy_ldpc`, the same run on the whole top, where that netlist can be simulated |
+| `make power-ldpc TOP=kfec_ldpc_dec` | OpenSTA power at the typical corner on the synthesized LDPC decoder alone. Its netlist is replayed cycle by cycle from a trace of its ports that a recorder bound to it writes in the RTL simulation of `tb_top` from reset: busy on back-to-back N = 2,304, rate-1/2, Z = 96 code blocks at eight fixed iterations, and idle. The replay fails on any output other than recorded, and the checks of `make power` apply, with the decoder's own clock port checked against the cycles in which it ran. It prints busy power by part, the code-block interval, the energy per code block and idle power. `POWER_LDPC_SOURCE=ldpc` takes a busy trace alone from `tb_ldpc` at the lanes of a reduced decoder, and `POWER_RUNS` of `make power` takes `busy_ldpc`, the same run on the whole top, which has not been tried on the netlist of the whole top with its 827,000 cells |
+| `make drc-masters SYNTH_WORK=<work> TOP=<unit>` | the router violations of one kind and layer in a layout's last DRC report (Metal2 shorts unless told otherwise), counted by the cell masters and nets at their locations |
 | `make power-ldpc-rtl` | the traces of `make power-ldpc` replayed into the RTL decoder, a check of the recorder and the replay without a netlist |
 
 `.ci/run` installs what it needs and runs lint, elab, test, coverage, formal and the mutants, and prints each target's verdict. CI runs the suite once, instrumented, as `make test COVERAGE=1`, and `make coverage` takes that run's data and verdicts when they were made from the same sources and flags (otherwise it runs the suite itself). Tests start as soon as their testbench is built, longest first, and the seven channel figures of 2,000 blocks run as shards whose per-block results are merged into one figure by `dv/merge_shards.py`. The plain testbenches of the mutant table are built in the background while lint and elab run, and every mutant copy takes the objects its change leaves alone from ccache, which keeps its cache in the build folder. The tools are Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, eqy, Icarus Verilog 13, Python 3 with NumPy, and the OpenROAD flow with the IHP SG13G2 kit.
@@ -109,18 +113,18 @@ Each figure below was measured by the make target beside it. The paragraph after
 | floating-point layered normalized min-sum 1 % frame error point, that code, eight iterations, one code block per TB with a 24-bit TB CRC | reference | 2.135 dB (95 % interval 2.126 to 2.146 dB) | `make float` |
 | LDPC frame error rate, 2,000 code blocks of that code at 2.385 dB (0.25 dB above that point) | 1 % | 0.10 % (2 blocks; 95 % interval 0.03 to 0.36 %), no block passing its CRC with wrong data | `make test TB=top TEST=fig_ldpc_fer` |
 | LDPC mean iterations with CRC early termination, 2,000 code blocks at 3.135 dB | 3.0, and within 0.1 of the floating-point model's 2.889 | 2.857, no block passing its CRC with wrong data. With the zero-syndrome stop the same blocks take 4.427 | `make test TB=top TEST=fig_ldpc_et` |
-| line and branch coverage of the RTL, whole suite | 90 % each, every cover point hit | 99.8 % of lines (5,428 of 5,439), 99.6 % of branches (2,645 of 2,655), every cover point hit, LDPC ones included | `make coverage` |
+| line and branch coverage of the RTL, whole suite | 90 % each, every cover point hit | 99.8 % of lines (5,480 of 5,491), 99.6 % of branches (2,671 of 2,681), every cover point hit, LDPC ones included | `make coverage` |
 | mutants | 30 rows, each killed or proved equivalent, at most two waived, and the rows added for later units | 42 rows: 39 killed, 2 proved equivalent with eqy, 1 waived (`tx-03`). The four log-MAP rows and the eight LDPC rows are killed | `make mutants`, `make mutants-equivalence` |
 | formal | every task proved or bounded at its stated depth | 11 full proofs, 8 bounded tasks (depths 12 to 40), 9 cover tasks reached | `make formal` |
-| units alone after synthesis, 15.6 ns clock, setup with every fanout buffered | no negative slack | `kfec_siso` +5.76 ns slow and +6.13 ns fast (94,854 cells, 6,130 flops), with its forward loop at 9.67 ns and its backward loop at 9.60 ns against the 10.4 ns guide, commit 1227fc5. `kfec_ldpc_dec` +6.07 ns slow and +6.16 ns fast (386,064 cells, 73,671 flops, 3 SRAM macros, 7.28 mm²), hold -0.36 ns slow before clock-tree synthesis on flop-to-SRAM-input paths, commit fae9d21. `kfec_turbo_dec` +5.53 ns slow and +6.18 ns fast at commit bca3ea3 (215,793 cells in 4.09 mm²), before the engine rework. The other units have routed figures in the layout table | `make synth TOP=<unit> LISTS=<list>` |
-| whole top after synthesis, 15.6 ns clock | no negative slack at either corner | at commit 31bd2b6, with the reworked engines and before the LDPC decoder: 425,397 cells with 79 SRAM macros and 31,627 flops, 12.89 mm², setup +3.01 ns slow (from the AXI write-address ready input) and +6.13 ns fast with every fanout buffered. The top with the LDPC decoder has not been synthesized | `make synth TOP=kfec_top LISTS=kfec_top` |
-| gate-level check of the synthesized top | decode and encode end to end, control outputs known after reset from X | on the netlist of commit 31bd2b6 (425,397 cells, the reworked engines, no LDPC decoder), run with no layout beside it: `tb_cells`, `tb_gate` from X, and `gate_jobs`, `smoke`, `turbo_dec` and `cc_dec` of `tb_top` on the netlist pass, after a netlist build of 427 s. Not run on a design with the LDPC decoder | `make gate` |
-| layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | `kfec_irq`, `kfec_desc_fetch`, `kfec_power_ctrl`, `kfec_queue_sched`, `kfec_rx_output`, `kfec_csr`, `kfec_tx_path`, `kfec_dma_rd`, `kfec_dma_wr`, `kfec_llr_buf`, `kfec_turbo_mem` and `kfec_viterbi` pass. `kfec_siso` is a miss after two attempts, stopped in detailed routing with its recursion loops at -0.019 ns after global routing at best. `kfec_rate_recovery` missed hold by 0.054 ns at release 1.1, and a third attempt was stopped in detailed routing. `kfec_ldpc_dec` has not been laid out. Figures in the table below and in `doc/known_issues.rst` | `make pnr` |
-| CI, `.ci/run` on a clean clone with an empty `HOME` | about half an hour, within the two-hour limit | 332 tests passed, every target passed. Five of the eight cores (`taskset`), commit e63a09c, beside a layout on the other cores: 3,065 s (lint 161 s, elab 64 s, test 2,230 s, coverage 18 s, formal 217 s, mutants 372 s) | `.ci/run` |
-| idle power, one queue enabled and empty, typical corner, netlist of commit 31bd2b6 | under 5 % of busy | idle 1.033 mW, busy 111.0 mW on back-to-back K = 6,144 decodes in max-log mode: 0.93 %, before layout (no clock tree or wire load) | `make power` |
+| units alone after synthesis, 15.6 ns clock, setup with every fanout buffered | no negative slack | The engine's units at commit 090af5b, with the loop registers at the slow corner against the 10.4 ns guide: `kfec_siso_fwd` +5.85 ns slow and +8.79 ns fast (12,664 cells, 435 flops, alpha loop 9.32 ns), `kfec_siso_bwd` +6.63 and +9.63 ns (13,195 cells, 593 flops, beta loop 8.96 ns), `kfec_siso_llr` +3.83 and +7.98 ns (29,578 cells, 997 flops), `kfec_siso_win` +4.27 and +5.42 ns (9,259 cells, 4,401 flops). `kfec_ldpc_dec` +6.07 ns slow and +6.16 ns fast (386,064 cells, 73,671 flops, 3 SRAM macros, 7.28 mm²), hold -0.36 ns slow before clock-tree synthesis on flop-to-SRAM-input paths, commit 577c509, with the area by part in the table below. `kfec_ldpc_shift` alone at 96 lanes +8.92 ns slow and +10.54 ns fast (13,817 cells) between the port delays of its share of the decoder's cycle. The other units have routed figures in the layout table | `make synth TOP=<unit> LISTS=<list>` |
+| whole top after synthesis, 15.6 ns clock | no negative slack at either corner | at commit c0ee6ca, with the LDPC decoder: 827,283 cells with 82 SRAM macros, 106,575 flops and 789 clock gates in 20.22 mm². With every fanout buffered and no wires, setup +3.39 ns slow (from the AXI write-address ready input to the write engine's entry register) and +6.13 ns fast, hold -0.71 ns slow and -0.26 ns fast before clock-tree synthesis on flop-to-SRAM-input paths. At commit 31bd2b6, before the LDPC decoder: 425,397 cells, +3.01 ns slow and +6.13 ns fast with every fanout buffered | `make synth TOP=kfec_top LISTS=kfec_top` |
+| gate-level check of the synthesized top | decode and encode end to end, control outputs known after reset from X | on the netlist of commit 31bd2b6 (425,397 cells, the reworked engines, no LDPC decoder): `tb_cells`, `tb_gate` from X, and `gate_jobs`, `smoke`, `turbo_dec` and `cc_dec` of `tb_top` on the netlist pass. Not yet run on the top with the LDPC decoder, whose netlist now exists (`gate_ldpc`, the LDPC test of `make gate`, has passed on the RTL only). The LDPC decoder's own netlist at 96 lanes (386,064 cells) ran 120,000 cycles replayed from the ports of `tb_top` in `make power-ldpc` with no output other than the RTL's, and its clock gates and every annotated pin checked | `make gate`, `make power-ldpc` |
+| layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | `kfec_irq`, `kfec_power_ctrl`, `kfec_queue_sched`, `kfec_csr`, `kfec_tx_path`, `kfec_dma_rd`, `kfec_dma_wr`, `kfec_llr_buf`, `kfec_turbo_mem` and `kfec_viterbi` pass, and so do, laid out since, the engine's four units (`kfec_siso_fwd`, `kfec_siso_bwd`, `kfec_siso_llr`, `kfec_siso_win`), `kfec_ldpc_dec` at 16 lanes, and `kfec_desc_fetch` and `kfec_rx_output` with their LDPC parts (commits d469753 and bd76cd8). The engine, which missed its layout whole, closes as its four units. `kfec_rate_recovery` missed hold by 0.054 ns at release 1.1, and its layout with the LDPC walk has not run. `kfec_ldpc_shift` has not been laid out yet. Figures in the table below and in `doc/known_issues.rst` | `make pnr` |
+| CI, `.ci/run` on a clean clone with an empty `HOME` | about half an hour, within the two-hour limit | 334 tests passed. Two cores (`taskset`), commit c0ee6ca, with layouts on the other six: 6,989 s (lint 166 s, elab 62 s, test 5,319 s, coverage 18 s, formal 394 s, mutants 1,025 s), inside the limit by 211 s only. Its coverage step failed on an exclusion that named a line moved by the lane-count change, and passed on the same data once the line was corrected (commit be69a8d). Five of the eight cores, commit e63a09c: 3,065 s | `.ci/run` |
+| idle power, one queue enabled and empty, typical corner, netlist of commit 31bd2b6 | under 5 % of busy | idle 1.033 mW, busy 111.0 mW on back-to-back K = 6,144 decodes in max-log mode: 0.93 %, before layout (no clock tree or wire load). The top with the LDPC decoder has not been measured whole. The LDPC decoder alone idles at 0.101 mW against 206.6 mW busy (0.05 %), so the top with it would idle at about 1.13 mW by addition, not by a run of the whole top | `make power`, `make power-ldpc` |
 | energy of one K = 6,144 block, eight fixed iterations (busy power times the block interval of the same simulation), max-log mode, netlist of commit 31bd2b6 | no higher than release 1.0 by the same method (74.24 uJ) | 43.40 uJ (111.02 mW, 25,058 cycles): met | `make power` |
 | the same in log-MAP mode with the reset table | reported | 47.96 uJ (122.70 mW) | `make power` |
-| energy per LDPC code block | reported | not measured, because the top with the LDPC decoder has not been synthesized | `make power` |
+| energy per LDPC code block, N = 2,304, rate 1/2, Z = 96, eight fixed iterations, back to back | reported | 8.47 uJ from the decoder's own netlist (commit 577c509), replayed from the RTL of commit c0ee6ca, whose decoder is the same: 206.6 mW over a code-block interval of 2,629 cycles, layer FIFO 73.8 mW, APP memory 62.8, check-node lanes 22.5, check messages 19.1, control 11.0, shifters 6.8, decision copies 4.0, edge signs 3.8, code tables 2.6. The logic around the decoder (loader, LLR buffer, DMA) is not included | `make power-ldpc` |
 
 Busy power by unit (`make power`), in mW, each design measured from its own commit's netlist with the same method: activity of every pin from a zero-delay simulation of the synthesized top over 100,000 cycles of back-to-back K = 6,144 decodes at eight iterations, every clock-gate output checked against its enabled cycles, typical corner, no clock tree or wire load. These figures replace those of the earlier method, which propagated the activity of unnamed nets in OpenSTA and read the engines far higher (268.8 mW against 78.2 mW for commit 5f66847).
 
@@ -150,17 +154,32 @@ Energy per trellis step of one engine (`make power`), in pJ: the part's power pe
 | NII and engine control | 20.22 | 10.05 | 9.47 | 4.44 | 4.45 |
 | engine | 390.70 | 382.35 | 311.00 | 205.47 | 251.94 |
 
-Release 1.0 is commit 30adf2c, the radix-4 column is commit 44e95f3, the radix-4 decoder before its energy work and before the log-MAP mode, and release 1.1 is commit 5f66847. Commit 31bd2b6 has the reworked engines (window start vectors loaded at the register input, log-MAP logic held still in max-log mode, beta registered as it leaves the recursion, bit-reversed LIFO addresses, LIFO popped from its read register) and no LDPC decoder, whose top has not been synthesized. Its engine RTL is the same as on main. In max-log mode the engines draw 51.67 mW, well below the 96.10 mW of commit 44e95f3, and the whole engine spends 205.47 pJ per step against its limit of 519.3 pJ. The forward, backward and output parts still spend more per step than their radix-2 limits, a miss after two attempts listed in `doc/known_issues.rst`.
+Release 1.0 is commit 30adf2c, the radix-4 column is commit 44e95f3, the radix-4 decoder before its energy work and before the log-MAP mode, and release 1.1 is commit 5f66847. Commit 31bd2b6 has the reworked engines (window start vectors loaded at the register input, log-MAP logic held still in max-log mode, beta registered as it leaves the recursion, bit-reversed LIFO addresses, LIFO popped from its read register) and no LDPC decoder, whose top has not been synthesized. Its engine computes as the engine of main, which has since been split into four units with copies of its loop registers, bit for bit and at the same latency. In max-log mode the engines draw 51.67 mW, well below the 96.10 mW of commit 44e95f3, and the whole engine spends 205.47 pJ per step against its limit of 519.3 pJ. The forward, backward and output parts still spend more per step than their radix-2 limits, a miss after two attempts listed in `doc/known_issues.rst`.
+
+LDPC decoder at 96 lanes by part: cell area and flops after synthesis (`make synth TOP=kfec_ldpc_dec LISTS=kfec_ldpc_dec`, commit 577c509), and busy power on back-to-back N = 2,304, rate-1/2, Z = 96 code blocks at eight fixed iterations with the energy per code block of 2,629 cycles (`make power-ldpc`, same netlist, traces from commit c0ee6ca). Cells without a name are placed by the named cells they feed, as in the unit split.
+
+| part | cells | flops | area, mm² | busy power, mW | energy per code block, uJ |
+|---|---|---|---|---|---|
+| layer FIFO | 47,190 | 21,600 | 1.449 | 73.85 | 3.029 |
+| APP memory | 44,619 | 19,200 | 1.306 | 62.79 | 2.575 |
+| check messages | 44,891 | 18,720 | 1.270 | 19.12 | 0.784 |
+| check-node lanes | 107,743 | 4,128 | 1.205 | 22.51 | 0.923 |
+| decision copies | 51,380 | 4,502 | 0.681 | 4.04 | 0.166 |
+| cyclic shifters | 46,510 | 768 | 0.460 | 6.80 | 0.279 |
+| control | 25,022 | 2,044 | 0.325 | 11.02 | 0.452 |
+| edge signs (3 SRAM macros) | 1,168 | 193 | 0.306 | 3.83 | 0.157 |
+| code tables | 17,541 | 2,516 | 0.273 | 2.64 | 0.108 |
+| decoder | 386,064 | 73,671 | 7.276 | 206.59 | 8.473 |
 
 Unit layouts (`make pnr`), routed figures at the slow and fast corners:
 
 | unit | nets | cell area | setup slow / fast | hold slow / fast | result |
 |---|---|---|---|---|---|
 | `kfec_irq` | 1,920 | not recorded | +8.27 / +9.90 ns | +0.44 / +0.19 ns | closed |
-| `kfec_desc_fetch` | 6,132 | not recorded | +7.45 / +9.58 ns | +0.47 / +0.17 ns | closed, before the LDPC code tables |
+| `kfec_desc_fetch` | 11,416 | 159,843 um² | +6.138 / +9.042 ns | +0.462 / +0.192 ns | closed (commit bd76cd8), with the LDPC code tables and tracks at the LEF pitches. Before the code tables: 6,132 nets, +7.45 / +9.58 ns |
 | `kfec_power_ctrl` | 75 | not recorded | +5.93 / +6.11 ns | +0.49 / +0.20 ns | closed |
 | `kfec_queue_sched` | 10,745 | not recorded | +2.64 / +5.07 ns | +0.30 / +0.19 ns | closed |
-| `kfec_rx_output` | 5,555 | 74,708 um² | +2.15 / +5.42 ns | +0.46 / +0.16 ns | closed, before the LDPC source |
+| `kfec_rx_output` | 6,081 | 79,932 um² | +1.842 / +5.229 ns | +0.461 / +0.169 ns | closed (commit bd76cd8), with the LDPC source and tracks at the LEF pitches. Before the LDPC source: 5,555 nets, +2.15 / +5.42 ns |
 | `kfec_csr` | 11,580 | 177,238 um² | +2.76 / +4.87 ns | +0.23 / +0.19 ns | closed |
 | `kfec_tx_path` | 21,222 | 357,600 um² and 5 macros | +2.98 / +9.01 ns | +0.058 / +0.026 ns | closed |
 | `kfec_dma_rd` | 25,325 | 409,523 um² and 2 macros | +3.83 / +8.20 ns | +0.37 / +0.19 ns | closed |
@@ -169,7 +188,12 @@ Unit layouts (`make pnr`), routed figures at the slow and fast corners:
 | `kfec_viterbi` | 25,157 | 345,004 um² and 2 macros | +3.100 / +4.954 ns | +0.460 / +0.190 ns | closed (commit ec9709f), with the hold guard at the SRAM clock pins and tracks at the LEF pitches |
 | `kfec_turbo_mem` | 10,372 | 126,190 um² and 18 macros | +1.219 / +4.163 ns | +0.470 / +0.193 ns | closed, with the rows that the power grid does not reach removed |
 | `kfec_rate_recovery` | 30,065 | 431,655 um² and 2 macros | +0.492 / +3.968 ns | -0.054 / -0.005 ns | miss after two attempts at release 1.1, before the LDPC walk: routed with no violation, hold missed into a staging macro's address. A third attempt with the hold guard was stopped in detailed routing |
-| `kfec_siso` | about 60,000 cells after placement | | -0.019 ns slow after global routing | | miss after two attempts on the engine of commit 1227fc5: detailed routing stopped at 24,369 violations, mostly Metal2 shorts |
-| `kfec_ldpc_dec` | | | | | not laid out, about 386,000 cells after synthesis |
+| `kfec_siso_fwd` | 12,458 | 142,830 um² | +0.881 / +8.736 ns | +0.467 / +0.189 ns | closed (commit bd76cd8), worst setup path the alpha loop into the copy of its register |
+| `kfec_siso_bwd` | 13,585 | 157,824 um² | +0.617 / +9.149 ns | +0.467 / +0.192 ns | closed (commit bd76cd8), worst setup path the beta loop into the copy of its register |
+| `kfec_siso_llr` | 24,329 | 287,758 um² | +1.531 / +7.346 ns | +0.420 / +0.192 ns | closed (commit bd76cd8) |
+| `kfec_siso_win` | 17,071 | 408,240 um² | +3.257 / +5.052 ns | +0.397 / +0.190 ns | closed (commit bd76cd8) |
+| `kfec_siso` | about 60,000 cells after placement | | -0.019 ns slow after global routing | | whole engine, no longer laid out: miss after two attempts on the engine of commit 1227fc5: detailed routing stopped at 24,369 violations, mostly Metal2 shorts |
+| `kfec_ldpc_dec` at 16 lanes | 88,741 | 1,980,459 um² | +2.016 / +4.482 ns | +0.311 / +0.172 ns | closed (commit d469753, decoder RTL as on main), 30 % core at 0.50 density |
+| `kfec_ldpc_shift` at 96 lanes |  |  |  |  | not laid out yet. 13,817 cells after synthesis, +8.92 / +10.54 ns between the port delays of its share of the decoder's cycle |
 
-The six CI targets ran on a clean clone of commit e63a09c. After it, besides documents, two commits pass the HARQ write-back queue's size down as a parameter of the same value and keep the cover monitor's expected table reads as one record each. For those we ran lint and elab of the receive path and five top-level tests, whose LDPC cover counts and loader figure match the CI run, not the whole CI. The power figures and the synthesis of the whole top come from the netlist of commit 31bd2b6, which has the engine RTL of main and no LDPC decoder. The engine synthesis is that of commit 1227fc5, whose engine RTL main keeps, and the synthesis of `kfec_ldpc_dec` that of commit fae9d21, whose decoder RTL main keeps. The simulated figures of the table above come from `make test` on the commit of the CI run. Each layout row names its commit or release, and the routed figures of units whose RTL has changed since say so. The gate-level check ran on the same netlist as the power figures. The layout is not closed, see `doc/known_issues.rst`. The decoding figures are also checked bit for bit against the reference model in every block.
+The six CI targets ran on two cores on a clean clone of commit c0ee6ca. After it, besides documents, the coverage exclusion of the descriptor fetch moved to its line (the coverage step of that run failed on the old line, and passed on the same data with the new one), and the `drc-masters` target and `syn/drc_masters.tcl` were added. We did not run the whole CI again. The synthesis of the whole top and `make power-ldpc` come from the netlists of commits c0ee6ca and 577c509, whose RTL is that of main. The power figures of the whole top and the gate-level check come from the netlist of commit 31bd2b6, which has the engine RTL of main before its split into four units (the split adds the copies of both loop registers and a few flops at the unit boundaries, which those figures do not include), and no LDPC decoder. The engine's units were synthesized at commit 090af5b and laid out at commit bd76cd8, both with the engine RTL of main. The simulated figures of the table above come from `make test` on the commit of the CI run. Each layout row names its commit or release, and the routed figures of units whose RTL has changed since say so. The layout is not closed, see `doc/known_issues.rst`. The decoding figures are also checked bit for bit against the reference model in every block.
