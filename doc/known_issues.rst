@@ -12,7 +12,7 @@ Targets not met or not measured
   - The engine goes as its four units, and all four close (commit bd76cd8, figures in the README table). The whole engine was a miss after two attempts on the RTL of commit 1227fc5 (about 60,000 cells after placement): -0.019 ns of setup slack after global routing at best, and both attempts stopped in detailed routing with about 20,000 Metal2 shorts left (24,369 violations at best). The LDPC decoder, stopped at the same point, would have looked the same: 51,442, 18,448 and 15,352 violations after its first three passes, then 542 after the fourth and none after the fifteenth, so those two stops came too early to show that the engine does not converge. ``make drc-masters`` sorts the shorts of a report by cell master. The first report of the LDPC layout (after pass 5) held 9 Metal2 shorts on two cells, so no master pattern could be seen.
   - ``kfec_turbo_mem`` closed (commit 1a524e9) after the rows that the power grid does not reach were removed: 60 rows on 30 rails without a via, then every net routed with no router violation and both supply nets connected.
   - ``kfec_viterbi`` and ``kfec_rate_recovery`` missed hold on flop-to-SRAM-input paths after three and two attempts at release 1.1 (-0.190 and -0.054 ns at the slow corner). Those paths lost up to 0.39 ns of hold slack between the global-route estimate and extraction, because the flow repairs hold only on estimated wires, so both repair steps now see 0.5 ns of extra hold uncertainty at the macro clock pins (``syn/hold_guard.tcl``). ``kfec_turbo_mem`` closed hold with it (+0.470 ns slow, +0.193 ns fast). ``kfec_viterbi`` then closed (commit ec9709f, also on tracks at the LEF pitches), with +0.460 ns of hold slack at the slow corner and +0.190 ns at the fast one. A layout of ``kfec_rate_recovery`` with the guard, on the RTL with the LDPC walk and on the platform's track file (commit ec9709f), reached +0.004 ns of setup slack after global routing and was stopped in detailed routing with 33,404 and 18,564 violations after its first two passes, so its hold result is not known. That is its third attempt, and the unit stays a miss with its release 1.1 figures as the best.
-  - ``kfec_ldpc_dec`` closes at 16 lanes (commit d469753, whose decoder RTL main keeps): 88,741 nets routed with no router violation, setup +2.016 ns slow and +4.482 ns fast, hold +0.311 and +0.172 ns, 89,707 cells in 1.98 mm² on a 30 % core at 0.50 density, in 8,048 s of flow time. At 96 lanes it has 386,064 cells after synthesis, past what this flow routes within a working session. The full-width wiring between the APP memory, the shifter and the lanes is timed only in that synthesis, with no wires (+6.07 ns slow after fanout buffering).
+  - ``kfec_ldpc_dec`` closes at 16 lanes (commit d469753, whose decoder RTL main keeps): 88,741 nets routed with no router violation, setup +2.016 ns slow and +4.482 ns fast, hold +0.311 and +0.172 ns, 89,707 cells in 1.98 mm² on a 30 % core at 0.50 density, in 8,048 s of flow time. At 96 lanes it has 386,064 cells after synthesis, past what this flow routes in a few hours on this machine. The full-width wiring between the APP memory, the shifter and the lanes is timed only in that synthesis, with no wires (+6.07 ns slow after fanout buffering).
   - The LDPC cyclic shifter (``kfec_ldpc_shift``) goes alone at its full 96 lanes, beside the decoder at 16 lanes, and has not been laid out yet. A first attempt on three threads (commit bd76cd8) was still in its first detailed-routing pass, with about 21,000 violations at 80 % of it, when these figures were recorded, so it gives no figure. Its global routing had +2.46 ns of setup slack. Its layout times it between ideal port delays taken from the synthesis of the 16-lane decoder (``make synth TOP=kfec_ldpc_dec LISTS=kfec_ldpc_dec PARAMS=MAX_Z=16``, commit d469753, whose decoder RTL main keeps), 3.12 ns before its inputs and 0.78 ns after its outputs (``syn/config.mk``). The full-width wiring from the APP memory through the shifter into the lanes is therefore timed only in synthesis of the whole decoder, with no wires. After ``make synth TOP=kfec_ldpc_shift LISTS=kfec_ldpc_dec`` (RTL of commit 090af5b) the shifter has 13,817 cells in 0.196 mm² (2,776 of them buffers that the timing script removes), with setup slack +8.92 ns slow and +10.54 ns fast after fanout buffering and hold slack +0.82 ns slow and +0.68 ns fast.
   - The LDPC decode changed ``kfec_desc_fetch``, ``kfec_rate_recovery`` and ``kfec_rx_output`` after their layouts. ``kfec_rx_output`` closes again with its LDPC source (commit bd76cd8). ``kfec_desc_fetch`` closes again with the code tables (commit bd76cd8). The fourth attempt at ``kfec_rate_recovery``, on its RTL with the LDPC walk and the registered read-beat ready, has not run, so its README figures are still those of release 1.1.
 * ``make gate`` has not been run on a design with the LDPC decoder. Its last run was on the netlist of commit 31bd2b6 (the reworked engines, no LDPC decoder), where ``tb_cells``, ``tb_gate`` from unknown state and the four top-level tests on the netlist passed. The netlist of the top with the LDPC decoder exists (827,283 cells, commit c0ee6ca), but neither its Verilator build nor ``gate_ldpc`` on it has been run. ``gate_ldpc``, which runs LDPC jobs on codes of Z = 8 and Z = 13 besides a turbo and a convolutional job, has passed on the RTL (``make test TB=top TEST=gate_ldpc``, about 3,000 cycles). The LDPC decoder's own netlist at 96 lanes has run under ``make power-ldpc``: 60,000 busy and 60,000 idle cycles replayed from the ports of ``tb_top``, with every compared output equal to the RTL's. That replay starts from a reset in which the RTL's values are known, so it is no check from unknown state.
