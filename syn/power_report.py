@@ -107,9 +107,27 @@ def total_power(name, text):
         fail(f"unparsed clock period or Total line in {name}")
 
 
+# CLOCK ACTIVITY
+# A clock net must carry, in OpenSTA, two toggles and half a cycle of high time per cycle
+# in which it ran, annotated from the SAIF, and every clock pin on it the same activity.
+def clock_errors(net, density, duty, origin, loads, differing, ran, kind, cycles, period):
+    density_expected = 2 * ran / (cycles * period)
+    duty_expected = ran / (2 * cycles)
+    errors = []
+    if origin != "saif":
+        errors.append(f"{net} has {origin} activity, not annotated")
+    if abs(density - density_expected) > TOLERANCE * density_expected + 2 / (cycles * period):
+        errors.append(f"{net} toggles {density:.6g} per second, its {ran} {kind} cycles give "
+                      f"{density_expected:.6g}")
+    if abs(duty - duty_expected) > TOLERANCE + 0.0005:
+        errors.append(f"{net} has duty {duty:.3f}, its {kind} cycles give {duty_expected:.3f}")
+    if loads == 0 or differing != 0:
+        errors.append(f"{net} has {differing} of {loads} clock pins with another activity")
+    return errors
+
+
 # GATED CLOCKS
-# Each gate output must carry, in OpenSTA, two toggles and half a cycle of high time per
-# enabled cycle of the same run, and every clock pin on its net the same activity.
+# Each gate output against the enabled cycles that its counter saw in the same run
 def check_gates(name, text, period, cycles, counts):
     gates = {}
     pattern = (r"^gated clock (\S+) net (\S+) activity (\S+) (\S+) (\S+)\s+loads (\d+) differing (\d+)$")
@@ -123,18 +141,7 @@ def check_gates(name, text, period, cycles, counts):
     for gate in sorted(set(gates) - set(counts)):
         errors.append(f"{gate} is in the netlist but has no enabled-cycle count")
     for gate in sorted(set(gates) & set(counts)):
-        net, density, duty, origin, loads, differing = gates[gate]
-        density_expected = 2 * counts[gate] / (cycles * period)
-        duty_expected = counts[gate] / (2 * cycles)  # high for half of each enabled cycle
-        if origin != "saif":
-            errors.append(f"{net} has {origin} activity, not annotated")
-        if abs(density - density_expected) > TOLERANCE * density_expected + 2 / (cycles * period):
-            errors.append(f"{net} toggles {density:.6g} per second, its {counts[gate]} enabled cycles "
-                          f"give {density_expected:.6g}")
-        if abs(duty - duty_expected) > TOLERANCE + 0.0005:
-            errors.append(f"{net} has duty {duty:.3f}, its enabled cycles give {duty_expected:.3f}")
-        if loads == 0 or differing != 0:
-            errors.append(f"{net} has {differing} of {loads} loads with another activity")
+        errors += clock_errors(*gates[gate], counts[gate], "enabled", cycles, period)
     for error in errors[:20]:
         print(f"{name}: {error}")
     if errors:
@@ -157,18 +164,7 @@ def check_root(name, text, period, cycles, enabled):
         fail(f"{name} has no activity of the root clock")
     density, duty, origin, loads, differing = (float(match.group(1)), float(match.group(2)), match.group(3),
                                                int(match.group(4)), int(match.group(5)))
-    density_expected = 2 * enabled / (cycles * period)
-    duty_expected = enabled / (2 * cycles)
-    errors = []
-    if origin != "saif":
-        errors.append(f"clk_i has {origin} activity, not annotated")
-    if abs(density - density_expected) > TOLERANCE * density_expected + 2 / (cycles * period):
-        errors.append(f"clk_i toggles {density:.6g} per second, its {enabled} running cycles give "
-                      f"{density_expected:.6g}")
-    if abs(duty - duty_expected) > TOLERANCE + 0.0005:
-        errors.append(f"clk_i has duty {duty:.3f}, its running cycles give {duty_expected:.3f}")
-    if loads == 0 or differing != 0:
-        errors.append(f"{differing} of the {loads} clock pins on clk_i have another activity")
+    errors = clock_errors("clk_i", density, duty, origin, loads, differing, enabled, "running", cycles, period)
     for error in errors:
         print(f"{name}: {error}")
     if errors:
