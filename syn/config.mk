@@ -65,6 +65,18 @@ ifneq ($(filter kfec_ldpc_dec,$(KFEC_TOP)),)
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.50
 endif
+# The 96-lane cyclic shifter is a crossbar of 96 selects per bit: the first attempt at
+# the default density was still at 21,000 violations at the end of its first detailed
+# routing pass, so it gets the Viterbi decoder's spread. The loader with the LDPC walk
+# left 18,564 violations after two passes at the default density and takes the engine's.
+ifneq ($(filter kfec_ldpc_shift,$(KFEC_TOP)),)
+export CORE_UTILIZATION = 25
+export PLACE_DENSITY = 0.42
+endif
+ifneq ($(filter kfec_rate_recovery,$(KFEC_TOP)),)
+export CORE_UTILIZATION = 35
+export PLACE_DENSITY = 0.55
+endif
 # Units laid out since the Viterbi decoder route on tracks at the tech LEF pitches.
 # The platform puts the vertical tracks 0.42 um apart, off the 0.48 um site grid,
 # which leaves over half of all pin vias between two Metal2 tracks, too close to a
