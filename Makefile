@@ -151,7 +151,8 @@ synth-split:
 # syn/constraint.sdc. The top is far past the cell count up to which the
 # specification asks for a whole layout, and most of its logic does not shrink with
 # the block sizes, so the units below it are laid out one by one. The turbo decoder
-# alone has about 216,000 cells, so its engine and its memories go separately. The
+# alone has about 216,000 cells, so its engine, its memories and its four control units
+# (iteration control, CRC check, interleaved fetch, tail) go separately. The
 # engine itself, about 60,000 cells once placed, did not route whole, so it goes as its
 # four sub-units (forward, backward, output, and the window LIFO with the engine's
 # control and NII). Every signal between two of them leaves its sub-unit from a flop,
@@ -166,6 +167,10 @@ PNR_UNITS ?= \
 	kfec_turbo_dec:kfec_siso_llr \
 	kfec_turbo_dec:kfec_siso_win \
 	kfec_turbo_dec:kfec_turbo_mem \
+	kfec_turbo_dec:kfec_iter_ctrl \
+	kfec_turbo_dec:kfec_turbo_crc_chk \
+	kfec_turbo_dec:kfec_turbo_fetch \
+	kfec_turbo_dec:kfec_turbo_tail \
 	kfec_viterbi:kfec_viterbi \
 	kfec_rx:kfec_rate_recovery \
 	kfec_turbo_dec:kfec_llr_buf \

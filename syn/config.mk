@@ -81,7 +81,8 @@ endif
 # The platform puts the vertical tracks 0.42 um apart, off the 0.48 um site grid,
 # which leaves over half of all pin vias between two Metal2 tracks, too close to a
 # wire on either.
-ifneq ($(filter kfec_viterbi kfec_siso% kfec_ldpc% kfec_rate_recovery kfec_desc_fetch kfec_rx_output,$(KFEC_TOP)),)
+ifneq ($(filter kfec_viterbi kfec_siso% kfec_ldpc% kfec_rate_recovery kfec_desc_fetch kfec_rx_output \
+	kfec_iter_ctrl kfec_turbo_crc_chk kfec_turbo_fetch kfec_turbo_tail,$(KFEC_TOP)),)
 export MAKE_TRACKS = $(KFEC_ROOT)/syn/make_tracks.tcl
 endif
 # Wide channels along the long macro edges, where all of a macro's signal pins leave
