@@ -148,10 +148,10 @@ synth-split:
 # LAYOUT
 # make pnr lays out each entry of PNR_UNITS (<list>:<top>[:<parameter>=<value>,...])
 # in its own work folder under PNR_ROOT, every one from syn/config.mk and
-# syn/constraint.sdc. The top is far past the cell count up to which the
-# specification asks for a whole layout, and most of its logic does not shrink with
-# the block sizes, so the units below it are laid out one by one. The turbo decoder
-# alone has about 216,000 cells, so its engine and its memories go separately. The
+# syn/constraint.sdc. The top is far past the specification's limit of 40,000 cells
+# for a whole layout, and most of its logic does not shrink with the block sizes, so
+# the units below it are laid out one by one. The turbo decoder alone has about
+# 216,000 cells, so its engine and its memories go separately. The
 # engine itself, about 60,000 cells once placed, did not route whole, so it goes as its
 # four sub-units (forward, backward, output, and the window LIFO with the engine's
 # control and NII). Every signal between two of them leaves its sub-unit from a flop,
@@ -321,9 +321,9 @@ POWER_TIMEOUT ?= 7200
 POWER_RUN_busy = +test=fig_throughput +blocks=$(POWER_BUSY_BLOCKS) +dump_start=$(POWER_BUSY_START)
 POWER_RUN_busy_logmap = $(POWER_RUN_busy) +logmap=1
 POWER_RUN_idle = +test=power_idle +dump_start=$(POWER_IDLE_START)
-# busy_ldpc is left out of POWER_RUNS by default. The top with the LDPC decoder has about
-# 810,000 cells, twice the netlist that took 9.4 GB to build, so the decoder's energy is
-# taken from its own netlist by make power-ldpc.
+# busy_ldpc is left out of POWER_RUNS by default. The top with the LDPC decoder has
+# 827,283 cells after make synth (commit c0ee6ca), twice the netlist that took 9.4 GB
+# to build, so the decoder's energy is taken from its own netlist by make power-ldpc.
 # It decodes back-to-back code blocks of the budget code as the busy run of power-ldpc does.
 POWER_LDPC_TOP_BLOCKS ?= 50
 POWER_RUN_busy_ldpc = +test=power_ldpc +blocks=$(POWER_LDPC_TOP_BLOCKS) +dump_start=$(POWER_LDPC_BUSY_START)

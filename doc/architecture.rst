@@ -37,7 +37,7 @@ descriptor fetch       64-byte fetch, validation, LDPC code-table read and check
 DMA                    read and write engines with byte realignment and bus-error handling (``kfec_dma_rd``, ``kfec_dma_wr``)
 transmit path          TB gather, CRC, segmentation, encoders, rate matcher, packing (``kfec_tx_path``)
 receive path           loader with HARQ combining, LLR buffer, the three decoders, output (``kfec_rx_path``)
-turbo decoder          two max-log-MAP engines, QPP banking, memories, iteration control (``kfec_turbo_dec``)
+turbo decoder          two radix-4 engines in max-log-MAP or log-MAP mode, QPP banking, memories, iteration control (``kfec_turbo_dec``)
 Viterbi decoder        64 ACS, tail-biting, three passes (``kfec_viterbi``)
 LDPC decoder           layered min-sum over 96 lanes, code-table buffers, decision copies (``kfec_ldpc_dec``)
 power                  Q-channel, clock gates, SRAM enables (``kfec_power_ctrl``)
@@ -215,7 +215,7 @@ For a doorbell taken at the last open edge, the answer comes at the seventh cloc
 Unit clocks
 ~~~~~~~~~~~
 
-Each unit sits behind ``kfec_unit_clock``, which holds a ``kfec_clock_gate`` and a hangover of ``HOLD`` cycles, two by default. The hangover covers flags that fall a cycle after busy, such as the write engine's done pulses and the fetch result. Its reset value runs the unit clock for the first two cycles after reset, when the units' reset-release flops rise (the DMA engines' two-stage ``live_q``). The register bank, the scheduler and the statistics use ``HOLD = 0``, because their enables already cover every cycle in which they work. Their clocks run in reset and for exactly one edge after it. The scan-test enable is tied low, because the block has no scan port yet.
+Every unit but the LLR buffer sits behind ``kfec_unit_clock``, which holds a ``kfec_clock_gate`` and a hangover of ``HOLD`` cycles, two by default. The hangover covers flags that fall a cycle after busy, such as the write engine's done pulses and the fetch result. Its reset value runs the unit clock for the first two cycles after reset, when the units' reset-release flops rise (the DMA engines' two-stage ``live_q``). The register bank, the scheduler and the statistics use ``HOLD = 0``, because their enables already cover every cycle in which they work. Their clocks run in reset and for exactly one edge after it. The LLR buffer has a bare ``kfec_clock_gate`` in ``kfec_rx_path``, enabled whenever the loader or a decoder has its clock, since those enables already carry their hangover. The scan-test enable is tied low, because the block has no scan port yet.
 
 ===================  ============================================================================
 unit clock           wakes on

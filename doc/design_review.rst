@@ -175,7 +175,7 @@ The plan for closing the radix-4 engine (energy and layout) and for the QC-LDPC 
    * - The CRC check can read a decision copy that the decoder is overwriting. At rate 5/6 and K = 1,920 in CRC mode the check of iteration 2's copy runs 240 cycles, iteration 4 starts writing the same copy about 124 cycles in, so the verdict mixes two iterations and a pass releases a copy other than the one checked.
      - high
      - The decoder waits at an iteration boundary until the CRC check and the output unit have both finished with the copy it is about to write. The decoder checker asserts that a held copy is never written.
-     - ``tb_top/ldpc_copies`` (rate 5/6, K = 1,920, CRC mode, hard-bit writes held back), ``tb_ldpc/hold_crc``, ``tb_ldpc/crc_first``
+     - ``tb_top/ldpc_copies`` (rate 5/6, K = 1,920, CRC mode, hard-bit writes held back), ``tb_ldpc/hold_crc``, ``tb_ldpc/crc_first``, ``tb_ldpc/crc_overlap``, whose codes iterate faster than the check and which fails when the CRC wait is taken out in a copy of the tree (a deliberate test bug)
    * - The early-termination target of 2.5 iterations is out of reach even in floating point. A floating-point layered min-sum decoder on a rate-1/2 Z = 96 code of the families' shape reaches 1 % FER at about 2.17 dB and needs 2.95 mean iterations with a CRC stop at 3.17 dB, with no block done in one iteration.
      - medium
      - The LDPC target is at most 3.0 mean iterations and within 0.1 of the floating-point model's mean at the same point, both reported.
@@ -184,7 +184,7 @@ The plan for closing the radix-4 engine (energy and layout) and for the QC-LDPC 
      - medium
      - For opcode 4 the rule is C > 1 only when A + L_tb > kb Z.
      - ``tb_top/ldpc_two_blocks`` (A = 2,000 on a rate-1/2 Z = 87 table gives C = 2), ``tb_top/ldpc_table_errors_1`` (C = 2 refused when A + L_tb <= kb Z)
-   * - Removing the log-MAP cost alone cannot meet the energy budget. Release 1.0's 84.2 uJ over 25,043 cycles allows 215 mW, everything outside the engines draws about 60 mW, so the engines may draw about 155 mW, below the 165.8 mW of the engines before the log-MAP mode.
+   * - Removing the log-MAP cost alone cannot meet the energy budget. Release 1.0's 84.2 uJ over 25,043 cycles allows 215 mW, everything outside the engines draws about 60 mW, so the engines may draw about 155 mW, below the 165.8 mW of the engines before the log-MAP mode. These figures are by the earlier power method. By the current method release 1.0 takes 74.24 uJ.
      - medium
      - The engine limit is the budget power minus everything outside the engines, recomputed after the power method was rebuilt on the netlist's own activity, and each engine sub-unit is reworked with its own limit per trellis step.
      - ``make power`` by the rebuilt method on the netlists of commit 5f66847 and of commit 31bd2b6, which has the reworked engines: the engine limit is 130.57 mW for both engines against 51.67 mW drawn in max-log mode, and the energy per block 43.40 uJ against 74.24 uJ for release 1.0. The forward, backward and output parts stay above their radix-2 limits per step after both attempts (known issues)
@@ -195,7 +195,7 @@ The plan for closing the radix-4 engine (energy and layout) and for the QC-LDPC 
 
 Lower-ranked findings, each now in the design:
 
-- The 10.4 ns loop guide grown by half is the whole period, so it is a guide for synthesis and the routed layout is the judge. ``make synth TOP=kfec_siso LISTS=kfec_turbo_dec`` reports each recursion loop by name. At commit 1227fc5 the loops take 9.67 and 9.60 ns. Two layout attempts of ``kfec_siso`` on that RTL left them at -0.019 and -0.321 ns of setup slack after global routing, so the guide held in synthesis and did not close the unit (known issues).
+- The 10.4 ns loop guide grown by half is the whole period, so it is a guide for synthesis and the routed layout is the judge. ``make synth TOP=kfec_siso LISTS=kfec_turbo_dec`` reports each recursion loop by name. At commit 1227fc5 the loops took 9.67 and 9.60 ns, and two layout attempts of the whole engine on that RTL left them at -0.019 and -0.321 ns of setup slack after global routing. The engine is now laid out as four units, and all four close (``make pnr``, commit bd76cd8). After synthesis of each unit alone the alpha loop takes 9.32 ns and the beta loop 8.96 ns (``make synth`` of ``kfec_siso_fwd`` and ``kfec_siso_bwd``, commit 090af5b). In the synthesized top they take 10.65 and 10.77 ns (``make synth TOP=kfec_top LISTS=kfec_top``, commit c0ee6ca), over the guide, which the known issues list.
 - A block row is limited to 20 circulants, the size of the layer FIFO. The table check refuses a longer row (``tb_top/ldpc_table_errors_1``, ``tb_dma/ldpc_random``), and ``kfec_ldpc_sched_checker`` asserts the limit.
 - The decision copies hold natural bit order whatever rotation the APP words are stored in. ``tb_ldpc`` compares every copy in natural order against the model, from random starting words.
 - The code table is read as a header request and an entry request of at most 192 bytes, which the DMA splits into bursts of at most 16 beats. ``tb_top/ldpc_table_bus_error_1`` and ``tb_top/ldpc_table_bus_error_2`` fail header and entry beats.

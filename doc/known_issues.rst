@@ -29,14 +29,14 @@ Weaknesses
 * The window unit forms the NII read enable, an output of the engine, through logic from the forward unit's push-valid port and from the segment length. In the engine that path runs from a flop of the forward unit through the window unit to the NII memory, and it is the worst path of ``kfec_siso_win`` alone (+3.26 ns slow once routed).
 * Synthesis merges the backward unit's branch-metric output register with equal bits of the loop's two-step sums, so that register drives both the beta loop and the output unit. It is an input of the loop, not the loop register, but its far load lies on a loop-length path. The copies of the loop registers carry a reset that the loop registers do not, because otherwise synthesis merges each copy with its loop register.
 * The LDPC scan of the HARQ gather also drives the loader's LLR-buffer request outputs through logic. From ``job_kill_i`` to ``ldr_llr_req_o`` this is about 4.2 ns of logic and the worst path of ``kfec_rate_recovery`` alone after synthesis (2.0 ns of slack). The read-beat ready to the DMA now comes from a flop.
-* Every test runs with the LDPC decoder at 96 lanes. A build at fewer lanes (``LDPC_LANES``) has been linted and elaborated at 16, and its decoder laid out at 16, but no simulation has run a table refused for a Z above the lane count.
+* Every test runs with the LDPC decoder at 96 lanes. ``make lint`` also builds the top with ``LDPC_LANES`` at 16, and the decoder alone has been synthesized and laid out at 16 lanes, but ``make elab`` reads the top at 96 lanes only, and no simulation has run a table refused for a Z above the lane count.
 
 * In a combine job the LLR gather and the HARQ gather share the 64-bit read port, 4,611 beats at K = 6,144 and rate 1/3, so the walk starts about 4,650 cycles into the block and the block takes 20,074 cycles to load, against 17,752 for new data (``make test TB=top TEST=loader_time``, budget 24,000).
 * The window LIFO of each engine (32 entries of 124 bits) sits in flops, under the 4,096 bits from which the RAM wrapper uses a macro, with a clock gate per entry. The hard-decision copies, which sat in 12,789 flops for the same reason, are in two 512 x 16 macros, and ``kfec_turbo_mem`` has 2,816 cells, 496 flops and 18 SRAM macros in 1.68 mm² after ``make synth TOP=kfec_turbo_mem LISTS=kfec_turbo_dec`` (103,134 cells, 12,789 flops and 16 macros in 3.15 mm² before), with setup slack +5.68 ns at the slow corner with every fanout buffered, on the NII output path as before.
 * Every natural-order read of the hard-decision copies reads both macros, and half of each read is dropped. The low bits of the three words of each copy from the split on are kept in 72 flops beside the RAM, and a reader must read its copy in natural order without gaps from where it starts, which ``kfec_turbo_mem_checker`` asserts and both readers do. ``tb_turbo_dec/hd_port_share`` always starts its reads at word 0, so a stream that starts past the split is exercised only at the top level (``dec_k40_1``), and in ``tb_top/dec_hd_port_share`` the CRC check waits for output reads only by chance. Since the engine rework its first-round check ran in the output's idle cycles and never waited, so the test now submits the K = 40 job 3,200 to 3,900 cycles after the K = 6,144 block reaches the decoder, over six rounds. The CRC check then waited for output reads in 7 of 10 seeds tried (430 to 439), two cycles with the committed seed 430.
 * Each radix-4 engine with its log-MAP datapath has 94,854 cells and 1.26 mm² after ``make synth TOP=kfec_siso LISTS=kfec_turbo_dec`` at commit 1227fc5 (102,357 cells and 1.41 mm² at release 1.1), against 0.58 mm² and four 256x32 macros for a radix-2 engine. The output unit still forms alpha of the odd step from the LIFO entry with eight ``max*`` per pair. Storing it would add 70 bits to each entry and take the LIFO past the 4,096 bits from which the wrapper uses a macro.
 * The two-bank staging RAM maps to two 2048x64 macros where the single RAM used three 4096x16, about 22 % more macro area by the wrapper's footprint table, for the same number of bits.
-* A flat four-way compare would be exact in the radix-4 forward unit in max-log mode, so no max-log test can catch one. Two candidates of one state through different intermediate states lie at most 381 apart in max-log mode and 388 in log-MAP mode. ``make test TB=siso TEST=flat_bound`` computes these bounds over trellis paths from every start vector the design uses, and its directed max-log segment reaches 381, as does the search of ``tb_siso/largest_spread``. The bound is the testbench's own path analysis, checked against an integer optimisation outside the repository, not a formal proof. A flat compare applied to a copy of the forward unit as a deliberate test bug (``dv/tb_siso/flat_compare.sh``) fails eleven tests of ``tb_siso`` only (the ten ``logmap_*`` tests and ``largest_spread``), because ``max*`` with unequal entries is not associative. The exact bound from the tail vector is proved by ``tb_ref/ref_metric_bound``.
+* A flat four-way compare would be exact in the radix-4 forward unit in max-log mode, so no max-log test can catch one. Two candidates of one state through different intermediate states lie at most 381 apart in max-log mode and 388 in log-MAP mode. ``make test TB=siso TEST=flat_bound`` computes these bounds over trellis paths from every start vector the design uses, and its directed max-log segment reaches 381, as does the search of ``tb_siso/largest_spread``. The bound is the testbench's own path analysis, checked against an integer optimisation outside the repository, not a formal proof. A flat compare applied to a copy of the forward unit as a deliberate test bug (``dv/tb_siso/flat_compare.sh``) fails eleven tests of ``tb_siso`` only (ten of the twelve ``logmap_*`` tests and ``largest_spread``), because ``max*`` with unequal entries is not associative. The exact bound from the tail vector is proved by ``tb_ref/ref_metric_bound``.
 * Which table index a correction takes is counted by the step model of ``tb_siso`` on the engine's inputs, not by the engine, whose index logic sits inside functions. A log-MAP test there fails if an index was never taken in the forward or backward recursion or in a level of the output tree, but these counts are not cover points of ``make coverage``, and neither ``tb_turbo_dec`` nor the top level counts them. ``tb_siso/logmap_distinct`` runs tables of eight different entries at every shift, and three deliberate test bugs in a copy of the index logic (a shift one bit short, an index capped at 6, no carry for a negative difference) each fail it and at least nine other log-MAP tests of ``tb_siso``.
 * Noiseless blocks decode to the same bits in both modes, so ``tb_turbo_dec/logmap_all_k`` does not tell the modes apart by itself, and neither do the log-MAP busy blocks of ``make power`` at their Eb/N0. The other log-MAP tests do, and ``make power`` counts each engine's busy cycles by the mode it holds.
 * The initial value of the four table registers is checked by ``tb_top/reg_map`` and ``tb_top/logmap_reg_reset``, not by the shared register check of the mid-traffic reset tests. The descriptor fetch checker takes the descriptor's flags from inside the design, so its copy assertion is not independent of the fetch's own decode.
@@ -52,7 +52,7 @@ Weaknesses
 * The queue scheduler and DMA proofs of ``make formal`` are bounded (depth 40, and 15 and 12 for the DMA tasks). That every job eventually completes is not proved, only that none completes twice or out of order. The Q-channel proof assumes that the register port drains within three cycles of closing, which is not proved for ``kfec_csr``. The loader proof cuts out the LLR gather and the walk and lets a write-back response arrive at any time, which only adds behaviour. The DMA proofs compile the flop RAMs with their word gates as write enables, so no proof covers the gated clocks themselves. The flop branch of the two RAM wrappers also repeats its word-gate array in both files, once more for the proofs' branch.
 * Every deliberate test bug of ``dv/formal/planted_bugs.sh`` is caught, but the two in the QPP generator only by its helper assertions (``a_run_recursion`` and ``a_setup_state``), so no planted bug has been shown to break ``a_range`` or ``a_permutation`` themselves. The unreduced ``pi`` and the loader bug fail only the induction step, and neither gives a trace from reset within the proofs' depth of 3.
 * For an ABORTED entry, and for a BUS_ERROR entry whose descriptor was read, ``cb_count`` and ``half_iters`` depend on timing, so the statistics tests check ``STAT_CBS`` and ``STAT_HALF_ITERS`` between bounds after such jobs.
-* Ten branches and eleven lines stay unhit in ``make coverage`` without exclusion (CI run of commit e63a09c):
+* Ten branches and eleven lines stay unhit in ``make coverage`` without exclusion, in the CI run of commit c0ee6ca. The list below was taken from the run of commit e63a09c, which left the same counts unhit:
 
   - The implied else of the convolutional encoder's hand-over wait, a branch only. We believe it unreachable but have not proved it.
   - The ``default`` arms of the register write decode and of the Q-channel state ``case``, a line and a branch each.
@@ -69,6 +69,6 @@ Weaknesses
 * The top-level LDPC cover points take each job's code table from the read bursts that continue at its table address after its descriptor. A BUS_ERROR on a table read completes with a zero ``sw_tag``, so ``ldpc_status.status.bus_error`` is hit only by bus errors of later transfers (``ldpc_bus_err_llr`` and ``ldpc_bus_err_harq``). The LDPC points were checked on the LDPC tests of ``tb_top`` run one by one with ``COVERAGE=1``, where each is hit, not in a whole ``make coverage``. In a HARQ chain only the last job's HARQ region is compared directly, the earlier ones through the next job's model. The combine phase of ``fig_ldpc_throughput`` uses fresh random HARQ buffers, and ``tb_top/ldpc_two_blocks`` uses a rate-1/2 Z = 87 table drawn in the test, since no committed code fits A = 2,000.
 * The LDPC test codes are random placements in the families' shape, not optimised codes, and only the budget code (rate 1/2, Z = 96) has a frame-error figure. Code ``r56_z8`` has columns of weight 2, because no four-cycle-free shifts of weight 3 exist at that size.
 * The LDPC rate recovery of the reference model is checked by hand-worked cases and by noiseless round trips, not against an independent model, because the NumPy models have no rate recovery.
-* With the HARQ gather's forcing of block 0's filler positions to +31 removed in a copy, ``ldpc_filler`` and ``ldpc_harq_chain`` still pass, because every combine there follows a job that wrote +31 at those positions. ``ldpc_filler_combine`` now combines over regions whose filler bytes are random (381 bytes that saturate to a value other than +31 in its 12 jobs), and the write-back it checks holds +31 there. It has not been run against that copy. The gather assertion ``a_ldpc_gather_words`` of ``kfec_rr_harq_checker`` checks the forcing in every test.
+* With the HARQ gather's forcing of block 0's filler positions to +31 removed in a copy of the tree (a deliberate test bug), ``ldpc_filler`` and ``ldpc_harq_chain`` still pass, because every combine there follows a job that wrote +31 at those positions. ``ldpc_filler_combine`` now combines over regions whose filler bytes are random (381 bytes that saturate to a value other than +31 in its 12 jobs), and the write-back it checks holds +31 there. On that copy it failed on ``a_ldpc_gather_words`` and, with that stop suppressed, on the output and HARQ bytes of every job. That run came before the gather's read-beat ready moved to a flop, and it has not been repeated since. The gather assertion ``a_ldpc_gather_words`` of ``kfec_rr_harq_checker`` checks the forcing in every test.
 * Mutant ``ldpc-02`` (the bit count of the first byte fed to the early-termination CRC) survived ``tb_ldpc`` when no test there had a CRC-mode block whose filler count is not a multiple of 8. The top-level tests ``ldpc_filler``, ``ldpc_crc_stop`` and ``ldpc_multi_block`` kill it, and its row names them. ``tb_ldpc/crc_filler`` now runs CRC-mode blocks with every filler residue mod 8, with the TB CRC and with CB CRC24B, and it fails on a copy of the design with ``ldpc-02`` applied (seed 17, from the first block with F mod 8 = 1). Mutant ``ldpc_fetch-01`` (a header-check result after reset) changed nothing that the descriptor fetch uses, and is killed by the assertion ``a_header_check_timing`` of ``kfec_desc_fetch_checker``, added for it.
 * Mutant ``tx-03`` survives and is waived. The flag it changes only gates the encoders' ready, which both encoders ignore while a job is dropped, and the drop lasts until the flag is clear again. eqy finds no proof, because it starts unmatched flops at arbitrary values. An SBY proof at reduced sizes (``dv/mutants/eqy/tx-03.sby``) shows that the changed flag never differs from the real one while a block waits for an encoder outside a drop, which is the invariant the argument rests on. Neither ``make mutants`` nor ``make mutants-equivalence`` runs that proof.

@@ -372,3 +372,13 @@ Errors and abort
 ----------------
 
 A bus error (SLVERR or DECERR) on any transfer of a job makes the job complete with BUS_ERROR. The block stops issuing new bursts for that job, completes every burst already issued, and drops the job's remaining work. A queue abort makes each of its in-flight jobs complete with ABORTED in the same way, once the job's descriptor has been read. BUS_ERROR takes precedence over ABORTED, and both over the job's own result.
+
+Implementation
+--------------
+
+The block runs on one clock of 15.6 ns (64 MHz) in IHP SG13G2 with its SRAM macros. A release is synthesized and timed at full size (``make synth``) and passes ``make pnr``, in which the stock OpenROAD flow takes each block from one configuration and one set of constraints to a layout with:
+
+* every net routed and no router DRC violation;
+* no negative setup or hold slack at the slow and fast corners, at the stated clock, with separate minimum and maximum delays on every port.
+
+A block of more than 40,000 cells may be laid out at reduced sizes or unit by unit instead of whole, and the README says which. Failing paths are fixed in the RTL, not by relaxing the clock, and every timing exception has a written reason. The synthesized netlist must also pass one top-level test and, started from unknown values in Icarus, leave reset with every control output known (``make gate``).

@@ -49,7 +49,7 @@ The top-level testbench contains:
 - protocol checkers on both ports and on the Q-channel
 - a hook that stops the clock
 
-Only the hardest units have a testbench of their own: the decoder engine and core, the Viterbi decoder, the DMA, the queues and the power controller. The transmit and receive paths are tested at the top level.
+Only the hardest units have a testbench of their own: the decoder engine and core, the Viterbi decoder, the LDPC decoder, the DMA, the queues and the power controller. The transmit and receive paths are tested at the top level.
 
 Test demodulator
 ----------------
@@ -92,21 +92,25 @@ log-MAP early termination         the early-termination figure in log-MAP mode, 
 gain of log-MAP mode              the same 2,000 blocks in both modes at the floating-point   ``make test TB=top TEST=fig_gain``
                                   max-log 1 % point (0.998 dB). The gain is reported and has
                                   no target.
-busy, idle and energy per block   OpenSTA on the synthesized top, typical corner. Activity    ``make power``
-                                  comes from 100,000-cycle windows of RTL simulation of
+busy, idle and energy per block   OpenSTA on the synthesized top, typical corner. The         ``make power``
+                                  activity of every pin comes from 100,000-cycle windows of
+                                  a zero-delay simulation of the netlist, running
                                   fig_throughput (max-log, and log-MAP with +logmap=1) and
-                                  of an idle queue. Each gated clock is annotated from its
-                                  counted enabled cycles and checked against the rate
-                                  OpenSTA uses. The energy is busy power times the mean
-                                  block interval of the same simulation.
+                                  an idle queue. The enabled cycles of each clock gate are
+                                  counted in the same simulation, and every gated net must
+                                  carry two toggles per counted cycle in OpenSTA. The
+                                  energy is busy power times the mean block interval of the
+                                  same simulation.
 energy per LDPC code block        OpenSTA on the synthesized ``kfec_ldpc_dec`` alone,         ``make power-ldpc TOP=kfec_ldpc_dec``
                                   typical corner. Its netlist is replayed cycle by cycle
                                   from a trace of its ports recorded from reset in the RTL
                                   simulation of ``tb_top``, with 40,000-cycle windows of
                                   back-to-back code blocks of the N = 2,304, rate-1/2,
-                                  Z = 96 code at eight fixed iterations (``power_ldpc``) and
-                                  of an idle queue. A reduced decoder takes its trace from
-                                  the ``back_to_back`` test of ``tb_ldpc`` at its own lanes.
+                                  Z = 96 code at eight fixed iterations (``power_ldpc``, a
+                                  mode of the power tests that ``make test`` does not run)
+                                  and of an idle queue. A reduced decoder takes its trace
+                                  from the ``back_to_back`` test of ``tb_ldpc`` at its own
+                                  lanes.
                                   The replay fails on any output other than recorded, and
                                   the decoder's clock port is checked like a gated clock.
                                   The energy is busy power times the mean interval between
@@ -141,7 +145,7 @@ Every block of the channel figures is also compared bit for bit with the model, 
 Log-MAP mode
 ------------
 
-The engine testbench compares both modes with its step model, whose ``max*`` comes from the reference model. The turbo decoder testbench and the top level compare every block with the reference model in the mode and table of its job. A flat four-way compare in place of the grouped one, applied to a copy of the forward unit by ``dv/tb_siso/flat_compare.sh`` (a deliberate test bug), fails eleven tests of ``tb_siso``, the ten ``logmap_*`` tests and ``largest_spread``. In max-log mode and with a table of equal entries it passes, because a flat compare is exact there. ``tb_siso/flat_bound`` computes the largest spread between candidates through different intermediate states over trellis paths from every start vector the design uses (381 in max-log mode, 388 in log-MAP mode), fails if it reaches 512, and drives a directed max-log segment that reaches 381. The log-MAP failures come from ``max*`` with unequal entries not being associative. No make target runs the script.
+The engine testbench compares both modes with its step model, whose ``max*`` comes from the reference model. The turbo decoder testbench and the top level compare every block with the reference model in the mode and table of its job. A flat four-way compare in place of the grouped one, applied to a copy of the forward unit by ``dv/tb_siso/flat_compare.sh`` (a deliberate test bug), fails eleven tests of ``tb_siso``, ten of the twelve ``logmap_*`` tests and ``largest_spread``. In max-log mode and with a table of equal entries (``logmap_zero`` and ``logmap_seven``) it passes, because a flat compare is exact there. ``tb_siso/flat_bound`` computes the largest spread between candidates through different intermediate states over trellis paths from every start vector the design uses (381 in max-log mode, 388 in log-MAP mode), fails if it reaches 512, and drives a directed max-log segment that reaches 381. The log-MAP failures come from ``max*`` with unequal entries not being associative. No make target runs the script.
 
 In max-log mode the engine checker asserts that the winner copies and corrections of every ``max*`` in the engine, which feed only the correction logic, stay at zero (``a_maxlog_held``). ``dv/tb_siso/maxlog_hold.sh`` (a deliberate test bug) removes that hold in a copy of the package, which leaves every decoded value unchanged. All eight max-log tests it runs (``small_k``, ``random_k``, ``random_k_gaps``, ``codes``, ``extreme``, ``clear``, ``spread`` and ``reset``) fail on the assertion. No make target runs the script.
 
@@ -493,7 +497,11 @@ The target is 90 % of the lines and 90 % of the branches of the whole RTL. The r
 
 Exclusions are listed in ``dv/coverage/exclusions.txt``, one range of lines per entry with the text of its first line and the reason. An entry whose first line no longer reads as quoted, or that matches no point, fails the run. We exclude only code that cannot run in simulation. That is the constant functions of the RAM wrappers that choose a macro shape, which run at elaboration, and the ``default`` arms of state ``case`` statements whose items name every value of the state enumeration.
 
-Verilator places the counter of an ``if`` arm that ends in ``return`` after the return, so such an arm never counts. The one arm of this kind in the RTL, in ``reduce_once`` of ``kfec_qpp_agen`` (taken for every K whose ``2 f2`` is below K), stays in the figures as unhit.
+Verilator places the counter of an ``if`` arm that ends in ``return`` after the return, so such an arm never counts. The RTL has four arms of this kind, which stay in the figures as unhit:
+
+- the early return of ``reduce_once`` in ``kfec_qpp_agen``, taken for every K whose ``2 f2`` is below K;
+- the two saturation arms of ``saturate`` in ``kfec_ldpc_cnu``, taken by the APP writes at their limits that ``tb_ldpc/test_codes`` requires;
+- the wrap of ``circle_next`` in ``kfec_rr_ldpc_walk``, taken by every LDPC walk with E above N.
 
 The cover points of the previous section are covergroups in ``dv/tb_top/kfec_tb_cover.sv``, instantiated in ``tb_top``. They observe the ports: descriptors on read ID 0, completion entries on write ID 3, error responses on every ID, the register port and the Q-channel. Where no port shows the case, they read the design by hierarchical reference. They read the busy flags of each path stage at an abort, the ring indices, the coalescing fires, the busy flags behind a Q-channel deny, and the choice of one or two picks in the walk. A job's cases are sampled when its completion entry is written. The monitor pairs each read-ID-0 burst with its address, and after an LDPC descriptor that passes its own checks it takes the bursts that continue the job's table from its address on, header first, as the descriptor fetch reads them. The LDPC points are then sampled from that table and the descriptor. A stop is fewer iterations than ``max_iter C`` in ``half_iters``, which counts full iterations for LDPC, and E is compared with N = nb Z for each code block. A table-read bus error completes with a zero ``sw_tag``, so ``ldpc_status.status.bus_error`` counts only bus errors of later transfers. The circular buffer of ``e_size`` holds 3K + 12 - 2F bits for a turbo block (F counts in block 0 only) and 3K bits for a convolutional one. The table names each point as the report prints it, with the tests that hit it.
 

@@ -36,7 +36,7 @@ Kupang-FEC is a forward-error-correction subsystem for the baseband of a battery
 - A 64-ACS tail-biting Viterbi decoder with three passes and a traceback depth of 42.
 - Layered normalized min-sum decoding of quasi-cyclic LDPC codes (opcode 4). The code comes with each job as a table in memory of up to 96 circulants of any size Z from 8 to 96 in up to 24 block columns and 4 to 12 block rows. The descriptor fetch reads and checks the table and puts it into one of two table buffers, which the job holds until its last code block has decoded. The decoder has 96 check-node lanes that take one circulant per cycle, a cyclic shifter for any Z, overlapping layers with a stall on a block column still to be written, one to eight iterations, and early termination by CRC or by a zero syndrome. It shares the queues, the DMA, the loader with its HARQ combining, the LLR buffer and the decode output with the other decoders.
 - AXI4 manager with eight bursts in flight each way and byte realignment.
-- AMBA Q-channel with accept and deny, a register port that closes and drains before the decision, and QACTIVE taken from the port with no clock in between. Thirteen unit clock gates (register bank, scheduler, statistics, descriptor fetch, both DMA engines, loader, turbo decoder, Viterbi decoder, LDPC decoder, decode output, transmit path, LLR buffer), a clock gate per word of every flop array, and SRAM macros with their memory enable low in every cycle without an access.
+- AMBA Q-channel with accept and deny, a register port that closes and drains before the decision, and QACTIVE taken from the port with no clock in between. Thirteen unit clock gates (register bank, scheduler, statistics, descriptor fetch, both DMA engines, loader, turbo decoder, Viterbi decoder, LDPC decoder, decode output, transmit path, LLR buffer), a clock gate per word of every flop array (per four words in the LDPC code-table buffers), and SRAM macros with their memory enable low in every cycle without an access.
 
 The VERSION register reads 1.1. Release 1.0 contains every feature of the requirements in RTL, with its testbenches, reference model, formal proofs and mutant table, and the scripts that take it through synthesis, unit layout, the gate-level check and the power estimate. Release 1.1 adds the first two items of the later work and the energy work of the faster decoder:
 
@@ -62,7 +62,7 @@ Neither the reworked engine nor the LDPC decoder is released. The four units of 
 | folder | contents |
 |---|---|
 | `rtl/` | the design, one module per file, with `.f` file lists (`kfec_top.f`, and `kfec_top_sva.f` for the bound checkers) |
-| `dv/` | testbenches (`tb_*`), the reference model (`ref`), SRAM macro models (`models`), formal harnesses (`formal`), the coverage report (`coverage`), mutants, the floating-point models (`perf`), the QPP table taken from the specification (`tests/fixtures`), and the LDPC test codes with their generator (`tests/cases`) |
+| `dv/` | testbenches (`tb_*`), the reference model (`ref`), SRAM macro models (`models`), formal harnesses (`formal`), the coverage report (`coverage`), mutants, the floating-point models (`perf`), the QPP table of E-UTRA Multiplexing and channel coding, Table 5.1.3-3 (`tests/fixtures`), and the LDPC test codes with their generator (`tests/cases`) |
 | `doc/` | specification, interface, architecture, design review, test plan, known issues |
 | `syn/` | flow configuration, constraints, power grid and report scripts for the OpenROAD flow, lint waivers, elaboration script |
 | `sw/` | C register header `kfec_regs.h` |
@@ -83,7 +83,7 @@ The test command is `make test`. The other targets are:
 | `make float` | the floating-point 1 % frame error points of the NumPy turbo decoder in both modes, and of the NumPy layered min-sum LDPC decoder with its points 0.25 dB and 1 dB above, outside CI |
 | `make synth TOP=<module> LISTS=<list>` | OpenROAD flow synthesis and timing at the slow and fast corners, as synthesized and with every fanout buffered, in `/tmp` |
 | `make synth-split TOP=kfec_ldpc_dec` | cell area and flops of the LDPC decoder by part (APP memory, check messages, edge signs, layer FIFO, decision copies, code tables, cyclic shifter, check-node lanes and the rest as control) on the netlist of `make synth`, which prints it after a synthesis of `kfec_ldpc_dec`. The parts are those of the power split, and the run fails if a part holds no cell or the cells do not add up to the area the flow reports |
-| `make pnr` | layout of each unit in `PNR_UNITS` from the same configuration and constraints, then the routed figures. The top is laid out unit by unit because it is far past the 40,000 cells up to which a whole layout is asked for, and most of its logic does not shrink with smaller K or E. The turbo decoder goes as its memories (`kfec_turbo_mem`) and its engine, and the engine, which did not route whole, as its four units. The LDPC decoder goes at 16 lanes with its table, scheduler and control at full size, and its cyclic shifter alone at 96 lanes with its ports timed for its share of the decoder's cycle |
+| `make pnr` | layout of each unit in `PNR_UNITS` from the same configuration and constraints, then the routed figures. The top is laid out unit by unit because it is far past the specification's limit of 40,000 cells for a whole layout, and most of its logic does not shrink with smaller K or E. The turbo decoder goes as its memories (`kfec_turbo_mem`) and its engine, and the engine, which did not route whole, as its four units. The LDPC decoder goes at 16 lanes with its table, scheduler and control at full size, and its cyclic shifter alone at 96 lanes with its ports timed for its share of the decoder's cycle |
 | `make gate` | the flop, latch and clock-gate models of the netlist build against the library cells in Icarus, the synthesized netlist from unknown state in Icarus, and top-level tests on the netlist in Verilator |
 | `make power` | OpenSTA power at the typical corner on the synthesized top, with the activity of every pin from a zero-delay Verilator simulation of the netlist (SAIF): busy in max-log and in log-MAP mode, and idle. The run fails if a clock-gate output is not used exactly twice per enabled cycle, if a pin outside the listed constant set (`dv/power/constant_pins.txt`) has no activity, or if the annotated count is missing. It prints busy power split by unit, energy per trellis step of each engine part, and the energy per K = 6,144 block. The netlist build takes about an hour and 10 GB |
 | `make power-ldpc TOP=kfec_ldpc_dec` | OpenSTA power at the typical corner on the synthesized LDPC decoder alone. Its netlist is replayed cycle by cycle from a trace of its ports that a recorder bound to it writes in the RTL simulation of `tb_top` from reset: busy on back-to-back N = 2,304, rate-1/2, Z = 96 code blocks at eight fixed iterations, and idle. The replay fails on any output other than recorded, and the checks of `make power` apply, with the decoder's own clock port checked against the cycles in which it ran. It prints busy power by part, the code-block interval, the energy per code block and idle power. `POWER_LDPC_SOURCE=ldpc` takes a busy trace alone from `tb_ldpc` at the lanes of a reduced decoder, and `POWER_RUNS` of `make power` takes `busy_ldpc`, the same run on the whole top, which has not been tried on the netlist of the whole top with its 827,000 cells |
@@ -154,7 +154,7 @@ Energy per trellis step of one engine (`make power`), in pJ: the part's power pe
 | NII and engine control | 20.22 | 10.05 | 9.47 | 4.44 | 4.45 |
 | engine | 390.70 | 382.35 | 311.00 | 205.47 | 251.94 |
 
-Release 1.0 is commit 30adf2c, the radix-4 column is commit 44e95f3, the radix-4 decoder before its energy work and before the log-MAP mode, and release 1.1 is commit 5f66847. Commit 31bd2b6 has the reworked engines (window start vectors loaded at the register input, log-MAP logic held still in max-log mode, beta registered as it leaves the recursion, bit-reversed LIFO addresses, LIFO popped from its read register) and no LDPC decoder, whose top has not been synthesized. Its engine computes as the engine of main, which has since been split into four units with copies of its loop registers, bit for bit and at the same latency. In max-log mode the engines draw 51.67 mW, well below the 96.10 mW of commit 44e95f3, and the whole engine spends 205.47 pJ per step against its limit of 519.3 pJ. The forward, backward and output parts still spend more per step than their radix-2 limits, a miss after two attempts listed in `doc/known_issues.rst`.
+Release 1.0 is commit 30adf2c, the radix-4 column is commit 44e95f3, the radix-4 decoder before its energy work and before the log-MAP mode, and release 1.1 is commit 5f66847. Commit 31bd2b6 has the reworked engines (window start vectors loaded at the register input, log-MAP logic held still in max-log mode, beta registered as it leaves the recursion, bit-reversed LIFO addresses, LIFO popped from its read register) and no LDPC decoder. Its engine computes as the engine of main, which has since been split into four units with copies of its loop registers, bit for bit and at the same latency. In max-log mode the engines draw 51.67 mW, well below the 96.10 mW of commit 44e95f3, and the whole engine spends 205.47 pJ per step against its limit of 519.3 pJ. The forward, backward and output parts still spend more per step than their radix-2 limits, a miss after two attempts listed in the known issues. The top with the LDPC decoder was synthesized at commit c0ee6ca, but its power has not been run.
 
 LDPC decoder at 96 lanes by part: cell area and flops after synthesis (`make synth TOP=kfec_ldpc_dec LISTS=kfec_ldpc_dec`, commit 577c509), and busy power on back-to-back N = 2,304, rate-1/2, Z = 96 code blocks at eight fixed iterations with the energy per code block of 2,629 cycles (`make power-ldpc`, same netlist, traces from commit c0ee6ca). Cells without a name are placed by the named cells they feed, as in the unit split.
 
