@@ -11,6 +11,8 @@ export KFEC_OUTPUT_SHARE =
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# Every engine unit keeps its own mode register, see the script.
+export SYNTH_CANONICALIZE_TCL = $(KFEC_ROOT)/syn/keep_modes.tcl
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 # Extra hold margin for the repair of paths into SRAM inputs

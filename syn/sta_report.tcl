@@ -49,6 +49,7 @@ set clock_period [get_property [get_clocks clk_i] period]
 set loop_guide [expr {2.0 * $clock_period / 3.0}]
 set all_register_cells [all_registers -cells]
 set engine_present 0
+set foreign_found 0
 foreach cell $all_register_cells {
   if {[string match {*u_win.u_lifo.u_window_ram*} [get_full_name $cell]]} {
     set engine_present 1
@@ -105,4 +106,44 @@ foreach {loop unit instance register} $metric_loops {
     puts [format "Worst path out of the %s recursion: %.3f ns to %s, %s the guide" \
       $loop $exit_time [get_full_name [[lindex $exit_paths 0] pin]] $verdict]
   }
+
+  # Paths into other units. Every signal between units leaves a flop, so there must be
+  # none. One shows that synthesis has shared logic between units, as it does when
+  # their mode registers are merged (see the synthesis configuration).
+  set unit_prefixes {}
+  foreach cell $loop_registers {
+    set name [get_full_name $cell]
+    lappend unit_prefixes [string range $name 0 [string last ".$register\[" $name]]
+  }
+  foreach prefix [lsort -unique $unit_prefixes] {
+    if {$prefix eq ""} {
+      continue
+    }
+    set unit_loop_registers {}
+    foreach cell $loop_registers {
+      if {[string first $prefix [get_full_name $cell]] == 0} {
+        lappend unit_loop_registers $cell
+      }
+    }
+    set foreign_registers {}
+    foreach cell $all_register_cells {
+      if {[string first $prefix [get_full_name $cell]] != 0} {
+        lappend foreign_registers $cell
+      }
+    }
+    set foreign_paths [find_timing_paths -path_delay max -scenes slow \
+      -from $unit_loop_registers -to $foreign_registers -group_path_count 1]
+    if {[llength $foreign_paths] > 0} {
+      set foreign_slack [sta::format_time [[lindex $foreign_paths 0] slack] 3]
+      puts [format "Error: the %s recursion of %s reaches another unit, %.3f ns to %s" \
+        $loop [string trimright $prefix .] [expr {$clock_period - $foreign_slack}] \
+        [get_full_name [[lindex $foreign_paths 0] pin]]]
+      set foreign_found 1
+    } else {
+      puts "No path from the $loop recursion of [string trimright $prefix .] into another unit"
+    }
+  }
+}
+if {$foreign_found} {
+  exit 1
 }
