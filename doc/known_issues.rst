@@ -6,7 +6,7 @@ Each line is a target not met or not measured, or a weakness we found. Every fea
 Targets not met or not measured
 -------------------------------
 
-* The whole top has not been placed, so its timing after layout is not known. After synthesis (``make synth TOP=kfec_top LISTS=kfec_top``, commit c0ee6ca, with the LDPC decoder) it has 827,283 cells, 106,575 flops, 789 clock gates and 82 SRAM macros in 20.22 mm². With every fanout buffered and no wires, setup slack is +3.39 ns at the slow corner, from the AXI write-address ready input to the write engine's entry register, and +6.13 ns at the fast one, and hold slack -0.71 ns slow and -0.26 ns fast before clock-tree synthesis, on flop-to-SRAM-input paths. In the top the engine's loops take 10.65 ns (forward) and 10.77 ns (backward), over the 10.4 ns guide, and the worst path out of the backward loop register, 10.81 ns, ends in the output unit at ``u_llr.tree_s6``, although every signal from the backward unit to the output unit leaves a flop of the backward unit. That path has not been traced. Before the LDPC decoder (commit 31bd2b6) the top had 425,397 cells in 12.89 mm², with +3.01 ns of setup slack at the slow corner and +6.13 ns at the fast one after fanout buffering.
+* The whole top has not been placed, so its timing after layout is not known. After synthesis (``make synth TOP=kfec_top LISTS=kfec_top``, commit c0ee6ca, with the LDPC decoder) it has 827,283 cells, 106,575 flops, 789 clock gates and 82 SRAM macros in 20.22 mm². With every fanout buffered and no wires, setup slack is +3.39 ns at the slow corner, from the AXI write-address ready input to the write engine's entry register, and +6.13 ns at the fast one, and hold slack -0.71 ns slow and -0.26 ns fast before clock-tree synthesis, on flop-to-SRAM-input paths. In the top the engine's loops take 10.65 ns (forward) and 10.77 ns (backward), over the 10.4 ns guide, and the worst path out of the backward loop register, 10.81 ns, ended in the output unit of the other engine at ``u_llr.tree_s6``. That path carried no data. Synthesis had merged the equal mode registers (``logmap_q``) of the forward, backward and output units of both engines into one, and in max-log mode that register masks every correction lookup, so ABC built many lookup nodes of both engines from one copy in whichever unit it sat. A keep on each unit's mode register (``syn/keep_modes.tcl``, in the flow's canonicalize step) now stops the merge without an RTL change, and the timing report of ``make synth`` fails when a loop register reaches another unit. The four engine units synthesize to the same cells and slack with it, their netlists differing only by the attribute. In ``make synth TOP=kfec_turbo_dec LISTS=kfec_turbo_dec`` every loop and output tree then takes input only from its own unit and from flops, and the loops take 9.99 and 9.63 ns (9.94 and 9.80 ns before). The longer loops of the top therefore come from how the larger design is mapped, not from the merge, and are not traced further. The whole top has not been synthesized again with the keep. Before the LDPC decoder (commit 31bd2b6) the top had 425,397 cells in 12.89 mm², with +3.01 ns of setup slack at the slow corner and +6.13 ns at the fast one after fanout buffering.
 * The layout is not closed. ``make pnr`` lays the block out unit by unit, because the top has far more than 40,000 cells and no size parameter would bring it under that. The turbo decoder goes as its memories (``kfec_turbo_mem``) and the four units of its engine, and the LDPC decoder at 16 lanes beside its shifter at 96. Every figure comes from ``syn/config.mk`` and ``syn/constraint.sdc`` as committed at the time of the run. KLayout DRC and LVS were not run.
 
   - The engine goes as its four units, and all four close (commit bd76cd8, figures in the README table). The whole engine was a miss after two attempts on the RTL of commit 1227fc5 (about 60,000 cells after placement): -0.019 ns of setup slack after global routing at best, and both attempts stopped in detailed routing with about 20,000 Metal2 shorts left (24,369 violations at best). The LDPC decoder, stopped at the same point, would have looked the same: 51,442, 18,448 and 15,352 violations after its first three passes, then 542 after the fourth and none after the fifteenth, so those two stops came too early to show that the engine does not converge. ``make drc-masters`` sorts the shorts of a report by cell master. The first report of the LDPC layout (after pass 5) held 9 Metal2 shorts on two cells, so no master pattern could be seen.
