@@ -100,9 +100,11 @@ lint:
 
 # Self-checking testbenches dv/tb_*/, see dv/run_tests.sh. COVERAGE=1 builds them with
 # coverage in the folder of make coverage, which then reuses a whole run of the same tree.
+# The tests that add no coverage (plain_tests of dv/run_tests.sh) still run from the plain
+# build in $(BUILD_DIR)/test.
 test:
 	@COVERAGE=$(COVERAGE) JOBS=$(JOBS) BUILD_ROOT=$(BUILD_DIR)/$(if $(filter 1,$(COVERAGE)),coverage,test) \
-	  dv/run_tests.sh $(TB) $(TEST)
+	  PLAIN_ROOT=$(BUILD_DIR)/test dv/run_tests.sh $(TB) $(TEST)
 
 # Yosys elaboration checks on every build in ELAB_TOPS
 elab:
@@ -506,12 +508,12 @@ $(LDPC_REPLAY_RTL_SIM): $(wildcard rtl/* dv/power/* dv/models/*)
 	  -f $(POWER_LDPC_WORK)/replay_rtl.f --Mdir $(dir $@) -o sim > $(POWER_LDPC_WORK)/replay_rtl_build.log 2>&1 \
 	|| { echo "power-ldpc RTL replay build: FAILED, see $(POWER_LDPC_WORK)/replay_rtl_build.log"; exit 1; }
 
-# Line and branch coverage of the RTL over every test, with the test plan's cover points.
-# The data and verdicts of make test COVERAGE=1 are taken when its whole run was made from
-# the same sources and flags, and otherwise the suite runs here.
+# Line and branch coverage of the RTL over every test but those of the plain build, with
+# the test plan's cover points. The data and verdicts of make test COVERAGE=1 are taken when
+# its whole run was made from the same sources and flags, and otherwise the suite runs here.
 coverage:
 	@COVERAGE=1 REUSE=1 TEST_TIMEOUT=$${TEST_TIMEOUT:-3600} JOBS=$(JOBS) BUILD_ROOT=$(BUILD_DIR)/coverage \
-	  dv/run_tests.sh; \
+	  PLAIN_ROOT=$(BUILD_DIR)/test dv/run_tests.sh; \
 	tests=$$?; python3 dv/coverage/report.py $(BUILD_DIR)/coverage && exit $$tests
 
 # SymbiYosys proofs of dv/formal/*/, JOBS tasks at a time; PROOF=<folder> or <folder>/<task> narrows them

@@ -20,7 +20,23 @@ Targets not met or not measured
 * The energy per LDPC code block, 8.47 uJ (``make power-ldpc``, netlist of commit 577c509, traces from commit c0ee6ca), is that of the decoder alone: its netlist runs by itself, replayed from a trace of its ports recorded in the RTL simulation of ``tb_top``, because a netlist simulation of the whole top with it (827,283 cells) was not tried. The loader, LLR buffer and DMA that serve it keep no activity of that run, and the idle figure of the top with the LDPC decoder is an addition of the two netlists' idle power, not a run. The turbo figures were not taken again on the netlist with the LDPC decoder.
 * The power figures are taken on the synthesized netlist before layout, so they have no clock tree and no wire load. OpenSTA does not use the annotation of the SRAM macros' output pins (1,686 pins in the busy runs of commits 5f66847 and 31bd2b6), so their net switching power is left out. Verilator counts one toggle too many on each net that is high when the window opens. The constant-pin list of ``make power`` matched no pin in any run, so its exclusion has never been exercised. The split by unit places unnamed cells by the named cells they feed, which is a heuristic. The LDPC decoder is measured on its netlist alone (``make power-ldpc``), replayed from a trace of its ports recorded in the RTL simulation of the same run, because a netlist simulation of the whole top with it was not tried. Its unit clock gate is outside it, the logic around it keeps no activity of that run, and its data outputs are compared with the trace only while their valid is high, since the registers behind them are not reset.
 * The recursion loops grow by half or more once placed, even in a unit of 13,000 cells whose loop register drives only its own loop. The alpha loop of ``kfec_siso_fwd`` takes 9.32 ns after synthesis and has 1.19 ns of setup slack after detailed placement, 0.03 ns after global routing and 0.881 ns once routed. The beta loop of ``kfec_siso_bwd`` takes 8.96 ns after synthesis, with 0.97, 0.05 and 0.617 ns of slack at the same steps (``make pnr``, commit bd76cd8, each time on the path from the loop register to its copy, which takes the same next value). Both units close, but with less than a nanosecond to spare at the slow corner.
-* CI misses its half-hour aim. ``.ci/run`` on two cores (``taskset``), on a clean clone of commit c0ee6ca with an empty ``HOME`` while layouts ran on the other six cores, took 6,989 s, only 211 s inside the two-hour limit. ``make test`` took 5,319 s of it, and the seven channel figures of 2,000 blocks take about three quarters of the suite's simulation time (``fig_gain`` alone about 3,200 core-seconds with coverage). The suite has to get shorter before a two-core CI machine can be relied on, without dropping a test or a figure, for example by running the figures from the plain build that the mutant step makes anyway. On five of eight cores (commit e63a09c) it took 3,065 s.
+* CI misses its half-hour aim, and its time after the changes below is an estimate. ``.ci/run`` on two cores (``taskset``), on a clean clone of commit c0ee6ca with an empty ``HOME`` while layouts ran on the other six cores, took 6,989 s, only 211 s inside the two-hour limit. ``make test`` took 5,319 s of it, and the seven channel figures of 2,000 blocks took about three quarters of the suite's simulation time. On five of eight cores (commit e63a09c) it took 3,065 s.
+
+  Since that run the channel figures and ``tb_ref`` run from the plain build under ``COVERAGE=1``, the plain ``tb_top`` is the one that ``.ci/run`` builds for the mutants, and ``tb_top`` is compiled at -O3. We timed single tests on one core of the shared machine (``nice -n 15``, layouts running on the other cores), so the times below are rough. The right-hand column was measured on the plain ``tb_top`` that ``make test COVERAGE=1 TB=top TEST=<figure>`` builds and runs.
+
+  ================================  ========================================  ============================
+  test                              two-core CI of c0ee6ca, coverage at -Os   plain build at -O3, one core
+  ================================  ========================================  ============================
+  one shard of ``fig_gain``         90 to 200 s                               40 to 59 s
+  one shard of ``fig_et``           219 to 223 s                              50 s
+  one shard of ``fig_et_logmap``    109 to 117 s                              46 to 52 s
+  one shard of ``fig_fer``          94 to 104 s                               47 s
+  one shard of ``fig_fer_logmap``   89 to 107 s                               48 s
+  one shard of ``fig_ldpc_fer``     98 to 103 s                               48 s
+  one shard of ``fig_ldpc_et``      194 to 225 s                              84 to 93 s
+  ================================  ========================================  ============================
+
+  With coverage, ``turbo_k_sweep`` took 84 s at -O3 against 118 s at -Os, and ``audit_c16`` 66 s against 100 s, on the same machine. Every figure line of the shards run came out byte for byte as in the CI run of c0ee6ca, and so did the merged figures of ``fig_gain`` and ``fig_et_logmap``, whose shards all ran. From these times we expect ``make test`` to take about 2,900 s on two cores and the whole of ``.ci/run`` about 4,500 s, but ``.ci/run`` has not run since.
 * The LDPC decoder has 7.28 mm², nearly twice the turbo decoder. By ``make synth TOP=kfec_ldpc_dec LISTS=kfec_ldpc_dec`` (commit 577c509) the layer FIFO takes 1.45 mm² (21,600 flops), the APP memory 1.31 mm² (19,200 flops), the check messages 1.27 mm² (18,720 flops), the check-node lanes 1.21 mm², the decision copies 0.68 mm², the shifters 0.46 mm², control 0.33 mm², the edge signs 0.31 mm² with their three SRAM macros and the code tables 0.27 mm². A second read port of the APP memory with a second shifter, which would form the Q values again instead of keeping them in the layer FIFO, was not tried. By ``make power-ldpc`` the layer FIFO and the APP memory also draw two thirds of the decoder's busy power (73.8 and 62.8 of 206.6 mW), most of it in the read selects and write logic of their flop arrays, so they are where the energy per code block would be cut first.
 
 Weaknesses

@@ -462,7 +462,7 @@ The statistics are checked exactly where the interface specification fixes every
 Coverage
 --------
 
-``make coverage`` builds every testbench with Verilator line and user coverage (``COVERAGE=1`` in ``dv/run_tests.sh``) and runs every line of every ``tests.txt``, each test writing its own data file. ``dv/coverage/report.py`` merges the files with ``verilator_coverage --write`` and takes the figures from the merged data. Only the RTL is counted, which is every file under ``rtl/`` except the bound ``*_checker.sv`` modules and the check enable they share (``kfec_check_enable.sv``). Testbenches, SRAM models and the reference model are left out. Counts are summed over every instance and parameter set of a module, so each figure belongs to a source location.
+``make coverage`` builds every testbench with Verilator line and user coverage (``COVERAGE=1`` in ``dv/run_tests.sh``) and runs every line of every ``tests.txt``, each test writing its own data file. The tests of ``tb_ref`` and the seven channel figures of ``tb_top`` are the exception. They run from the plain build, write no data, and are listed by the report. ``tb_ref`` holds no RTL. The figures reach no line, branch or cover point that the other tests miss. With and without the figures' files, the report on the data of the two-core CI run at commit c0ee6ca gave the same totals, the same unhit points and the same cover points hit. ``dv/coverage/report.py`` merges the files with ``verilator_coverage --write`` and takes the figures from the merged data. Only the RTL is counted, which is every file under ``rtl/`` except the bound ``*_checker.sv`` modules and the check enable they share (``kfec_check_enable.sv``). Testbenches, SRAM models and the reference model are left out. Counts are summed over every instance and parameter set of a module, so each figure belongs to a source location.
 
 * A line is a source line that Verilator attaches to a coverage point. It is covered when every point that lists it was hit at least once.
 * A branch is one arm of a decision as Verilator instruments it: the then arm and the else arm of every ``if``, an implied else included, every item of a ``case`` including ``default``, and both arms of every ``?:``. Verilator gives a ``case`` without ``default`` no point for the values that no item names, so those values are not counted.

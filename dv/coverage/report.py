@@ -11,6 +11,8 @@ COVER_FILES = ("dv/tb_top/kfec_tb_cover.sv", "dv/tb_turbo_dec/tb_turbo_dec_cover
 EXCLUSIONS = Path("dv/coverage/exclusions.txt")
 KNOWN_FAILURES = Path("dv/known_failures.txt")
 POINT = re.compile(r"^C '(.*)' (\d+)$")
+# dv/run_tests.sh ends the verdict of a test that ran from the plain build this way.
+WITHOUT_COVERAGE = ", without coverage)"
 
 
 def fail(message):
@@ -72,7 +74,8 @@ def main():
     errors = []
 
     # TEST RESULTS AND DATA
-    # A known failure runs but need not pass, and its data counts only if it wrote any.
+    # A known failure runs but need not pass, and its data counts only if it wrote any. A
+    # test of the plain build writes none.
     known = set()
     if KNOWN_FAILURES.is_file():
         for line in KNOWN_FAILURES.read_text().splitlines():
@@ -80,20 +83,31 @@ def main():
             if words:
                 known.add(words[0])
     data = []
+    without = []
     tests = list(listed_tests())
     for tb, test, runs in tests:
         result = root / tb / f"{test}.result"
         verdict = result.read_text().strip() if result.is_file() else "no result"
-        dats = [root / tb / f"{run}.dat" for run in runs]
+        plain = verdict.endswith(WITHOUT_COVERAGE)
+        dats = [] if plain else [root / tb / f"{run}.dat" for run in runs]
         missing = [dat.name for dat in dats if not dat.is_file()]
+        if plain:
+            without.append(f"{tb}/{test}")
         if f"{tb}/{test}" in known and not verdict.startswith("PASS"):
-            print(f"coverage: {tb}/{test} is a known failure ({verdict}), "
-                  f"{'no data from ' + ' '.join(missing) if missing else 'its data merged'}")
+            data_note = "its data merged"
+            if plain:
+                data_note = "run without coverage"
+            elif missing:
+                data_note = "no data from " + " ".join(missing)
+            print(f"coverage: {tb}/{test} is a known failure ({verdict}), {data_note}")
         elif not verdict.startswith("PASS"):
             errors.append(f"{tb}/{test} did not pass: {verdict}")
         elif missing:
             errors.append(f"{tb}/{test} wrote no coverage data in {' '.join(missing)}")
         data += [str(dat) for dat in dats if dat.is_file()]
+    if without:
+        print(f"coverage: {len(without)} tests ran from the plain build, without coverage: "
+              f"{' '.join(without)}")
     if not tests or not data:
         errors.append("no coverage data")
         for error in errors:

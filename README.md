@@ -76,7 +76,7 @@ The test command is `make test`. The other targets are:
 | `make lint` | Verilator `-Wall` and slang on every shipped build, waivers in `syn/lint_waivers.vlt` |
 | `make test` | every testbench in `dv/tb_*`; `TB=<name>` and `TEST=<test>` narrow it |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
-| `make coverage` | the whole suite with Verilator line coverage and the cover points, merged, against 90 % of lines and branches |
+| `make coverage` | the whole suite with Verilator line coverage and the cover points, merged, against 90 % of lines and branches. The channel figures and `tb_ref` run without coverage |
 | `make formal` | the SymbiYosys proofs of `dv/formal`, one verdict per task |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the tree and runs its tests |
 | `make mutants-equivalence` | the eqy proofs of the mutants listed as equivalent, outside CI |
@@ -90,7 +90,7 @@ The test command is `make test`. The other targets are:
 | `make drc-masters SYNTH_WORK=<work> TOP=<unit>` | the router violations of one kind and layer in a layout's last DRC report (Metal2 shorts unless told otherwise), counted by the cell masters and nets at their locations |
 | `make power-ldpc-rtl` | the traces of `make power-ldpc` replayed into the RTL decoder, a check of the recorder and the replay without a netlist |
 
-`.ci/run` installs what it needs and runs lint, elab, test, coverage, formal and the mutants, and prints each target's verdict. CI runs the suite once, instrumented, as `make test COVERAGE=1`, and `make coverage` takes that run's data and verdicts when they were made from the same sources and flags (otherwise it runs the suite itself). Tests start as soon as their testbench is built, longest first, and the seven channel figures of 2,000 blocks run as shards whose per-block results are merged into one figure by `dv/merge_shards.py`. The plain testbenches of the mutant table are built in the background while lint and elab run, and every mutant copy takes the objects its change leaves alone from ccache, which keeps its cache in the build folder. The tools are Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, eqy, Icarus Verilog 13, Python 3 with NumPy, and the OpenROAD flow with the IHP SG13G2 kit.
+`.ci/run` installs what it needs and runs lint, elab, test, coverage, formal and the mutants, and prints each target's verdict. CI runs the suite once, instrumented, as `make test COVERAGE=1`, and `make coverage` takes that run's data and verdicts when they were made from the same sources and flags (otherwise it runs the suite itself). The seven channel figures and the tests of `tb_ref` add no coverage, so they run from the plain build even then, and the coverage report lists them. Tests start as soon as their testbench is built, longest first, and the channel figures of 2,000 blocks run as shards whose per-block results are merged into one figure by `dv/merge_shards.py`. `tb_top` is compiled at -O3, which takes about a third off its simulation times against Verilator's default -Os. The plain testbenches of the mutant table are built in the background while lint and elab run, `tb_top` first, and `make test` waits for that one and runs the channel figures from it. Every mutant copy takes the objects its change leaves alone from ccache, which keeps its cache in the build folder. The tools are Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, eqy, Icarus Verilog 13, Python 3 with NumPy, and the OpenROAD flow with the IHP SG13G2 kit.
 
 ## Measured results
 
@@ -113,14 +113,14 @@ Each figure below was measured by the make target beside it. The paragraph after
 | floating-point layered normalized min-sum 1 % frame error point, that code, eight iterations, one code block per TB with a 24-bit TB CRC | reference | 2.135 dB (95 % interval 2.126 to 2.146 dB) | `make float` |
 | LDPC frame error rate, 2,000 code blocks of that code at 2.385 dB (0.25 dB above that point) | 1 % | 0.10 % (2 blocks; 95 % interval 0.03 to 0.36 %), no block passing its CRC with wrong data | `make test TB=top TEST=fig_ldpc_fer` |
 | LDPC mean iterations with CRC early termination, 2,000 code blocks at 3.135 dB | 3.0, and within 0.1 of the floating-point model's 2.889 | 2.857, no block passing its CRC with wrong data. With the zero-syndrome stop the same blocks take 4.427 | `make test TB=top TEST=fig_ldpc_et` |
-| line and branch coverage of the RTL, whole suite | 90 % each, every cover point hit | 99.8 % of lines (5,480 of 5,491), 99.6 % of branches (2,671 of 2,681), every cover point hit, LDPC ones included | `make coverage` |
+| line and branch coverage of the RTL, whole suite | 90 % each, every cover point hit | 99.8 % of lines (5,480 of 5,491), 99.6 % of branches (2,671 of 2,681), every cover point hit, LDPC ones included. The same data without the files of the channel figures and `tb_ref` gives the same figures and the same unhit points | `make coverage` |
 | mutants | 30 rows, each killed or proved equivalent, at most two waived, and the rows added for later units | 42 rows: 39 killed, 2 proved equivalent with eqy, 1 waived (`tx-03`). The four log-MAP rows and the eight LDPC rows are killed | `make mutants`, `make mutants-equivalence` |
 | formal | every task proved or bounded at its stated depth | 11 full proofs, 8 bounded tasks (depths 12 to 40), 9 cover tasks reached | `make formal` |
 | units alone after synthesis, 15.6 ns clock, setup with every fanout buffered | no negative slack | The engine's units at commit 090af5b, with the loop registers at the slow corner against the 10.4 ns guide: `kfec_siso_fwd` +5.85 ns slow and +8.79 ns fast (12,664 cells, 435 flops, alpha loop 9.32 ns), `kfec_siso_bwd` +6.63 and +9.63 ns (13,195 cells, 593 flops, beta loop 8.96 ns), `kfec_siso_llr` +3.83 and +7.98 ns (29,578 cells, 997 flops), `kfec_siso_win` +4.27 and +5.42 ns (9,259 cells, 4,401 flops). `kfec_ldpc_dec` +6.07 ns slow and +6.16 ns fast (386,064 cells, 73,671 flops, 3 SRAM macros, 7.28 mm²), hold -0.36 ns slow before clock-tree synthesis on flop-to-SRAM-input paths, commit 577c509, with the area by part in the table below. `kfec_ldpc_shift` alone at 96 lanes +8.92 ns slow and +10.54 ns fast (13,817 cells) between the port delays of its share of the decoder's cycle. The other units have routed figures in the layout table | `make synth TOP=<unit> LISTS=<list>` |
 | whole top after synthesis, 15.6 ns clock | no negative slack at either corner | at commit c0ee6ca, with the LDPC decoder: 827,283 cells with 82 SRAM macros, 106,575 flops and 789 clock gates in 20.22 mm². With every fanout buffered and no wires, setup +3.39 ns slow (from the AXI write-address ready input to the write engine's entry register) and +6.13 ns fast, hold -0.71 ns slow and -0.26 ns fast before clock-tree synthesis on flop-to-SRAM-input paths. At commit 31bd2b6, before the LDPC decoder: 425,397 cells, +3.01 ns slow and +6.13 ns fast with every fanout buffered | `make synth TOP=kfec_top LISTS=kfec_top` |
 | gate-level check of the synthesized top | decode and encode end to end, control outputs known after reset from X | on the netlist of commit 31bd2b6 (425,397 cells, the reworked engines, no LDPC decoder): `tb_cells`, `tb_gate` from X, and `gate_jobs`, `smoke`, `turbo_dec` and `cc_dec` of `tb_top` on the netlist pass. Not yet run on the top with the LDPC decoder, whose netlist now exists (`gate_ldpc`, the LDPC test of `make gate`, has passed on the RTL only). The LDPC decoder's own netlist at 96 lanes (386,064 cells) ran 120,000 cycles replayed from the ports of `tb_top` in `make power-ldpc` with no output other than the RTL's, and its clock gates and every annotated pin checked | `make gate`, `make power-ldpc` |
 | layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | `kfec_irq`, `kfec_power_ctrl`, `kfec_queue_sched`, `kfec_csr`, `kfec_tx_path`, `kfec_dma_rd`, `kfec_dma_wr`, `kfec_llr_buf`, `kfec_turbo_mem` and `kfec_viterbi` pass, and so do, laid out since, the engine's four units (`kfec_siso_fwd`, `kfec_siso_bwd`, `kfec_siso_llr`, `kfec_siso_win`), `kfec_ldpc_dec` at 16 lanes, and `kfec_desc_fetch` and `kfec_rx_output` with their LDPC parts (commits d469753 and bd76cd8). The engine, which missed its layout whole, closes as its four units. `kfec_rate_recovery` missed hold by 0.054 ns at release 1.1, and its layout with the LDPC walk has not run. `kfec_ldpc_shift` has not been laid out yet. Figures in the table below and in `doc/known_issues.rst` | `make pnr` |
-| CI, `.ci/run` on a clean clone with an empty `HOME` | about half an hour, within the two-hour limit | 334 tests passed. Two cores (`taskset`), commit c0ee6ca, with layouts on the other six: 6,989 s (lint 166 s, elab 62 s, test 5,319 s, coverage 18 s, formal 394 s, mutants 1,025 s), inside the limit by 211 s only. Its coverage step failed on an exclusion that named a line moved by the lane-count change, and passed on the same data once the line was corrected (commit be69a8d). Five of the eight cores, commit e63a09c: 3,065 s | `.ci/run` |
+| CI, `.ci/run` on a clean clone with an empty `HOME` | about half an hour, within the two-hour limit | 334 tests passed. Two cores (`taskset`), commit c0ee6ca, with layouts on the other six: 6,989 s (lint 166 s, elab 62 s, test 5,319 s, coverage 18 s, formal 394 s, mutants 1,025 s), inside the limit by 211 s only. Its coverage step failed on an exclusion that named a line moved by the lane-count change, and passed on the same data once the line was corrected (commit be69a8d). Five of the eight cores, commit e63a09c: 3,065 s. Since then the channel figures and `tb_ref` run from the plain build and `tb_top` is compiled at -O3, and the whole CI has not run again (see `doc/known_issues.rst`) | `.ci/run` |
 | idle power, one queue enabled and empty, typical corner, netlist of commit 31bd2b6 | under 5 % of busy | idle 1.033 mW, busy 111.0 mW on back-to-back K = 6,144 decodes in max-log mode: 0.93 %, before layout (no clock tree or wire load). The top with the LDPC decoder has not been measured whole. The LDPC decoder alone idles at 0.101 mW against 206.6 mW busy (0.05 %), so the top with it would idle at about 1.13 mW by addition, not by a run of the whole top | `make power`, `make power-ldpc` |
 | energy of one K = 6,144 block, eight fixed iterations (busy power times the block interval of the same simulation), max-log mode, netlist of commit 31bd2b6 | no higher than release 1.0 by the same method (74.24 uJ) | 43.40 uJ (111.02 mW, 25,058 cycles): met | `make power` |
 | the same in log-MAP mode with the reset table | reported | 47.96 uJ (122.70 mW) | `make power` |
