@@ -81,6 +81,12 @@ puts $report "async_pins [llength $async_pins]"
 foreach scene {slow fast} {
   puts $report [path_line setup $scene [worst_path -path_delay max -scenes $scene]]
   puts $report [path_line hold $scene [worst_path -path_delay min -scenes $scene]]
+  # A unit without flops, such as the LDPC shifter, has no reset pin to time
+  if {[llength $async_pins] == 0} {
+    puts $report "recovery $scene none"
+    puts $report "removal $scene none"
+    continue
+  }
   puts $report [path_line recovery $scene [worst_path -path_delay max -scenes $scene -to $async_pins]]
   puts $report [path_line removal $scene [worst_path -path_delay min -scenes $scene -to $async_pins]]
 }
