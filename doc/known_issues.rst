@@ -7,14 +7,14 @@ Targets not met or not measured
 -------------------------------
 
 * The whole top has not been placed, so its timing after layout is not known. After synthesis (``make synth TOP=kfec_top LISTS=kfec_top``, commit c0ee6ca, with the LDPC decoder) it has 827,283 cells, 106,575 flops, 789 clock gates and 82 SRAM macros in 20.22 mm². With every fanout buffered and no wires, setup slack is +3.39 ns at the slow corner, from the AXI write-address ready input to the write engine's entry register, and +6.13 ns at the fast one, and hold slack -0.71 ns slow and -0.26 ns fast before clock-tree synthesis, on flop-to-SRAM-input paths. In the top the engine's loops take 10.65 ns (forward) and 10.77 ns (backward), over the 10.4 ns guide, and the worst path out of the backward loop register, 10.81 ns, ended in the output unit of the other engine at ``u_llr.tree_s6``. That path carried no data. Synthesis had merged the equal mode registers (``logmap_q``) of the forward, backward and output units of both engines into one, and in max-log mode that register masks every correction lookup, so ABC built many lookup nodes of both engines from one copy in whichever unit it sat. A keep on each unit's mode register (``syn/keep_modes.tcl``, in the flow's canonicalize step) now stops the merge without an RTL change, and the timing report of ``make synth`` fails when a loop register reaches another unit. The four engine units synthesize to the same cells and slack with it, their netlists differing only by the attribute. In ``make synth TOP=kfec_turbo_dec LISTS=kfec_turbo_dec`` every loop and output tree then takes input only from its own unit and from flops, and the loops take 9.99 and 9.63 ns (9.94 and 9.80 ns before). The longer loops of the top therefore come from how the larger design is mapped, not from the merge, and are not traced further. The whole top has not been synthesized again with the keep. Before the LDPC decoder (commit 31bd2b6) the top had 425,397 cells in 12.89 mm², with +3.01 ns of setup slack at the slow corner and +6.13 ns at the fast one after fanout buffering.
-* The layout is not closed. ``make pnr`` lays the block out unit by unit, because the top has far more than 40,000 cells and no size parameter would bring it under that. The turbo decoder goes as its memories (``kfec_turbo_mem``) and the four units of its engine, and the LDPC decoder at 16 lanes beside its shifter at 96. Every figure comes from ``syn/config.mk`` and ``syn/constraint.sdc`` as committed at the time of the run. KLayout DRC and LVS were not run.
+* ``make pnr`` lays the block out unit by unit, because the top has far more than the specification's 40,000 cells for a whole layout and no size parameter would bring it under that. Every unit of ``PNR_UNITS`` closes. The turbo decoder goes as its memories (``kfec_turbo_mem``), its four control units and the four units of its engine, and the LDPC decoder at 16 lanes beside its shifter at 96. The glue above the units is in no layout: the unit clock gates and reset synchronizer of ``kfec_top``, the clock gates of ``kfec_rx_path``, and the wiring and few flops of ``kfec_top``, ``kfec_rx_path`` and ``kfec_turbo_dec``. No layout has placed two units beside each other, so the wires between units are timed only by the port delays of ``syn/constraint.sdc``. Every figure comes from ``syn/config.mk`` and ``syn/constraint.sdc`` as committed at the time of the run. KLayout DRC and LVS were not run.
 
   - The engine goes as its four units, and all four close (commit bd76cd8, figures in the README table). The whole engine was a miss after two attempts on the RTL of commit 1227fc5 (about 60,000 cells after placement): -0.019 ns of setup slack after global routing at best, and both attempts stopped in detailed routing with about 20,000 Metal2 shorts left (24,369 violations at best). The LDPC decoder, stopped at the same point, would have looked the same: 51,442, 18,448 and 15,352 violations after its first three passes, then 542 after the fourth and none after the fifteenth, so those two stops came too early to show that the engine does not converge. ``make drc-masters`` sorts the shorts of a report by cell master. The first report of the LDPC layout (after pass 5) held 9 Metal2 shorts on two cells, so no master pattern could be seen.
   - ``kfec_turbo_mem`` closed (commit 1a524e9) after the rows that the power grid does not reach were removed: 60 rows on 30 rails without a via, then every net routed with no router violation and both supply nets connected.
-  - ``kfec_viterbi`` and ``kfec_rate_recovery`` missed hold on flop-to-SRAM-input paths after three and two attempts at release 1.1 (-0.190 and -0.054 ns at the slow corner). Those paths lost up to 0.39 ns of hold slack between the global-route estimate and extraction, because the flow repairs hold only on estimated wires, so both repair steps now see 0.5 ns of extra hold uncertainty at the macro clock pins (``syn/hold_guard.tcl``). ``kfec_turbo_mem`` closed hold with it (+0.470 ns slow, +0.193 ns fast). ``kfec_viterbi`` then closed (commit ec9709f, also on tracks at the LEF pitches), with +0.460 ns of hold slack at the slow corner and +0.190 ns at the fast one. A layout of ``kfec_rate_recovery`` with the guard, on the RTL with the LDPC walk and on the platform's track file (commit ec9709f), reached +0.004 ns of setup slack after global routing and was stopped in detailed routing with 33,404 and 18,564 violations after its first two passes, so its hold result is not known. That is its third attempt, and the unit stays a miss with its release 1.1 figures as the best.
+  - ``kfec_viterbi`` and ``kfec_rate_recovery`` missed hold on flop-to-SRAM-input paths after three and two attempts at release 1.1 (-0.190 and -0.054 ns at the slow corner). Those paths lost up to 0.39 ns of hold slack between the global-route estimate and extraction, because the flow repairs hold only on estimated wires, so both repair steps now see 0.5 ns of extra hold uncertainty at the macro clock pins (``syn/hold_guard.tcl``). ``kfec_turbo_mem`` closed hold with it (+0.470 ns slow, +0.193 ns fast). ``kfec_viterbi`` then closed (commit ec9709f, also on tracks at the LEF pitches), with +0.460 ns of hold slack at the slow corner and +0.190 ns at the fast one. A layout of ``kfec_rate_recovery`` with the guard, on the RTL with the LDPC walk and on the platform's track file (commit ec9709f), reached +0.004 ns of setup slack after global routing and was stopped in detailed routing with 33,404 and 18,564 violations after its first two passes. The next attempt (commit 0e35186), with the registered read-beat ready, tracks at the LEF pitches and a 35 % core at 0.55 density, closed: 34,518 nets routed with no router violation, setup +0.467 ns slow and +3.922 ns fast from ``job_kill_i`` to the LLR-buffer request outputs, hold +0.335 and +0.189 ns. Detailed routing went from 19,097 violations after its first pass to none after its sixth, and both antenna repairs after it routed again to none.
   - ``kfec_ldpc_dec`` closes at 16 lanes (commit d469753, whose decoder RTL main keeps): 88,741 nets routed with no router violation, setup +2.016 ns slow and +4.482 ns fast, hold +0.311 and +0.172 ns, 89,707 cells in 1.98 mm² on a 30 % core at 0.50 density, in 8,048 s of flow time. At 96 lanes it has 386,064 cells after synthesis, past what this flow routes in a few hours on this machine. The full-width wiring between the APP memory, the shifter and the lanes is timed only in that synthesis, with no wires (+6.07 ns slow after fanout buffering).
-  - The LDPC cyclic shifter (``kfec_ldpc_shift``) goes alone at its full 96 lanes, beside the decoder at 16 lanes, and has not been laid out yet. A first attempt on three threads (commit bd76cd8) was still in its first detailed-routing pass, with about 21,000 violations at 80 % of it, when these figures were recorded, so it gives no figure. Its global routing had +2.46 ns of setup slack. Its layout times it between ideal port delays taken from the synthesis of the 16-lane decoder (``make synth TOP=kfec_ldpc_dec LISTS=kfec_ldpc_dec PARAMS=MAX_Z=16``, commit d469753, whose decoder RTL main keeps), 3.12 ns before its inputs and 0.78 ns after its outputs (``syn/config.mk``). The full-width wiring from the APP memory through the shifter into the lanes is therefore timed only in synthesis of the whole decoder, with no wires. After ``make synth TOP=kfec_ldpc_shift LISTS=kfec_ldpc_dec`` (RTL of commit 090af5b) the shifter has 13,817 cells in 0.196 mm² (2,776 of them buffers that the timing script removes), with setup slack +8.92 ns slow and +10.54 ns fast after fanout buffering and hold slack +0.82 ns slow and +0.68 ns fast.
-  - The LDPC decode changed ``kfec_desc_fetch``, ``kfec_rate_recovery`` and ``kfec_rx_output`` after their layouts. ``kfec_rx_output`` closes again with its LDPC source (commit bd76cd8). ``kfec_desc_fetch`` closes again with the code tables (commit bd76cd8). The fourth attempt at ``kfec_rate_recovery``, on its RTL with the LDPC walk and the registered read-beat ready, has not run, so its README figures are still those of release 1.1.
+  - The LDPC cyclic shifter (``kfec_ldpc_shift``) goes alone at its full 96 lanes, beside the decoder at 16 lanes. A first attempt on three threads at the default density (commit bd76cd8) was stopped in its first detailed-routing pass, with about 21,000 violations at 80 % of it. The second (commit 0e35186), on a 25 % core at 0.42 density, closed: 15,314 nets routed with no router violation, setup +2.102 ns slow and +7.916 ns fast from the shift amount to an output, hold +1.272 and +0.851 ns, after 30,384 violations in the first pass and none after the eighth. Its report needed a script fix for a unit without flops (commit 5ebf15e). Its layout times it between ideal port delays taken from the synthesis of the 16-lane decoder (``make synth TOP=kfec_ldpc_dec LISTS=kfec_ldpc_dec PARAMS=MAX_Z=16``, commit d469753, whose decoder RTL main keeps), 3.12 ns before its inputs and 0.78 ns after its outputs (``syn/config.mk``). The full-width wiring from the APP memory through the shifter into the lanes is therefore timed only in synthesis of the whole decoder, with no wires. After ``make synth TOP=kfec_ldpc_shift LISTS=kfec_ldpc_dec`` (RTL of commit 090af5b) the shifter has 13,817 cells in 0.196 mm² (2,776 of them buffers that the timing script removes), with setup slack +8.92 ns slow and +10.54 ns fast after fanout buffering and hold slack +0.82 ns slow and +0.68 ns fast.
+  - The LDPC decode changed ``kfec_desc_fetch``, ``kfec_rate_recovery`` and ``kfec_rx_output`` after their layouts. All three close again (commits bd76cd8 and 0e35186).
 * ``make gate`` has not been run on a design with the LDPC decoder. Its last run was on the netlist of commit 31bd2b6 (the reworked engines, no LDPC decoder), where ``tb_cells``, ``tb_gate`` from unknown state and the four top-level tests on the netlist passed. The netlist of the top with the LDPC decoder exists (827,283 cells, commit c0ee6ca), but neither its Verilator build nor ``gate_ldpc`` on it has been run. ``gate_ldpc``, which runs LDPC jobs on codes of Z = 8 and Z = 13 besides a turbo and a convolutional job, has passed on the RTL (``make test TB=top TEST=gate_ldpc``, about 3,000 cycles). The LDPC decoder's own netlist at 96 lanes has run under ``make power-ldpc``: 60,000 busy and 60,000 idle cycles replayed from the ports of ``tb_top``, with every compared output equal to the RTL's. That replay starts from a reset in which the RTL's values are known, so it is no check from unknown state.
 * The forward, backward and output parts of each engine spend more per trellis step than their radix-2 limits, a miss after two attempts. By ``make power`` on the netlist of commit 31bd2b6 (the reworked engines, max-log mode) they spend 32.77, 29.59 and 92.00 pJ per step against limits of 17.42, 26.25 and 72.24 pJ. The first attempt (release 1.1, commit 5f66847) spent 36.20, 35.00 and 97.16 pJ. The whole engine spends 205.47 pJ per step against its limit of 519.3 pJ, the window LIFO 46.68 pJ against 254.58 pJ, and the energy per block is 43.40 uJ against the 74.24 uJ budget, so the block meets its energy budget while three parts miss theirs. The split inside each part was not measured. The output unit, which still forms alpha of the odd step again from the LIFO entry with eight ``max*`` per pair, is the first place to look.
 * The energy per LDPC code block, 8.47 uJ (``make power-ldpc``, netlist of commit 577c509, traces from commit c0ee6ca), is that of the decoder alone: its netlist runs by itself, replayed from a trace of its ports recorded in the RTL simulation of ``tb_top``, because a netlist simulation of the whole top with it (827,283 cells) was not tried. The loader, LLR buffer and DMA that serve it keep no activity of that run, and the idle figure of the top with the LDPC decoder is an addition of the two netlists' idle power, not a run. The turbo figures were not taken again on the netlist with the LDPC decoder.

@@ -83,7 +83,7 @@ The test command is `make test`. The other targets are:
 | `make float` | the floating-point 1 % frame error points of the NumPy turbo decoder in both modes, and of the NumPy layered min-sum LDPC decoder with its points 0.25 dB and 1 dB above, outside CI |
 | `make synth TOP=<module> LISTS=<list>` | OpenROAD flow synthesis and timing at the slow and fast corners, as synthesized and with every fanout buffered, in `/tmp` |
 | `make synth-split TOP=kfec_ldpc_dec` | cell area and flops of the LDPC decoder by part (APP memory, check messages, edge signs, layer FIFO, decision copies, code tables, cyclic shifter, check-node lanes and the rest as control) on the netlist of `make synth`, which prints it after a synthesis of `kfec_ldpc_dec`. The parts are those of the power split, and the run fails if a part holds no cell or the cells do not add up to the area the flow reports |
-| `make pnr` | layout of each unit in `PNR_UNITS` from the same configuration and constraints, then the routed figures. The top is laid out unit by unit because it is far past the specification's limit of 40,000 cells for a whole layout, and most of its logic does not shrink with smaller K or E. The turbo decoder goes as its memories (`kfec_turbo_mem`) and its engine, and the engine, which did not route whole, as its four units. The LDPC decoder goes at 16 lanes with its table, scheduler and control at full size, and its cyclic shifter alone at 96 lanes with its ports timed for its share of the decoder's cycle |
+| `make pnr` | layout of each unit in `PNR_UNITS` from the same configuration and constraints, then the routed figures. The top is laid out unit by unit because it is far past the specification's limit of 40,000 cells for a whole layout, and most of its logic does not shrink with smaller K or E. The turbo decoder goes as its memories (`kfec_turbo_mem`), its four control units and its engine, and the engine, which did not route whole, as its four units. The LDPC decoder goes at 16 lanes with its table, scheduler and control at full size, and its cyclic shifter alone at 96 lanes with its ports timed for its share of the decoder's cycle |
 | `make gate` | the flop, latch and clock-gate models of the netlist build against the library cells in Icarus, the synthesized netlist from unknown state in Icarus, and top-level tests on the netlist in Verilator |
 | `make power` | OpenSTA power at the typical corner on the synthesized top, with the activity of every pin from a zero-delay Verilator simulation of the netlist (SAIF): busy in max-log and in log-MAP mode, and idle. The run fails if a clock-gate output is not used exactly twice per enabled cycle, if a pin outside the listed constant set (`dv/power/constant_pins.txt`) has no activity, or if the annotated count is missing. It prints busy power split by unit, energy per trellis step of each engine part, and the energy per K = 6,144 block. The netlist build takes about an hour and 10 GB |
 | `make power-ldpc TOP=kfec_ldpc_dec` | OpenSTA power at the typical corner on the synthesized LDPC decoder alone. Its netlist is replayed cycle by cycle from a trace of its ports that a recorder bound to it writes in the RTL simulation of `tb_top` from reset: busy on back-to-back N = 2,304, rate-1/2, Z = 96 code blocks at eight fixed iterations, and idle. The replay fails on any output other than recorded, and the checks of `make power` apply, with the decoder's own clock port checked against the cycles in which it ran. It prints busy power by part, the code-block interval, the energy per code block and idle power. `POWER_LDPC_SOURCE=ldpc` takes a busy trace alone from `tb_ldpc` at the lanes of a reduced decoder, and `POWER_RUNS` of `make power` takes `busy_ldpc`, the same run on the whole top, which has not been tried on the netlist of the whole top with its 827,000 cells |
@@ -119,7 +119,7 @@ Each figure below was measured by the make target beside it. The paragraph after
 | units alone after synthesis, 15.6 ns clock, setup with every fanout buffered | no negative slack | The engine's units at commit 090af5b, with the loop registers at the slow corner against the 10.4 ns guide: `kfec_siso_fwd` +5.85 ns slow and +8.79 ns fast (12,664 cells, 435 flops, alpha loop 9.32 ns), `kfec_siso_bwd` +6.63 and +9.63 ns (13,195 cells, 593 flops, beta loop 8.96 ns), `kfec_siso_llr` +3.83 and +7.98 ns (29,578 cells, 997 flops), `kfec_siso_win` +4.27 and +5.42 ns (9,259 cells, 4,401 flops). `kfec_ldpc_dec` +6.07 ns slow and +6.16 ns fast (386,064 cells, 73,671 flops, 3 SRAM macros, 7.28 mm²), hold -0.36 ns slow before clock-tree synthesis on flop-to-SRAM-input paths, commit 577c509, with the area by part in the table below. `kfec_ldpc_shift` alone at 96 lanes +8.92 ns slow and +10.54 ns fast (13,817 cells) between the port delays of its share of the decoder's cycle. The other units have routed figures in the layout table | `make synth TOP=<unit> LISTS=<list>` |
 | whole top after synthesis, 15.6 ns clock | no negative slack at either corner | at commit c0ee6ca, with the LDPC decoder: 827,283 cells with 82 SRAM macros, 106,575 flops and 789 clock gates in 20.22 mm². With every fanout buffered and no wires, setup +3.39 ns slow (from the AXI write-address ready input to the write engine's entry register) and +6.13 ns fast, hold -0.71 ns slow and -0.26 ns fast before clock-tree synthesis on flop-to-SRAM-input paths. At commit 31bd2b6, before the LDPC decoder: 425,397 cells, +3.01 ns slow and +6.13 ns fast with every fanout buffered | `make synth TOP=kfec_top LISTS=kfec_top` |
 | gate-level check of the synthesized top | decode and encode end to end, control outputs known after reset from X | on the netlist of commit 31bd2b6 (425,397 cells, the reworked engines, no LDPC decoder): `tb_cells`, `tb_gate` from X, and `gate_jobs`, `smoke`, `turbo_dec` and `cc_dec` of `tb_top` on the netlist pass. Not yet run on the top with the LDPC decoder, whose netlist now exists (`gate_ldpc`, the LDPC test of `make gate`, has passed on the RTL only). The LDPC decoder's own netlist at 96 lanes (386,064 cells) ran 120,000 cycles replayed from the ports of `tb_top` in `make power-ldpc` with no output other than the RTL's, and its clock gates and every annotated pin checked | `make gate`, `make power-ldpc` |
-| layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | `kfec_irq`, `kfec_power_ctrl`, `kfec_queue_sched`, `kfec_csr`, `kfec_tx_path`, `kfec_dma_rd`, `kfec_dma_wr`, `kfec_llr_buf`, `kfec_turbo_mem` and `kfec_viterbi` pass, and so do, laid out since, the engine's four units (`kfec_siso_fwd`, `kfec_siso_bwd`, `kfec_siso_llr`, `kfec_siso_win`), `kfec_ldpc_dec` at 16 lanes, and `kfec_desc_fetch` and `kfec_rx_output` with their LDPC parts (commits d469753 and bd76cd8). The engine, which missed its layout whole, closes as its four units. `kfec_rate_recovery` missed hold by 0.054 ns at release 1.1, and its layout with the LDPC walk has not run. `kfec_ldpc_shift` has not been laid out yet. Figures in the table below and in `doc/known_issues.rst` | `make pnr` |
+| layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | every unit of `PNR_UNITS` closes: `kfec_irq`, `kfec_power_ctrl`, `kfec_queue_sched`, `kfec_csr`, `kfec_tx_path`, `kfec_dma_rd`, `kfec_dma_wr`, `kfec_llr_buf`, `kfec_turbo_mem` and `kfec_viterbi`, and, laid out since release 1.1, the engine's four units (`kfec_siso_fwd`, `kfec_siso_bwd`, `kfec_siso_llr`, `kfec_siso_win`), the turbo decoder's four control units, `kfec_ldpc_dec` at 16 lanes, `kfec_ldpc_shift` alone at 96 lanes, and `kfec_desc_fetch`, `kfec_rate_recovery` and `kfec_rx_output` with their LDPC parts. The engine, which missed its layout whole, closes as its four units. The glue of the top, the decode path and the turbo decoder (unit clock gates, reset synchronizer and a few flops between units) is in no unit, see the known issues. Figures in the table below | `make pnr` |
 | CI, `.ci/run` on a clean clone with an empty `HOME` | about half an hour, within the two-hour limit | 334 tests passed. Two cores (`taskset`), commit c0ee6ca, with layouts on the other six: 6,989 s (lint 166 s, elab 62 s, test 5,319 s, coverage 18 s, formal 394 s, mutants 1,025 s), inside the limit by 211 s only. Its coverage step failed on an exclusion that named a line moved by the lane-count change, and passed on the same data once the line was corrected (commit be69a8d). Five of the eight cores, commit e63a09c: 3,065 s. Since then the channel figures and `tb_ref` run from the plain build and `tb_top` is compiled at -O3, and the whole CI has not run again (see `doc/known_issues.rst`) | `.ci/run` |
 | idle power, one queue enabled and empty, typical corner, netlist of commit 31bd2b6 | under 5 % of busy | idle 1.033 mW, busy 111.0 mW on back-to-back K = 6,144 decodes in max-log mode: 0.93 %, before layout (no clock tree or wire load). The top with the LDPC decoder has not been measured whole. The LDPC decoder alone idles at 0.101 mW against 206.6 mW busy (0.05 %), so the top with it would idle at about 1.13 mW by addition, not by a run of the whole top | `make power`, `make power-ldpc` |
 | energy of one K = 6,144 block, eight fixed iterations (busy power times the block interval of the same simulation), max-log mode, netlist of commit 31bd2b6 | no higher than release 1.0 by the same method (74.24 uJ) | 43.40 uJ (111.02 mW, 25,058 cycles): met | `make power` |
@@ -187,13 +187,17 @@ Unit layouts (`make pnr`), routed figures at the slow and fast corners:
 | `kfec_llr_buf` | 14,309 | 159,734 um² and 48 macros | +3.27 / +5.04 ns | +0.254 / +0.194 ns | closed |
 | `kfec_viterbi` | 25,157 | 345,004 um² and 2 macros | +3.100 / +4.954 ns | +0.460 / +0.190 ns | closed (commit ec9709f), with the hold guard at the SRAM clock pins and tracks at the LEF pitches |
 | `kfec_turbo_mem` | 10,372 | 126,190 um² and 18 macros | +1.219 / +4.163 ns | +0.470 / +0.193 ns | closed, with the rows that the power grid does not reach removed |
-| `kfec_rate_recovery` | 30,065 | 431,655 um² and 2 macros | +0.492 / +3.968 ns | -0.054 / -0.005 ns | miss after two attempts at release 1.1, before the LDPC walk: routed with no violation, hold missed into a staging macro's address. A third attempt with the hold guard was stopped in detailed routing |
+| `kfec_rate_recovery` | 34,518 | 495,398 um² and 2 macros | +0.467 / +3.922 ns | +0.335 / +0.189 ns | closed (commit 0e35186), with the LDPC walk, the registered read-beat ready, the hold guard at the SRAM clock pins, tracks at the LEF pitches and a 35 % core at 0.55 density. At release 1.1, before the LDPC walk: 30,065 nets, +0.492 / +3.968 ns, hold missed by 0.054 ns into a staging macro's address |
 | `kfec_siso_fwd` | 12,458 | 142,830 um² | +0.881 / +8.736 ns | +0.467 / +0.189 ns | closed (commit bd76cd8), worst setup path the alpha loop into the copy of its register |
 | `kfec_siso_bwd` | 13,585 | 157,824 um² | +0.617 / +9.149 ns | +0.467 / +0.192 ns | closed (commit bd76cd8), worst setup path the beta loop into the copy of its register |
 | `kfec_siso_llr` | 24,329 | 287,758 um² | +1.531 / +7.346 ns | +0.420 / +0.192 ns | closed (commit bd76cd8) |
 | `kfec_siso_win` | 17,071 | 408,240 um² | +3.257 / +5.052 ns | +0.397 / +0.190 ns | closed (commit bd76cd8) |
 | `kfec_siso` | about 60,000 cells after placement | | -0.019 ns slow after global routing | | whole engine, no longer laid out: miss after two attempts on the engine of commit 1227fc5: detailed routing stopped at 24,369 violations, mostly Metal2 shorts |
 | `kfec_ldpc_dec` at 16 lanes | 88,741 | 1,980,459 um² | +2.016 / +4.482 ns | +0.311 / +0.172 ns | closed (commit d469753, decoder RTL as on main), 30 % core at 0.50 density |
-| `kfec_ldpc_shift` at 96 lanes |  |  |  |  | not laid out yet. 13,817 cells after synthesis, +8.92 / +10.54 ns between the port delays of its share of the decoder's cycle |
+| `kfec_ldpc_shift` at 96 lanes | 15,314 | 196,625 um² | +2.102 / +7.916 ns | +1.272 / +0.851 ns | closed (commit 0e35186, report script of commit 5ebf15e), alone between the port delays of its share of the decoder's cycle, 25 % core at 0.42 density. It has no flops, so every figure is port to port |
+| `kfec_iter_ctrl` | 935 | 15,938 um² | +4.769 / +5.663 ns | +0.468 / +0.180 ns | closed (commit 5ebf15e) |
+| `kfec_turbo_crc_chk` | 1,833 | 21,435 um² | +2.394 / +5.885 ns | +0.478 / +0.169 ns | closed (commit 5ebf15e) |
+| `kfec_turbo_fetch` | 4,570 | 54,456 um² | +4.855 / +5.689 ns | +0.472 / +0.143 ns | closed (commit 5ebf15e), with its QPP address generators |
+| `kfec_turbo_tail` | 1,194 | 14,588 um² | +6.514 / +9.210 ns | +0.472 / +0.160 ns | closed (commit 5ebf15e) |
 
 The six CI targets ran on two cores on a clean clone of commit c0ee6ca. After it, besides documents, the coverage exclusion of the descriptor fetch moved to its line (the coverage step of that run failed on the old line, and passed on the same data with the new one), and the `drc-masters` target and `syn/drc_masters.tcl` were added. We did not run the whole CI again. The synthesis of the whole top and `make power-ldpc` come from the netlists of commits c0ee6ca and 577c509, whose RTL is that of main. The power figures of the whole top and the gate-level check come from the netlist of commit 31bd2b6, which has the engine RTL of main before its split into four units (the split adds the copies of both loop registers and a few flops at the unit boundaries, which those figures do not include), and no LDPC decoder. The engine's units were synthesized at commit 090af5b and laid out at commit bd76cd8, both with the engine RTL of main. The simulated figures of the table above come from `make test` on the commit of the CI run. Each layout row names its commit or release, and the routed figures of units whose RTL has changed since say so. The layout is not closed, see `doc/known_issues.rst`. The decoding figures are also checked bit for bit against the reference model in every block.
