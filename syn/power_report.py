@@ -7,8 +7,8 @@ from pathlib import Path
 
 TARGET_RATIO = 0.05
 TOLERANCE = 1e-3
-# Mode register of each engine, whose top bit is the log-MAP enable of the block
-MODE_NET = re.compile(r"^u_rx_path\.u_turbo_dec\.g_siso\[(\d)\]\.u_siso\.logmap_q\[(\d+)\]$")
+# Mode registers of each engine's units, whose top bit is the log-MAP enable of the block
+MODE_NET = re.compile(r"^u_rx_path\.u_turbo_dec\.g_siso\[(\d)\]\.u_siso\.((?:u_\w+\.)?)logmap_q\[(\d+)\]$")
 
 
 def fail(message):
@@ -174,8 +174,8 @@ def check_root(name, text, period, cycles, enabled):
 
 # DECODING MODE
 # The log-MAP enable flop of the engines, from the named nets of the SAIF: never high in a
-# max-log run, high through the whole window of a log-MAP run. Synthesis may merge the two
-# engines' copies, which always hold the same value.
+# max-log run, high through the whole window of a log-MAP run. Synthesis may merge the
+# copies of the units and engines, which always hold the same value.
 def check_mode(name, path, logmap):
     lines = read(path).splitlines()
     window = int(lines[0].split()[2])  # in the SAIF time unit
@@ -184,7 +184,7 @@ def check_mode(name, path, logmap):
         net, high, toggles = line.split()
         match = MODE_NET.match(net)
         if match:
-            engine, bit = match.group(1), int(match.group(2))
+            engine, bit = match.group(1) + match.group(2), int(match.group(3))
             if bit >= bits.get(engine, (-1,))[0]:
                 bits[engine] = (bit, net, int(high), int(toggles))
     nets = {net: (high, toggles) for _, net, high, toggles in bits.values()}
