@@ -76,7 +76,7 @@ Global registers
 offset   name            access  fields
 =======  ==============  ======  ==========================================================
 0x000    ``ID``          RO      ``0x4B464543``
-0x004    ``VERSION``     RO      ``0x00010001``
+0x004    ``VERSION``     RO      ``0x00010002``
 0x010    ``IRQ_STATUS``  W1C     [3:0] ``CQ_DONE`` per queue, [7:4] ``Q_ERROR`` per queue
 0x014    ``IRQ_ENABLE``  RW      [7:0], same layout
 0x020    ``LOGMAP0``     RW      log-MAP correction table 0, fields below

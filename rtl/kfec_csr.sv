@@ -80,7 +80,7 @@ module kfec_csr
   localparam int unsigned STAT_INDEX_W = 3;
 
   localparam logic [WORD-1:0] ID_VALUE = 32'h4B46_4543;
-  localparam logic [WORD-1:0] VERSION_VALUE = 32'h0001_0001;
+  localparam logic [WORD-1:0] VERSION_VALUE = 32'h0001_0002;
   localparam logic [RING_LOG2_W-1:0] RING_LOG2_MIN = 4'd1;
   localparam logic [RING_LOG2_W-1:0] RING_LOG2_MAX = 4'd8;
   localparam logic [RING_LOG2_W-1:0] RING_LOG2_RESET = RING_LOG2_MIN;

@@ -16,7 +16,7 @@
 #define KFEC_LOGMAP(t)              (KFEC_LOGMAP0 + 4u * (t))
 
 #define KFEC_ID_VALUE               0x4B464543u
-#define KFEC_VERSION_VALUE          0x00010001u
+#define KFEC_VERSION_VALUE          0x00010002u
 
 #define KFEC_NUM_QUEUES             4u
 #define KFEC_IRQ_CQ_DONE_SHIFT      0u

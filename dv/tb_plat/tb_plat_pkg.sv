@@ -37,7 +37,7 @@ package tb_plat_pkg;
   localparam longint unsigned STAT_MAX = 64'hFFFF_FFFF;
 
   localparam logic [31:0] ID_VALUE = 32'h4B46_4543;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0002;
 
   localparam int unsigned STATE_IDLE = 0;
   localparam int unsigned STATE_ENABLED = 1;

@@ -29,7 +29,7 @@ package kfec_tb_pkg;
   localparam bit [11:0] Q_ERR_INFO = 12'h3c;
 
   localparam bit [31:0] ID_VALUE = 32'h4b46_4543;
-  localparam bit [31:0] VERSION_VALUE = 32'h0001_0001;
+  localparam bit [31:0] VERSION_VALUE = 32'h0001_0002;
 
   localparam int unsigned ERR_KIND_FETCH = 1;
   localparam int unsigned ERR_KIND_READ = 2;

@@ -121,40 +121,41 @@ Each figure below was measured by the make target beside it. The paragraph after
 | gate-level check of the synthesized top | decode and encode end to end, control outputs known after reset from X | on the netlist of commit 31bd2b6 (425,397 cells, the reworked engines, no LDPC decoder): `tb_cells`, `tb_gate` from X, and `gate_jobs`, `smoke`, `turbo_dec` and `cc_dec` of `tb_top` on the netlist pass. Not yet run on the top with the LDPC decoder, whose netlist now exists (`gate_ldpc`, the LDPC test of `make gate`, has passed on the RTL only). The LDPC decoder's own netlist at 96 lanes (386,064 cells) ran 120,000 cycles replayed from the ports of `tb_top` in `make power-ldpc` with no output other than the RTL's, and its clock gates and every annotated pin checked | `make gate`, `make power-ldpc` |
 | layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | every unit of `PNR_UNITS` closes: `kfec_irq`, `kfec_power_ctrl`, `kfec_queue_sched`, `kfec_csr`, `kfec_tx_path`, `kfec_dma_rd`, `kfec_dma_wr`, `kfec_llr_buf`, `kfec_turbo_mem` and `kfec_viterbi`, and, laid out since release 1.1, the engine's four units (`kfec_siso_fwd`, `kfec_siso_bwd`, `kfec_siso_llr`, `kfec_siso_win`), the turbo decoder's four control units, `kfec_ldpc_dec` at 16 lanes, `kfec_ldpc_shift` alone at 96 lanes, and `kfec_desc_fetch`, `kfec_rate_recovery` and `kfec_rx_output` with their LDPC parts. The engine, which missed its layout whole, closes as its four units. The glue of the top, the decode path and the turbo decoder (unit clock gates, reset synchronizer and a few flops between units) is in no unit, see the known issues. Figures in the table below | `make pnr` |
 | CI, `.ci/run` on a clean clone with an empty `HOME` | about half an hour, within the two-hour limit | 334 tests passed. Two cores (`taskset`), commit c0ee6ca, with layouts on the other six: 6,989 s (lint 166 s, elab 62 s, test 5,319 s, coverage 18 s, formal 394 s, mutants 1,025 s), inside the limit by 211 s only. Its coverage step failed on an exclusion that named a line moved by the lane-count change, and passed on the same data once the line was corrected (commit be69a8d). Five of the eight cores, commit e63a09c: 3,065 s. Since then the channel figures and `tb_ref` run from the plain build and `tb_top` is compiled at -O3, and the whole CI has not run again (see `doc/known_issues.rst`) | `.ci/run` |
-| idle power, one queue enabled and empty, typical corner, netlist of commit 31bd2b6 | under 5 % of busy | idle 1.033 mW, busy 111.0 mW on back-to-back K = 6,144 decodes in max-log mode: 0.93 %, before layout (no clock tree or wire load). The top with the LDPC decoder has not been measured whole. The LDPC decoder alone idles at 0.101 mW against 206.6 mW busy (0.05 %), so the top with it would idle at about 1.13 mW by addition, not by a run of the whole top | `make power`, `make power-ldpc` |
-| energy of one K = 6,144 block, eight fixed iterations (busy power times the block interval of the same simulation), max-log mode, netlist of commit 31bd2b6 | no higher than release 1.0 by the same method (74.24 uJ) | 43.40 uJ (111.02 mW, 25,058 cycles): met | `make power` |
-| the same in log-MAP mode with the reset table | reported | 47.96 uJ (122.70 mW) | `make power` |
+| idle power, one queue enabled and empty, typical corner, top with the LDPC decoder at 16 lanes | under 5 % of busy | idle 1.074 mW, busy 118.0 mW on back-to-back K = 6,144 decodes in max-log mode: 0.91 %, before layout (no clock tree or wire load), netlist of `make synth TOP=kfec_top LISTS=kfec_top PARAMS=LDPC_LANES=16` (564,025 cells, RTL of commit 0e35186). The LDPC decoder alone at 96 lanes idles at 0.101 mW against 206.6 mW busy (0.05 %) | `make power`, `make power-ldpc` |
+| energy of one K = 6,144 block, eight fixed iterations (busy power times the block interval of the same simulation), max-log mode, same netlist | no higher than release 1.0 by the same method (74.24 uJ) | 46.13 uJ (118.0 mW, 25,058 cycles): met. 43.40 uJ on the netlist of commit 31bd2b6, before the engine's split into units and without the LDPC decoder | `make power` |
+| the same in log-MAP mode with the reset table | reported | 52.28 uJ (133.7 mW) | `make power` |
 | energy per LDPC code block, N = 2,304, rate 1/2, Z = 96, eight fixed iterations, back to back | reported | 8.47 uJ from the decoder's own netlist (commit 577c509), replayed from the RTL of commit c0ee6ca, whose decoder is the same: 206.6 mW over a code-block interval of 2,629 cycles, layer FIFO 73.8 mW, APP memory 62.8, check-node lanes 22.5, check messages 19.1, control 11.0, shifters 6.8, decision copies 4.0, edge signs 3.8, code tables 2.6. The logic around the decoder (loader, LLR buffer, DMA) is not included | `make power-ldpc` |
 
 Busy power by unit (`make power`), in mW, each design measured from its own commit's netlist with the same method: activity of every pin from a zero-delay simulation of the synthesized top over 100,000 cycles of back-to-back K = 6,144 decodes at eight iterations, every clock-gate output checked against its enabled cycles, typical corner, no clock tree or wire load. These figures replace those of the earlier method, which propagated the activity of unnamed nets in OpenSTA and read the engines far higher (268.8 mW against 78.2 mW for commit 5f66847).
 
-| unit | release 1.0 | radix-4, before log-MAP | release 1.1, max-log mode | commit 31bd2b6, max-log mode | commit 31bd2b6, log-MAP mode |
-|---|---|---|---|---|---|
-| turbo decoder engines | 49.32 | 96.10 | 78.17 | 51.67 | 63.36 |
-| turbo memories | 13.00 | 65.45 | 17.38 | 17.39 | 17.38 |
-| LLR buffer | 9.87 | 14.72 | 14.72 | 14.72 | 14.72 |
-| loader | 10.89 | 14.50 | 14.77 | 14.78 | 14.78 |
-| unit clock gates | 2.31 | 8.47 | 3.02 | 2.95 | 2.95 |
-| turbo decoder control | 2.15 | 2.68 | 2.78 | 2.78 | 2.78 |
-| DMA read and write | 3.49 | 3.38 | 3.38 | 3.38 | 3.38 |
-| descriptor fetch | 2.25 | 1.57 | 1.62 | 1.62 | 1.62 |
-| rest | 2.05 | 1.74 | 1.74 | 1.74 | 1.74 |
-| busy power | 95.33 | 208.59 | 137.57 | 111.02 | 122.70 |
-| block interval, cycles | 49,922.5 | 25,072.5 | 25,072.5 | 25,058.0 | 25,058.0 |
-| energy per block | 74.24 uJ | 81.58 uJ | 53.81 uJ | 43.40 uJ | 47.96 uJ |
+| unit | release 1.0 | radix-4, before log-MAP | release 1.1, max-log mode | commit 31bd2b6, max-log mode | commit 31bd2b6, log-MAP mode | release 1.2, max-log mode | release 1.2, log-MAP mode |
+|---|---|---|---|---|---|---|---|
+| turbo decoder engines | 49.32 | 96.10 | 78.17 | 51.67 | 63.36 | 56.09 | 71.81 |
+| turbo memories | 13.00 | 65.45 | 17.38 | 17.39 | 17.38 | 17.39 | 17.39 |
+| LLR buffer | 9.87 | 14.72 | 14.72 | 14.72 | 14.72 | 14.74 | 14.74 |
+| loader | 10.89 | 14.50 | 14.77 | 14.78 | 14.78 | 16.04 | 16.04 |
+| unit clock gates | 2.31 | 8.47 | 3.02 | 2.95 | 2.95 | 3.25 | 3.25 |
+| turbo decoder control | 2.15 | 2.68 | 2.78 | 2.78 | 2.78 | 2.79 | 2.79 |
+| DMA read and write | 3.49 | 3.38 | 3.38 | 3.38 | 3.38 | 3.39 | 3.39 |
+| descriptor fetch | 2.25 | 1.57 | 1.62 | 1.62 | 1.62 | 2.52 | 2.52 |
+| LDPC decoder, 16 lanes | | | | | | 0.04 | 0.04 |
+| rest | 2.05 | 1.74 | 1.74 | 1.74 | 1.74 | 1.75 | 1.75 |
+| busy power | 95.33 | 208.59 | 137.57 | 111.02 | 122.70 | 118.00 | 133.73 |
+| block interval, cycles | 49,922.5 | 25,072.5 | 25,072.5 | 25,058.0 | 25,058.0 | 25,058.0 | 25,058.0 |
+| energy per block | 74.24 uJ | 81.58 uJ | 53.81 uJ | 43.40 uJ | 47.96 uJ | 46.13 uJ | 52.28 uJ |
 
-Energy per trellis step of one engine (`make power`), in pJ: the part's power per engine times the block interval over the 49,152 steps an engine takes per block (16 half-iterations of 3,072 steps). The limit of each part is its radix-2 value. The engine limit is the budget power (release 1.0's 74.24 uJ over the block interval of commit 31bd2b6, 189.92 mW) less everything outside the engines (59.35 mW), so 130.57 mW for both engines or 519.3 pJ per step of one. The sum of the part limits, 390.70 pJ, is inside it.
+Energy per trellis step of one engine (`make power`), in pJ: the part's power per engine times the block interval over the 49,152 steps an engine takes per block (16 half-iterations of 3,072 steps). The limit of each part is its radix-2 value. The engine limit is the budget power (release 1.0's 74.24 uJ over the block interval of commit 31bd2b6, 189.92 mW) less everything outside the engines (59.35 mW), so 130.57 mW for both engines or 519.3 pJ per step of one. The sum of the part limits, 390.70 pJ, is inside it. Taken again on the release 1.2 netlist, whose parts outside the engines draw 61.92 mW, the engine limit would be 509.0 pJ.
 
-| part | release 1.0 (limit) | radix-4, before log-MAP | release 1.1, max-log mode | commit 31bd2b6, max-log mode | commit 31bd2b6, log-MAP mode |
-|---|---|---|---|---|---|
-| forward | 17.42 | 26.35 | 36.20 | 32.77 | 46.39 |
-| backward | 26.25 | 27.85 | 35.00 | 29.59 | 38.53 |
-| output | 72.24 | 74.67 | 97.16 | 92.00 | 116.07 |
-| window LIFO | 254.58 | 243.43 | 133.17 | 46.68 | 46.50 |
-| NII and engine control | 20.22 | 10.05 | 9.47 | 4.44 | 4.45 |
-| engine | 390.70 | 382.35 | 311.00 | 205.47 | 251.94 |
+| part | release 1.0 (limit) | radix-4, before log-MAP | release 1.1, max-log mode | commit 31bd2b6, max-log mode | commit 31bd2b6, log-MAP mode | release 1.2, max-log mode | release 1.2, log-MAP mode |
+|---|---|---|---|---|---|---|---|
+| forward | 17.42 | 26.35 | 36.20 | 32.77 | 46.39 | 37.19 | 54.83 |
+| backward | 26.25 | 27.85 | 35.00 | 29.59 | 38.53 | 45.77 | 60.12 |
+| output | 72.24 | 74.67 | 97.16 | 92.00 | 116.07 | 85.54 | 116.27 |
+| window LIFO | 254.58 | 243.43 | 133.17 | 46.68 | 46.50 | 48.29 | 48.11 |
+| NII and engine control | 20.22 | 10.05 | 9.47 | 4.44 | 4.45 | 6.24 | 6.23 |
+| engine | 390.70 | 382.35 | 311.00 | 205.47 | 251.94 | 223.02 | 285.56 |
 
-Release 1.0 is commit 30adf2c, the radix-4 column is commit 44e95f3, the radix-4 decoder before its energy work and before the log-MAP mode, and release 1.1 is commit 5f66847. Commit 31bd2b6 has the reworked engines (window start vectors loaded at the register input, log-MAP logic held still in max-log mode, beta registered as it leaves the recursion, bit-reversed LIFO addresses, LIFO popped from its read register) and no LDPC decoder. Its engine computes as the engine of main, which has since been split into four units with copies of its loop registers, bit for bit and at the same latency. In max-log mode the engines draw 51.67 mW, well below the 96.10 mW of commit 44e95f3, and the whole engine spends 205.47 pJ per step against its limit of 519.3 pJ. The forward, backward and output parts still spend more per step than their radix-2 limits, a miss after two attempts listed in the known issues. The top with the LDPC decoder was synthesized at commit c0ee6ca, but its power has not been run.
+Release 1.0 is commit 30adf2c, the radix-4 column is commit 44e95f3, the radix-4 decoder before its energy work and before the log-MAP mode, and release 1.1 is commit 5f66847. Commit 31bd2b6 has the reworked engines (window start vectors loaded at the register input, log-MAP logic held still in max-log mode, beta registered as it leaves the recursion, bit-reversed LIFO addresses, LIFO popped from its read register) and no LDPC decoder. Its engine computes as the engine of main, which has since been split into four units with copies of its loop registers, bit for bit and at the same latency. In max-log mode the engines draw 51.67 mW, well below the 96.10 mW of commit 44e95f3, and the whole engine spends 205.47 pJ per step against its limit of 519.3 pJ. Release 1.2 is measured on the top with the LDPC decoder at 16 lanes (`make synth TOP=kfec_top LISTS=kfec_top PARAMS=LDPC_LANES=16`, RTL of commit 0e35186, synthesized before the keep on the engine's mode registers), because the netlist build of the whole top takes more memory than the machine has beside other work. Its engines are split into units, whose copies of the loop registers and flops at the unit boundaries take the backward part from 29.59 to 45.77 pJ per step and the forward part from 32.77 to 37.19 pJ, while the output part falls from 92.00 to 85.54 pJ. The whole engine spends 223.02 pJ per step against its limit of 519.3 pJ. The forward, backward and output parts still spend more per step than their radix-2 limits, a miss after two attempts listed in the known issues.
 
 LDPC decoder at 96 lanes by part: cell area and flops after synthesis (`make synth TOP=kfec_ldpc_dec LISTS=kfec_ldpc_dec`, commit 577c509), and busy power on back-to-back N = 2,304, rate-1/2, Z = 96 code blocks at eight fixed iterations with the energy per code block of 2,629 cycles (`make power-ldpc`, same netlist, traces from commit c0ee6ca). Cells without a name are placed by the named cells they feed, as in the unit split.
 
