@@ -38,24 +38,24 @@ Kupang-FEC is a forward-error-correction subsystem for the baseband of a battery
 - AXI4 manager with eight bursts in flight each way and byte realignment.
 - AMBA Q-channel with accept and deny, a register port that closes and drains before the decision, and QACTIVE taken from the port with no clock in between. Thirteen unit clock gates (register bank, scheduler, statistics, descriptor fetch, both DMA engines, loader, turbo decoder, Viterbi decoder, LDPC decoder, decode output, transmit path, LLR buffer), a clock gate per word of every flop array (per four words in the LDPC code-table buffers), and SRAM macros with their memory enable low in every cycle without an access.
 
-The VERSION register reads 1.1. Release 1.0 contains every feature of the requirements in RTL, with its testbenches, reference model, formal proofs and mutant table, and the scripts that take it through synthesis, unit layout, the gate-level check and the power estimate. Release 1.1 adds the first two items of the later work and the energy work of the faster decoder:
+The VERSION register reads 1.2. Release 1.0 contains every feature of the requirements in RTL, with its testbenches, reference model, formal proofs and mutant table, and the scripts that take it through synthesis, unit layout, the gate-level check and the power estimate. Release 1.1 adds the first two items of the later work and the energy work of the faster decoder:
 
 - radix-4 decoder engines with four-way banked decoder memories, and a loader that moves two values per cycle,
 - the log-MAP mode with its four table registers,
 - hard-decision copies in SRAM macros and a clock gate per word of every flop array,
 - a power estimate that checks its gated clocks against the simulation and splits busy power by unit.
 
-Since release 1.1, main also carries work that is not yet a release:
+Release 1.2 is the commit that raises VERSION to 1.2. It adds:
 
-- the engines load both window start vectors at the metric register input, hold their log-MAP logic still in max-log mode, and pop the window LIFO from its read register, which takes the energy per block from 53.81 to 43.40 uJ,
-- a power method that takes the activity of every net from a zero-delay simulation of the synthesized netlist,
-- layout flow fixes (extra hold uncertainty at the SRAM clock pins during repair, rows that the power grid does not reach removed, and tracks at the LEF pitches for the engine and the Viterbi decoder), with which `kfec_turbo_mem` and `kfec_viterbi` close,
-- the LDPC decoder, with its code tables, loader walk, reference model, unit testbench and top-level tests,
+- the engines load both window start vectors at the metric register input, hold their log-MAP logic still in max-log mode, and pop the window LIFO from its read register, which took the energy per block from 53.81 to 43.40 uJ before the engine's split into units,
 - the engine built from four units that are laid out one by one (forward, backward, output, and the window LIFO with the engine control and NII), with every signal between them leaving a flop and each recursion register driving only its own loop, at the same latency and bit for bit,
+- the LDPC decoder, with its code tables, loader walk, reference model, unit testbench and top-level tests,
 - the read-beat ready of the HARQ gather taken from a flop, and a top parameter `LDPC_LANES` that builds the LDPC decoder with fewer lanes and refuses tables with a larger Z,
-- the energy of the LDPC decoder from its own netlist, replayed from a trace of its ports (`make power-ldpc`), and its area by part (`make synth-split`).
+- a power method that takes the activity of every net from a zero-delay simulation of the synthesized netlist, the energy of the LDPC decoder from its own netlist replayed from a trace of its ports (`make power-ldpc`), and its area by part (`make synth-split`),
+- layout flow fixes (extra hold uncertainty at the SRAM clock pins during repair, rows that the power grid does not reach removed, tracks at the LEF pitches, a keep on the engine units' mode registers in synthesis), with which every unit of `make pnr` closes, the engine as its four units and the LDPC decoder at 16 lanes beside its shifter at 96,
+- the whole top synthesized and timed with the LDPC decoder, and the gate-level check run on it with an LDPC job.
 
-Neither the reworked engine nor the LDPC decoder is released. The four units of the engine, the LDPC decoder at 16 lanes and `kfec_rx_output` with its LDPC source are laid out and close, but `kfec_rate_recovery` and the LDPC shifter still wait for their layouts, and the gate-level check has not seen the top with the LDPC decoder. Those misses and every weakness we know of are listed in `doc/known_issues.rst`, which holds no data corruption and no hang.
+What release 1.2 does not meet, and every weakness we know of, is listed in `doc/known_issues.rst`, which holds no data corruption and no hang.
 
 ## Repository
 
@@ -117,10 +117,10 @@ Each figure below was measured by the make target beside it. The paragraph after
 | mutants | 30 rows, each killed or proved equivalent, at most two waived, and the rows added for later units | 42 rows: 39 killed, 2 proved equivalent with eqy, 1 waived (`tx-03`). The four log-MAP rows and the eight LDPC rows are killed | `make mutants`, `make mutants-equivalence` |
 | formal | every task proved or bounded at its stated depth | 11 full proofs, 8 bounded tasks (depths 12 to 40), 9 cover tasks reached | `make formal` |
 | units alone after synthesis, 15.6 ns clock, setup with every fanout buffered | no negative slack | The engine's units at commit 090af5b, with the loop registers at the slow corner against the 10.4 ns guide: `kfec_siso_fwd` +5.85 ns slow and +8.79 ns fast (12,664 cells, 435 flops, alpha loop 9.32 ns), `kfec_siso_bwd` +6.63 and +9.63 ns (13,195 cells, 593 flops, beta loop 8.96 ns), `kfec_siso_llr` +3.83 and +7.98 ns (29,578 cells, 997 flops), `kfec_siso_win` +4.27 and +5.42 ns (9,259 cells, 4,401 flops). `kfec_ldpc_dec` +6.07 ns slow and +6.16 ns fast (386,064 cells, 73,671 flops, 3 SRAM macros, 7.28 mm²), hold -0.36 ns slow before clock-tree synthesis on flop-to-SRAM-input paths, commit 577c509, with the area by part in the table below. `kfec_ldpc_shift` alone at 96 lanes +8.92 ns slow and +10.54 ns fast (13,817 cells) between the port delays of its share of the decoder's cycle. The other units have routed figures in the layout table | `make synth TOP=<unit> LISTS=<list>` |
-| whole top after synthesis, 15.6 ns clock | no negative slack at either corner | at commit c0ee6ca, with the LDPC decoder: 827,283 cells with 82 SRAM macros, 106,575 flops and 789 clock gates in 20.22 mm². With every fanout buffered and no wires, setup +3.39 ns slow (from the AXI write-address ready input to the write engine's entry register) and +6.13 ns fast, hold -0.71 ns slow and -0.26 ns fast before clock-tree synthesis on flop-to-SRAM-input paths. At commit 31bd2b6, before the LDPC decoder: 425,397 cells, +3.01 ns slow and +6.13 ns fast with every fanout buffered | `make synth TOP=kfec_top LISTS=kfec_top` |
-| gate-level check of the synthesized top | decode and encode end to end, control outputs known after reset from X | on the netlist of commit 31bd2b6 (425,397 cells, the reworked engines, no LDPC decoder): `tb_cells`, `tb_gate` from X, and `gate_jobs`, `smoke`, `turbo_dec` and `cc_dec` of `tb_top` on the netlist pass. Not yet run on the top with the LDPC decoder, whose netlist now exists (`gate_ldpc`, the LDPC test of `make gate`, has passed on the RTL only). The LDPC decoder's own netlist at 96 lanes (386,064 cells) ran 120,000 cycles replayed from the ports of `tb_top` in `make power-ldpc` with no output other than the RTL's, and its clock gates and every annotated pin checked | `make gate`, `make power-ldpc` |
+| whole top after synthesis, 15.6 ns clock | no negative slack at either corner | release 1.2 (commit 7a15faa), with the LDPC decoder at 96 lanes: 838,350 cells with 82 SRAM macros, 106,710 flops and 789 clock gates in 20.25 mm². With every fanout buffered and no wires, setup +4.235 ns slow (from the AXI write-address ready input to the write engine's entry register) and +6.127 ns fast, hold -0.705 ns slow and -0.256 ns fast before clock-tree synthesis on flop-to-SRAM-input paths. The engine's loops take 10.058 ns (forward) and 9.700 ns (backward) against the 10.4 ns guide, and no loop register reaches another unit. At commit 31bd2b6, before the LDPC decoder: 425,397 cells, +3.01 ns slow and +6.13 ns fast with every fanout buffered | `make synth TOP=kfec_top LISTS=kfec_top` |
+| gate-level check of the synthesized top | decode and encode end to end, control outputs known after reset from X | on the netlist of the whole top with the LDPC decoder at 96 lanes (`make synth TOP=kfec_top LISTS=kfec_top`, commit 5ebf15e, 826,104 cells, whose RTL differs from release 1.2 only in the VERSION value; testbench of commit 922f87f): `tb_cells`, `tb_gate` from X, and `gate_jobs`, `gate_ldpc` (five jobs, LDPC codes of Z = 8 and Z = 13 besides turbo and convolutional ones, 215 checks), `smoke`, `turbo_dec` and `cc_dec` of `tb_top` on the netlist pass. The Verilator build of the netlist took 1,171 s and 13.2 GB. The same tests also passed on the top at `LDPC_LANES=16`. The netlist of release 1.2 itself has not run in `make gate` | `make gate` |
 | layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | every unit of `PNR_UNITS` closes: `kfec_irq`, `kfec_power_ctrl`, `kfec_queue_sched`, `kfec_csr`, `kfec_tx_path`, `kfec_dma_rd`, `kfec_dma_wr`, `kfec_llr_buf`, `kfec_turbo_mem` and `kfec_viterbi`, and, laid out since release 1.1, the engine's four units (`kfec_siso_fwd`, `kfec_siso_bwd`, `kfec_siso_llr`, `kfec_siso_win`), the turbo decoder's four control units, `kfec_ldpc_dec` at 16 lanes, `kfec_ldpc_shift` alone at 96 lanes, and `kfec_desc_fetch`, `kfec_rate_recovery` and `kfec_rx_output` with their LDPC parts. The engine, which missed its layout whole, closes as its four units. The glue of the top, the decode path and the turbo decoder (unit clock gates, reset synchronizer and a few flops between units) is in no unit, see the known issues. Figures in the table below | `make pnr` |
-| CI, `.ci/run` on a clean clone with an empty `HOME` | about half an hour, within the two-hour limit | 334 tests passed. Two cores (`taskset`), commit c0ee6ca, with layouts on the other six: 6,989 s (lint 166 s, elab 62 s, test 5,319 s, coverage 18 s, formal 394 s, mutants 1,025 s), inside the limit by 211 s only. Its coverage step failed on an exclusion that named a line moved by the lane-count change, and passed on the same data once the line was corrected (commit be69a8d). Five of the eight cores, commit e63a09c: 3,065 s. Since then the channel figures and `tb_ref` run from the plain build and `tb_top` is compiled at -O3, and the whole CI has not run again (see `doc/known_issues.rst`) | `.ci/run` |
+| CI, `.ci/run` on a clean clone with an empty `HOME` | about half an hour, within the two-hour limit | 334 tests passed. Two cores (`taskset`), commit e03effd, with other work on the other six: 5,191 s (lint 181 s, elab 70 s, test 3,518 s, coverage 11 s, formal 417 s, mutants 994 s), 2,009 s inside the limit, past the half-hour aim. On two cores at commit c0ee6ca, before the channel figures ran from the plain build and `tb_top` was compiled at -O3, it took 6,989 s | `.ci/run` |
 | idle power, one queue enabled and empty, typical corner, top with the LDPC decoder at 16 lanes | under 5 % of busy | idle 1.074 mW, busy 118.0 mW on back-to-back K = 6,144 decodes in max-log mode: 0.91 %, before layout (no clock tree or wire load), netlist of `make synth TOP=kfec_top LISTS=kfec_top PARAMS=LDPC_LANES=16` (564,025 cells, RTL of commit 0e35186). The LDPC decoder alone at 96 lanes idles at 0.101 mW against 206.6 mW busy (0.05 %) | `make power`, `make power-ldpc` |
 | energy of one K = 6,144 block, eight fixed iterations (busy power times the block interval of the same simulation), max-log mode, same netlist | no higher than release 1.0 by the same method (74.24 uJ) | 46.13 uJ (118.0 mW, 25,058 cycles): met. 43.40 uJ on the netlist of commit 31bd2b6, before the engine's split into units and without the LDPC decoder | `make power` |
 | the same in log-MAP mode with the reset table | reported | 52.28 uJ (133.7 mW) | `make power` |
@@ -155,7 +155,7 @@ Energy per trellis step of one engine (`make power`), in pJ: the part's power pe
 | NII and engine control | 20.22 | 10.05 | 9.47 | 4.44 | 4.45 | 6.24 | 6.23 |
 | engine | 390.70 | 382.35 | 311.00 | 205.47 | 251.94 | 223.02 | 285.56 |
 
-Release 1.0 is commit 30adf2c, the radix-4 column is commit 44e95f3, the radix-4 decoder before its energy work and before the log-MAP mode, and release 1.1 is commit 5f66847. Commit 31bd2b6 has the reworked engines (window start vectors loaded at the register input, log-MAP logic held still in max-log mode, beta registered as it leaves the recursion, bit-reversed LIFO addresses, LIFO popped from its read register) and no LDPC decoder. Its engine computes as the engine of main, which has since been split into four units with copies of its loop registers, bit for bit and at the same latency. In max-log mode the engines draw 51.67 mW, well below the 96.10 mW of commit 44e95f3, and the whole engine spends 205.47 pJ per step against its limit of 519.3 pJ. Release 1.2 is measured on the top with the LDPC decoder at 16 lanes (`make synth TOP=kfec_top LISTS=kfec_top PARAMS=LDPC_LANES=16`, RTL of commit 0e35186, synthesized before the keep on the engine's mode registers), because the netlist build of the whole top takes more memory than the machine has beside other work. Its engines are split into units, whose copies of the loop registers and flops at the unit boundaries take the backward part from 29.59 to 45.77 pJ per step and the forward part from 32.77 to 37.19 pJ, while the output part falls from 92.00 to 85.54 pJ. The whole engine spends 223.02 pJ per step against its limit of 519.3 pJ. The forward, backward and output parts still spend more per step than their radix-2 limits, a miss after two attempts listed in the known issues.
+Release 1.0 is commit 30adf2c, the radix-4 column is commit 44e95f3, the radix-4 decoder before its energy work and before the log-MAP mode, and release 1.1 is commit 5f66847. Commit 31bd2b6 has the reworked engines (window start vectors loaded at the register input, log-MAP logic held still in max-log mode, beta registered as it leaves the recursion, bit-reversed LIFO addresses, LIFO popped from its read register) and no LDPC decoder. Its engine computes as the engine of main, which has since been split into four units with copies of its loop registers, bit for bit and at the same latency. In max-log mode the engines draw 51.67 mW, well below the 96.10 mW of commit 44e95f3, and the whole engine spends 205.47 pJ per step against its limit of 519.3 pJ. Release 1.2 is measured on the top with the LDPC decoder at 16 lanes (`make synth TOP=kfec_top LISTS=kfec_top PARAMS=LDPC_LANES=16`, RTL of commit 0e35186, synthesized before the keep on the engine's mode registers), whose power build took 1,415 s and 12.5 GB. A power run on the whole top at 96 lanes was started and cut off by a restart of the machine, so it gave no figure. The LDPC decoder at 16 lanes cannot decode the budget code (Z = 96), so the energy per LDPC code block comes from the 96-lane decoder's own netlist (`make power-ldpc`), replayed from a trace of its ports in the RTL simulation of `tb_top`. The engines of release 1.2 are split into units, whose copies of the loop registers and flops at the unit boundaries take the backward part from 29.59 to 45.77 pJ per step and the forward part from 32.77 to 37.19 pJ, while the output part falls from 92.00 to 85.54 pJ. The whole engine spends 223.02 pJ per step against its limit of 519.3 pJ. The forward, backward and output parts still spend more per step than their radix-2 limits, a miss after two attempts listed in the known issues.
 
 LDPC decoder at 96 lanes by part: cell area and flops after synthesis (`make synth TOP=kfec_ldpc_dec LISTS=kfec_ldpc_dec`, commit 577c509), and busy power on back-to-back N = 2,304, rate-1/2, Z = 96 code blocks at eight fixed iterations with the energy per code block of 2,629 cycles (`make power-ldpc`, same netlist, traces from commit c0ee6ca). Cells without a name are placed by the named cells they feed, as in the unit split.
 
@@ -201,4 +201,4 @@ Unit layouts (`make pnr`), routed figures at the slow and fast corners:
 | `kfec_turbo_fetch` | 4,570 | 54,456 um² | +4.855 / +5.689 ns | +0.472 / +0.143 ns | closed (commit 5ebf15e), with its QPP address generators |
 | `kfec_turbo_tail` | 1,194 | 14,588 um² | +6.514 / +9.210 ns | +0.472 / +0.160 ns | closed (commit 5ebf15e) |
 
-The six CI targets ran on two cores on a clean clone of commit c0ee6ca. After it, besides documents, the coverage exclusion of the descriptor fetch moved to its line (the coverage step of that run failed on the old line, and passed on the same data with the new one), and the `drc-masters` target and `syn/drc_masters.tcl` were added. We did not run the whole CI again. The synthesis of the whole top and `make power-ldpc` come from the netlists of commits c0ee6ca and 577c509, whose RTL is that of main. The power figures of the whole top and the gate-level check come from the netlist of commit 31bd2b6, which has the engine RTL of main before its split into four units (the split adds the copies of both loop registers and a few flops at the unit boundaries, which those figures do not include), and no LDPC decoder. The engine's units were synthesized at commit 090af5b and laid out at commit bd76cd8, both with the engine RTL of main. The simulated figures of the table above come from `make test` on the commit of the CI run. Each layout row names its commit or release, and the routed figures of units whose RTL has changed since say so. The layout is not closed, see `doc/known_issues.rst`. The decoding figures are also checked bit for bit against the reference model in every block.
+The six CI targets ran on two cores on a clean clone of commit e03effd, whose RTL is that of release 1.2 except the VERSION value. After it came the layouts of the loader, the shifter and the turbo decoder's control units with their script fixes, the power script's search for the engine units' mode registers, the VERSION change (after which `tb_plat` and `tb_top/reg_map` passed and `make lint` was clean) and documents. We did not run the whole CI again. The synthesis of the whole top is that of release 1.2. The gate-level check ran on the netlist of commit 5ebf15e, and the power figures of release 1.2 on the top at 16 lanes (RTL of commit 0e35186), both with the engine and LDPC RTL of release 1.2. `make power-ldpc` comes from the netlist of commit 577c509, whose decoder RTL is that of release 1.2. The simulated figures of the table above come from `make test`. Each layout row names its commit or release. Every unit of `make pnr` closes; the glue between units is in no layout and the top has not been placed whole, see `doc/known_issues.rst`. The decoding figures are also checked bit for bit against the reference model in every block.
