@@ -13,7 +13,8 @@ if {[llength $clk_port] > 0} {
 # PORT DELAYS
 # The logic outside a unit takes 0.30 of the period before its inputs and after its
 # outputs. A unit cut from a known path sets its own shares in config.mk, with the
-# reason there.
+# reason there. The 0.40 of the period that two units' shares leave for a path between
+# them also covers the wire and the skew between their clocks.
 set input_share 0.30
 set output_share 0.30
 if {[info exists ::env(KFEC_INPUT_SHARE)] && $::env(KFEC_INPUT_SHARE) ne ""} {
@@ -22,11 +23,30 @@ if {[info exists ::env(KFEC_INPUT_SHARE)] && $::env(KFEC_INPUT_SHARE) ne ""} {
 if {[info exists ::env(KFEC_OUTPUT_SHARE)] && $::env(KFEC_OUTPUT_SHARE) ne ""} {
   set output_share $::env(KFEC_OUTPUT_SHARE)
 }
+
+# HOLD AT UNIT BOUNDARIES
+# Each unit is laid out alone behind its own clock gate, so the minimum delays of one
+# unit's outputs must cover the minimum delays that another unit's inputs assume. An
+# output holds its value for output_hold after the edge at its own clock port, and an
+# input may change input_hold after the edge at its own. The difference is the skew
+# allowed between the clock ports of two units, which the clock tree above the units
+# must meet.
+set output_hold 0.40
+set unit_clock_skew 0.30
+set input_hold [expr {$output_hold - $unit_clock_skew}]
+
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -clock clk_i -max [expr {$input_share * $clk_period}] $data_inputs
-set_input_delay -clock clk_i -min [expr {0.05 * $clk_period}] $data_inputs
+set_input_delay -clock clk_i -min $input_hold $data_inputs
 set_output_delay -clock clk_i -max [expr {$output_share * $clk_period}] [all_outputs]
-set_output_delay -clock clk_i -min -0.2 [all_outputs]
+set_output_delay -clock clk_i -min [expr {-$output_hold}] [all_outputs]
+
+# PORT LOADS
+# An input is driven as from the port buffer of the unit before it, and an output
+# drives about 100 um of wire into the next unit's port buffer. Longer wires between
+# units are buffered above the units.
+set_driving_cell -lib_cell sg13g2_buf_2 -pin X $data_inputs
+set_load 0.02 [all_outputs]
 
 # RESET
 # The reset port feeds only the two flops of the reset synchronizer, which it clears

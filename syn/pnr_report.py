@@ -5,7 +5,7 @@ import sys
 from pathlib import Path
 
 CORNERS = ("slow", "fast")
-CHECKS = ("setup", "hold", "recovery", "removal")
+CHECKS = ("setup", "hold", "input_hold", "output_hold", "recovery", "removal")
 FIGURES = ("nets routed", "nets unrouted", "cells", "cell_area", "macros", "macro_area", "die_area",
            "async_pins")
 
@@ -59,7 +59,9 @@ def main():
             if (check, corner) not in slacks:
                 fail(f"kfec_pnr.rpt has no {check} line for the {corner} corner")
         # A flop with an asynchronous reset and no recovery path means an untimed reset.
-        needed = ("setup", "hold", "recovery", "removal") if figures["async_pins"] else ("setup", "hold")
+        needed = ("setup", "hold", "input_hold", "output_hold")
+        if figures["async_pins"]:
+            needed += ("recovery", "removal")
         for check in needed:
             if slacks[check, corner] is None:
                 fail(f"no {check} path at the {corner} corner")
@@ -85,11 +87,11 @@ def main():
         for check in CHECKS:
             result = slacks[check, corner]
             if result is None:
-                print(f"{top}: {check:8} {corner}: no path")
+                print(f"{top}: {check:11} {corner}: no path")
                 continue
             slack, path = result
             negative |= slack < 0
-            print(f"{top}: {check:8} {corner}: {slack:+.3f} ns  {path}")
+            print(f"{top}: {check:11} {corner}: {slack:+.3f} ns  {path}")
 
     if figures["nets unrouted"] > 0 or drc_count > 0 or negative:
         print(f"{top}: layout FAILED")

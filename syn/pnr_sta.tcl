@@ -81,6 +81,9 @@ puts $report "async_pins [llength $async_pins]"
 foreach scene {slow fast} {
   puts $report [path_line setup $scene [worst_path -path_delay max -scenes $scene]]
   puts $report [path_line hold $scene [worst_path -path_delay min -scenes $scene]]
+  # Hold at the unit boundary, against the minimum port delays
+  puts $report [path_line input_hold $scene [worst_path -path_delay min -scenes $scene -from [all_inputs -no_clocks]]]
+  puts $report [path_line output_hold $scene [worst_path -path_delay min -scenes $scene -to [all_outputs]]]
   # A unit without flops, such as the LDPC shifter, has no reset pin to time
   if {[llength $async_pins] == 0} {
     puts $report "recovery $scene none"
