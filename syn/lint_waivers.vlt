@@ -9,8 +9,8 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/kfec_ram_2p.sv" -match "*'A_DOUT'*"
 // Simulation models of the SRAM macros are not part of the design and only define the macros for the linted wrappers.
 lint_off -file "*dv/models/*"
 
-// Port-idle and per-client busy flags are for the power controller, which is not built yet.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/kfec_top.sv" -match "*'csr_port_idle'*"
+// The per-client busy flags of the two DMA engines are read only by the bound clock-gate
+// checkers.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kfec_top.sv" -match "*'dma_rd_client_busy'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kfec_top.sv" -match "*'dma_wr_client_busy'*"
 
