@@ -253,3 +253,22 @@ loader, K = 6,144, 24,000 cycles          clear in ``K/4`` cycles, HARQ gather a
 LDPC decoder alone, 2,400 cycles          for ``N = 2,304`` at rate 1/2, ``Z = 96``, eight fixed iterations, channel copy included: the copy in 288 reads of eight LLRs, one circulant per cycle with each layer's write-back under the next layer's reads, a wait only where a read meets a column that an earlier layer has still to write or a layer waits to hand over, and no CRC check with early termination off
 LDPC back to back, 4,000 cycles           per block of the same code, new data and combine, DMA included: the half goes back after the channel copy, so the LLR gather, walk and HARQ traffic of the next block run while this one iterates, at up to two positions per cycle, and the output unit drains a copy while the next block decodes
 ========================================  ===========================================================================
+
+Layout constraints
+------------------
+
+The block is laid out unit by unit, and every unit sits behind its own clock gate, so a unit's ports stand for the wires to other units and for the skew between their clocks. Every unit is laid out from one set of constraints (``syn/constraint.sdc``), with the port delays below relative to the edge at the unit's own clock port:
+
+==============================  ===============  ===========================================================================
+constraint                      value            meaning
+==============================  ===============  ===========================================================================
+input delay, maximum            0.30 of period   logic and wire before the input (4.68 ns)
+output delay, maximum           0.30 of period   logic and wire after the output. The 0.40 of the period that two units leave between them covers the wire and the skew of their clocks
+output delay, minimum           -0.40 ns         every output holds its value for 0.40 ns after the edge
+input delay, minimum            0.10 ns          every input may change 0.10 ns after the edge
+skew between unit clocks        0.30 ns          the difference of the two minimum delays, which the clock tree above the units must meet
+input drive                     ``sg13g2_buf_2`` the port buffer of the unit before
+output load                     0.02 pF          about 100 um of wire into the next unit's port buffer
+==============================  ===============  ===========================================================================
+
+A unit's hold repair and routed report therefore cover its boundaries, and ``make pnr`` lists the worst hold paths from the inputs and to the outputs on their own lines. The LDPC shifter, which has no clock, takes its maximum shares from its place in the decoder (``syn/config.mk``) and the minimum delays above.
