@@ -8,6 +8,7 @@ module kfec_irq
     // EVENTS
     input logic [NUM_QUEUES-1:0] sched_irq_entry_i,
     input logic [NUM_QUEUES-1:0] sched_irq_entry_error_i,
+    input logic [NUM_QUEUES-1:0] sched_irq_entry_full_i,
     input logic [NUM_QUEUES-1:0] sched_irq_queue_error_i,
 
     // REGISTER BANK
@@ -41,7 +42,8 @@ module kfec_irq
     assign count_fire = sched_irq_entry_i[q] && count_next >= threshold;
     assign timer_fire = timer_running_q[q] && timer_q == COAL_TIMER_W'(1);
     assign timer_start = sched_irq_entry_i[q] && count_q[q] == '0 && csr_irq_coal_timer_i[q] != '0;
-    assign done_set[q] = count_fire || timer_fire || sched_irq_entry_error_i[q];
+    assign done_set[q] = count_fire || timer_fire || sched_irq_entry_error_i[q]
+        || sched_irq_entry_full_i[q];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

@@ -10,6 +10,7 @@ module kfec_irq_checker
     input logic [     IRQ_W-1:0]                   enable_i,
     input logic [NUM_QUEUES-1:0]                   entry_i,
     input logic [NUM_QUEUES-1:0]                   entry_error_i,
+    input logic [NUM_QUEUES-1:0]                   entry_full_i,
     input logic [NUM_QUEUES-1:0]                   queue_error_i,
     input logic [NUM_QUEUES-1:0]                   timer_running_i,
     input logic [NUM_QUEUES-1:0][COAL_COUNT_W-1:0] count_i,
@@ -62,6 +63,21 @@ module kfec_irq_checker
       entry_error_i[q] |-> status_set_i[q] && status_set_i[NUM_QUEUES+q])
     else $error("error completion of queue %0d did not interrupt at once", q);
 
+    a_full_entry_is_entry :
+    assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !started_q)
+      entry_full_i[q] |-> entry_i[q])
+    else $error("CQ of queue %0d filled without a completion", q);
+
+    a_full_entry_signals :
+    assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !started_q)
+      entry_full_i[q] |-> status_set_i[q])
+    else $error("completion that filled the CQ of queue %0d did not set CQ_DONE", q);
+
+    a_full_entry_restarts :
+    assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !started_q)
+      entry_full_i[q] |=> count_i[q] == '0 && !timer_running_i[q])
+    else $error("CQ_DONE set by a full CQ left queue %0d counting", q);
+
     a_queue_error_signals :
     assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !started_q)
       queue_error_i[q] |-> status_set_i[NUM_QUEUES+q])
@@ -92,6 +108,7 @@ bind kfec_irq kfec_irq_checker u_irq_checker (
     .enable_i       (csr_irq_enable_i),
     .entry_i        (sched_irq_entry_i),
     .entry_error_i  (sched_irq_entry_error_i),
+    .entry_full_i   (sched_irq_entry_full_i),
     .queue_error_i  (sched_irq_queue_error_i),
     .timer_running_i(timer_running_q),
     .count_i        (count_q),

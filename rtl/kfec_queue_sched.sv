@@ -65,6 +65,7 @@ module kfec_queue_sched
     // INTERRUPT EVENTS
     output logic [NUM_QUEUES-1:0] sched_irq_entry_o,
     output logic [NUM_QUEUES-1:0] sched_irq_entry_error_o,
+    output logic [NUM_QUEUES-1:0] sched_irq_entry_full_o,
     output logic [NUM_QUEUES-1:0] sched_irq_queue_error_o,
 
     // RETIRED COMPLETION ENTRIES
@@ -371,8 +372,12 @@ module kfec_queue_sched
       end
     end
 
+    // An entry that fills the CQ sets CQ_DONE, so a dispatch waiting for a slot is never left
+    // without an interrupt. The check uses the head from before a CQ_HEAD write at that edge.
     assign sched_irq_entry_o[q] = entry_here;
     assign sched_irq_entry_error_o[q] = entry_here && writer_error_entry_q;
+    assign sched_irq_entry_full_o[q] = entry_here
+        && ((cq_tail_next + 1'b1) & cq_mask[q]) == cq_head_q[q];
     assign sched_irq_queue_error_o[q] = fail_here
         || (wr_error_hit && wr_error_queue == QUEUE_W'(q))
         || (rd_error_hit && rd_error_queue == QUEUE_W'(q));

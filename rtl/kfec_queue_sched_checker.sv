@@ -27,6 +27,8 @@ module kfec_queue_sched_checker
     input logic              [NUM_QUEUES-1:0][RING_LOG2_W-1:0] cq_log2_i,
     input logic              [NUM_QUEUES-1:0][RING_LOG2_W-1:0] sq_log2_i,
     input logic              [NUM_QUEUES-1:0]                  ring_write_i,
+    input logic              [NUM_QUEUES-1:0]                  irq_entry_i,
+    input logic              [NUM_QUEUES-1:0]                  irq_entry_full_i,
 
     // INTERNALS
     input kfec_queue_state_e [NUM_QUEUES-1:0]                  state_i,
@@ -211,6 +213,16 @@ module kfec_queue_sched_checker
     else
       $error(
           "queue %0d in-flight count %0d, expected %0d", q, in_flight_i[q], shadow_in_flight_q[q]
+      );
+
+    // Full is size - 1 entries after this one, counted against the head from before a
+    // CQ_HEAD write at the same edge.
+    a_entry_full :
+    assert property (@(posedge clk_i) disable iff (!checks_on || !rst_ni || !started_q)
+      irq_entry_i[q] |-> irq_entry_full_i[q] == (cq_used + 1 == cq_size - 1))
+    else
+      $error(
+          "queue %0d full-CQ event %0d with %0d entries before it", q, irq_entry_full_i[q], cq_used
       );
 
     a_credit :
@@ -404,6 +416,8 @@ bind kfec_queue_sched kfec_queue_sched_checker u_queue_sched_checker (
     .cq_log2_i           (csr_sched_cq_log2_i),
     .sq_log2_i           (csr_sched_sq_log2_i),
     .ring_write_i        (csr_sched_ring_write_i),
+    .irq_entry_i         (sched_irq_entry_o),
+    .irq_entry_full_i    (sched_irq_entry_full_o),
     .state_i             (state_q),
     .sq_next_i           (sq_next_q),
     .sq_tail_i           (sq_tail_q),

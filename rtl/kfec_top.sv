@@ -125,6 +125,7 @@ module kfec_top
   kfec_logmap_table_t [NUM_LOGMAP_TABLES-1:0]                   csr_fetch_logmap;
   logic               [       NUM_QUEUES-1:0]                   sched_irq_entry;
   logic               [       NUM_QUEUES-1:0]                   sched_irq_entry_error;
+  logic               [       NUM_QUEUES-1:0]                   sched_irq_entry_full;
   logic               [       NUM_QUEUES-1:0]                   sched_irq_queue_error;
   logic                                                         sched_jobs_in_flight;
   logic                                                         sched_work_pending;
@@ -283,6 +284,7 @@ module kfec_top
       .dma_sched_wr_done_i       (dma_client_wr_done[WR_CLIENT_CQE]),
       .sched_irq_entry_o         (sched_irq_entry),
       .sched_irq_entry_error_o   (sched_irq_entry_error),
+      .sched_irq_entry_full_o    (sched_irq_entry_full),
       .sched_irq_queue_error_o   (sched_irq_queue_error),
       .sched_csr_retire_valid_o  (sched_csr_retire_valid),
       .sched_csr_retire_queue_o  (sched_csr_retire_queue),
@@ -296,6 +298,7 @@ module kfec_top
       .rst_ni                 (rst_n),
       .sched_irq_entry_i      (sched_irq_entry),
       .sched_irq_entry_error_i(sched_irq_entry_error),
+      .sched_irq_entry_full_i (sched_irq_entry_full),
       .sched_irq_queue_error_i(sched_irq_queue_error),
       .csr_irq_enable_i       (csr_irq_enable),
       .csr_irq_clear_i        (csr_irq_clear),

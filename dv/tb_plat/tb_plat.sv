@@ -43,6 +43,7 @@ module tb_plat;
   logic [IRQ_W-1:0] irq_csr_status;
   logic [NUM_QUEUES-1:0] sched_irq_entry;
   logic [NUM_QUEUES-1:0] sched_irq_entry_error;
+  logic [NUM_QUEUES-1:0] sched_irq_entry_full;
   logic [NUM_QUEUES-1:0] sched_irq_queue_error;
   logic sched_csr_retire_valid;
   logic [QUEUE_W-1:0] sched_csr_retire_queue;
@@ -160,6 +161,7 @@ module tb_plat;
       .dma_sched_wr_done_i       (vif.done),
       .sched_irq_entry_o         (sched_irq_entry),
       .sched_irq_entry_error_o   (sched_irq_entry_error),
+      .sched_irq_entry_full_o    (sched_irq_entry_full),
       .sched_irq_queue_error_o   (sched_irq_queue_error),
       .sched_csr_retire_valid_o  (sched_csr_retire_valid),
       .sched_csr_retire_queue_o  (sched_csr_retire_queue),
@@ -173,6 +175,7 @@ module tb_plat;
       .rst_ni                 (vif.rst_ni),
       .sched_irq_entry_i      (sched_irq_entry),
       .sched_irq_entry_error_i(sched_irq_entry_error),
+      .sched_irq_entry_full_i (sched_irq_entry_full),
       .sched_irq_queue_error_i(sched_irq_queue_error),
       .csr_irq_enable_i       (csr_irq_enable),
       .csr_irq_clear_i        (csr_irq_clear),

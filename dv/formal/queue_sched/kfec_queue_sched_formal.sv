@@ -64,6 +64,7 @@ module kfec_queue_sched_formal
   kfec_dma_wr_beat_t                                   beat;
   logic              [NUM_QUEUES-1:0]                  irq_entry;
   logic              [NUM_QUEUES-1:0]                  irq_entry_error;
+  logic              [NUM_QUEUES-1:0]                  irq_entry_full;
   logic              [NUM_QUEUES-1:0]                  irq_queue_error;
   logic                                                jobs_in_flight;
   logic                                                work_pending;
@@ -120,6 +121,7 @@ module kfec_queue_sched_formal
       .dma_sched_wr_done_i       (env.done),
       .sched_irq_entry_o         (irq_entry),
       .sched_irq_entry_error_o   (irq_entry_error),
+      .sched_irq_entry_full_o    (irq_entry_full),
       .sched_irq_queue_error_o   (irq_queue_error),
       .sched_jobs_in_flight_o    (jobs_in_flight),
       .sched_work_pending_o      (work_pending)
@@ -257,10 +259,23 @@ module kfec_queue_sched_formal
     end
   end
 
+  // FULL CQ
+  logic [NUM_QUEUES-1:0] entry_fills;
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_full
+    logic [SQ_INDEX_W-1:0] cq_mask;
+    logic [SQ_INDEX_W-1:0] cq_used;
+
+    assign cq_mask = SQ_INDEX_W'((9'(1) << cq_log2_q[q]) - 1'b1);
+    assign cq_used = (cq_tail[q] - cq_head[q]) & cq_mask;
+    assign entry_fills[q] = irq_entry[q] && cq_used + 1'b1 == cq_mask;
+  end
+
   // PROPERTIES
   // A tag goes to a new job only after the write response of the old job's entry, or its
   // retirement. An end is issued once per job, for the oldest job of its queue, and the
-  // entry carries that job's SQ index. Each queue is dispatched in SQ order.
+  // entry carries that job's SQ index. Each queue is dispatched in SQ order. The full-CQ
+  // event marks exactly the entries after which the CQ holds its size less one.
   always_comb begin
     if (rst_ni && low_phase) begin
       a_tag_exclusive : assert (!(dispatch_fire && held_q[dispatch.tag]));
@@ -272,7 +287,9 @@ module kfec_queue_sched_formal
           && beat.data[47:32] != 16'(index_q[req.tag])));
       a_dispatch_in_order : assert (!(dispatch_fire
           && dispatch.sq_index != next_dispatch_q[dispatch.queue_id]));
+      a_entry_full : assert (irq_entry_full == entry_fills);
       c_entry_done : cover (env.done_valid && !env.done.err);
+      c_entry_full : cover (|irq_entry_full);
       c_retired : cover (retire);
     end
   end
