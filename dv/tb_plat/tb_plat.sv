@@ -1615,6 +1615,178 @@ module tb_plat;
     $display("steps that met an update in one cycle, by round: %p", hits);
   endtask
 
+  // TEST: AN ENTRY THAT LEAVES THE CQ FULL
+  task automatic wait_irq_rise(int unsigned limit = 20000);
+    int unsigned waited;
+    waited = 0;
+    while (env.irq_rise_cycle == 0 && waited < limit) begin
+      cycles(1);
+      waited++;
+    end
+  endtask
+
+  // An entry that sets CQ_DONE at once is seen on irq_o two steps after its response.
+  task automatic expect_full_irq(int unsigned q, int unsigned entries, string when);
+    logic [31:0] value;
+    check(env.irq_rise_cycle != 0, $sformatf("no interrupt %s", when));
+    check(env.cqe_count == entries, $sformatf(
+          "%0d completion entries at the interrupt %s, expected %0d", env.cqe_count, when, entries
+          ));
+    if (env.irq_rise_cycle != 0) begin
+      check(env.irq_rise_cycle == env.cqe_done_cycle_log[$] + 2, $sformatf(
+            "interrupt %s at step %0d, filling entry at step %0d",
+            when,
+            env.irq_rise_cycle,
+            env.cqe_done_cycle_log[$]
+            ));
+    end
+    axil.read_value(REG_IRQ_STATUS, value);
+    check(value == 32'(1 << q), $sformatf("IRQ_STATUS 0x%02h %s", value, when));
+  endtask
+
+  // Software consumes entries only on an interrupt, clearing the status before it reads.
+  task automatic service_irq(int unsigned q, int unsigned expected_count);
+    int unsigned count;
+    axil.write_ok(REG_IRQ_STATUS, 32'(1 << q));
+    queues[q].poll(count);
+    check(count == expected_count, $sformatf(
+          "queue %0d: %0d entries consumed at the interrupt, expected %0d", q, count, expected_count
+          ));
+  endtask
+
+  task automatic test_cq_full_irq();
+    plat_plan plans[$];
+    plat_plan more[$];
+    logic [31:0] value;
+    int unsigned base;
+    int unsigned coalesced;
+    int unsigned early;
+    int unsigned hits;
+
+    axil.write_ok(REG_IRQ_ENABLE, 32'h0F);
+
+    // CQ of four with COAL_COUNT 4 and the timer off: five jobs at once
+    queues[2].configure(sq_region(2), cq_region(2), 4, 2);
+    queues[2].coalesce(4, 0);
+    queues[2].enable();
+    env.irq_rise_cycle = 0;
+    base = env.cqe_count;
+    repeat (5) plans.push_back(quick_plan(3));
+    queues[2].submit(plans);
+    wait_irq_rise();
+    expect_full_irq(2, base + 3, "with three entries in a CQ of four");
+    cycles(100);
+    check(env.cqe_count == base + 3, "entry written to a full CQ");
+    expect_reg(queue_reg(2, CQ_TAIL), 32'h3);
+
+    // The full set cleared the count, so two more entries stay below it.
+    env.irq_rise_cycle = 0;
+    service_irq(2, 3);
+    wait_written(plans);
+    cycles(50);
+    check(env.irq_rise_cycle == 0, "interrupt from two entries after a full CQ was serviced");
+    expect_reg(REG_IRQ_STATUS, 32'h0);
+    more = '{quick_plan(3)};
+    queues[2].submit(more);
+    wait_irq_rise();
+    expect_full_irq(2, base + 6, "when the CQ fills a second time");
+    service_irq(2, 3);
+    check(queues[2].pending.size() == 0, "queue 2 still owes entries");
+
+    // CQ of two with COAL_COUNT 2: every entry fills it.
+    queues[1].configure(sq_region(1), cq_region(1), 4, 1);
+    queues[1].coalesce(2, 0);
+    queues[1].enable();
+    plans = '{quick_plan(3), quick_plan(3), quick_plan(3)};
+    base = env.cqe_count;
+    env.irq_rise_cycle = 0;
+    queues[1].submit(plans);
+    for (int unsigned i = 1; i <= 3; i++) begin
+      wait_irq_rise();
+      expect_full_irq(1, base + i, $sformatf("for entry %0d in a CQ of two", i));
+      env.irq_rise_cycle = 0;
+      service_irq(1, 1);
+    end
+    cycles(50);
+    check(env.irq_rise_cycle == 0, "interrupt with the CQ of two empty");
+
+    // The full set stops a running timer.
+    queues[3].configure(sq_region(3), cq_region(3), 4, 2);
+    queues[3].coalesce(4, 2000);
+    queues[3].enable();
+    plans = '{quick_plan(3), quick_plan(3), quick_plan(3)};
+    base = env.cqe_count;
+    env.irq_rise_cycle = 0;
+    queues[3].submit(plans);
+    wait_irq_rise();
+    expect_full_irq(3, base + 3, "with the timer running");
+    check(!vif.timer_running, "coalescing timer still running after the CQ filled");
+    env.irq_rise_cycle = 0;
+    service_irq(3, 3);
+    cycles(2500);
+    check(env.irq_rise_cycle == 0, "stopped timer raised an interrupt");
+
+    // CQ_HEAD write swept across the edge of the filling entry. Two entries wait in the CQ
+    // of four and software has read them, so the write frees both. The full check uses the
+    // head from before any write at the same edge.
+    env.done_latency_min = 0;
+    env.done_latency_max = 0;
+    env.fetch_ready_percent = 100;
+    env.req_ready_percent = 100;
+    env.beat_ready_percent = 100;
+    axil.delay_max = 0;
+    axil.ready_percent = 100;
+    queues[0].configure(sq_region(0), cq_region(0), 4, 2);
+    queues[0].coalesce(255, 0);
+    queues[0].enable();
+    coalesced = 0;
+    early = 0;
+    hits = 0;
+    for (int delay = 0; delay < 32; delay++) begin
+      longint unsigned written_at;
+      int unsigned count;
+      bit expected;
+
+      plans = '{quick_plan(3), quick_plan(3)};
+      queues[0].submit(plans);
+      wait_written(plans);
+      queues[0].poll(count, 1'b0);
+      check(count == 2, $sformatf("%0d entries read before the sweep step, expected 2", count));
+      coalesced += 2;
+      plans = '{quick_plan(10)};
+      plans[0].fetch_latency = 0;
+      queues[0].submit(plans);
+      fork
+        begin
+          cycles(delay);
+          axil.write_ok(queue_reg(0, CQ_HEAD), queues[0].cq_head);
+
+          // The edge monitor may run after this process at the response edge.
+          #1;
+          written_at = write_edge;
+        end
+        wait_written(plans);
+      join
+      coalesced += 1;
+      expected = written_at >= retire_edge || coalesced >= 255;
+      if (written_at < retire_edge) early++;
+      if (written_at == retire_edge) hits++;
+      axil.read_value(REG_IRQ_STATUS, value);
+      check(value[0] == expected, $sformatf(
+            "CQ_DONE %0d for the filling entry with the CQ_HEAD write %0d edges from it",
+            value[0],
+            int'(written_at) - int'(retire_edge)
+            ));
+      if (value[0]) coalesced = 0;
+      axil.write_ok(REG_IRQ_STATUS, 32'h1);
+      queues[0].drain();
+    end
+    check(early > 0 && early + hits < 32, "the sweep did not reach both sides of the entry");
+    check(hits > 0, "no CQ_HEAD write met the filling entry at one edge");
+    $display("CQ_HEAD writes before, at and after the filling entry's edge: %0d, %0d, %0d", early,
+             hits, 32 - early - hits);
+  endtask
+
   // TEST: REGISTER-BANK CLOCK GATE
   task automatic write_at_release(input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] data);
     vif.rst_ni <= 1'b0;
@@ -1795,6 +1967,7 @@ module tb_plat;
           "coalesce_count": test_coalesce_count();
           "coalesce_timer": test_coalesce_timer();
           "error_irq": test_error_irq();
+          "cq_full_irq": test_cq_full_irq();
           "w1c_race": test_w1c_race();
           "port_close": test_port_close();
           "reset_traffic": test_reset_traffic();
