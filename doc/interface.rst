@@ -64,7 +64,7 @@ The descriptor fetch also reads the code tables of LDPC jobs. Write data is sent
 AXI4-Lite register port
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Registers are 32 bits wide at word addresses. A write must have ``wstrb = 1111``. A write with any other strobe, a write to a read-only or unmapped address, and a write that the register's rules refuse complete with SLVERR and change nothing. A read of an unmapped address returns zero with SLVERR. When a read and a write are accepted in the same cycle, the read returns the value from before the write.
+Registers are 32 bits wide at word addresses, and address bits 1:0 are ignored. A write must have ``wstrb = 1111``. A write with any other strobe, a write to a read-only or unmapped address, and a write that the register's rules refuse complete with SLVERR and change nothing. A read of an unmapped address returns zero with SLVERR. A read returns the register as it is in the cycle after its ``AR`` handshake, so it sees every write whose ``s_axil_bvalid_o`` was first high by then. When a read and a write are accepted in the same cycle, the read returns the value from before the write.
 
 Register map
 ------------
@@ -134,7 +134,7 @@ offset   name              access     fields
 0x3C     ``ERR_INFO``      RO         [7:0] SQ index of the failing job, [10:8] kind, [31] valid
 =======  ================  =========  ======================================================
 
-Every register resets to zero except ``ID``, ``VERSION``, the four ``LOGMAP`` registers (``0x01000253``), ``RING_SIZE`` (``0x101``, the smallest legal rings) and ``STATUS.PHASE`` (1). ``STATE`` is 0 IDLE, 1 ENABLED, 2 DRAINING or 3 ERROR. The ``ERR_INFO`` kind is 1 for a descriptor fetch, 2 for a data read, 3 for a data write and 4 for a completion write. Offsets 0x40 to 0x7F hold the statistics below.
+Every register resets to zero except ``ID``, ``VERSION``, the four ``LOGMAP`` registers (``0x01000253``), ``RING_SIZE`` (``0x101``, the smallest legal rings) and ``STATUS.PHASE`` (1). ``STATE`` is 0 IDLE, 1 ENABLED, 2 DRAINING or 3 ERROR. The ``ERR_INFO`` kind is 1 for a descriptor fetch, 2 for a data read, 3 for a data write and 4 for a completion write. Every failing burst of the queue loads ``ERR_ADDR`` and ``ERR_INFO``, a read burst at its last beat and a write burst at its response, so after a job with several failing bursts they describe the last of them. When a read burst and a write burst of the queue fail at the same clock edge, the write is recorded. Bits of ``RING_SIZE`` outside its two fields are ignored and read zero. Offsets 0x40 to 0x7F hold the statistics below.
 
 Statistics
 ~~~~~~~~~~
@@ -161,7 +161,7 @@ Offsets 0x54 to 0x78 are reserved. A read returns zero with SLVERR and a write c
 Rings
 -----
 
-An SQ holds ``2^SQ_LOG2`` descriptors of 64 bytes and a CQ holds ``2^CQ_LOG2`` entries of 16 bytes. Indices run modulo the ring size, and higher bits written to an index register are ignored. A ring is empty when head equals tail, and one slot is always left empty, so a ring of ``n`` entries holds at most ``n - 1``. Software writes descriptors at ``SQ_TAIL`` and then writes the new tail. The block reads descriptor ``SQ_HEAD`` and advances ``SQ_HEAD`` once the descriptor has been read, so software may reuse every entry before ``SQ_HEAD``. The block writes completion entries at ``CQ_TAIL``. Software consumes them and writes ``CQ_HEAD``.
+An SQ holds ``2^SQ_LOG2`` descriptors of 64 bytes and a CQ holds ``2^CQ_LOG2`` entries of 16 bytes. Indices run modulo the ring size. Bits of ``SQ_TAIL`` at and above ``SQ_LOG2``, and of ``CQ_HEAD`` at and above ``CQ_LOG2``, are ignored on a write and read zero. A ring is empty when head equals tail, and one slot is always left empty, so a ring of ``n`` entries holds at most ``n - 1``. Software writes descriptors at ``SQ_TAIL`` and then writes the new tail. The block reads descriptor ``SQ_HEAD`` and advances ``SQ_HEAD`` once the descriptor has been read, so software may reuse every entry before ``SQ_HEAD``. The block writes completion entries at ``CQ_TAIL``. Software consumes them and writes ``CQ_HEAD``.
 
 Queue states
 ~~~~~~~~~~~~
@@ -174,7 +174,7 @@ A queue leaves reset in IDLE with every index zero and ``PHASE`` 1.
 * ENABLED to ERROR: a completion write of the queue fails. Its later in-flight jobs are retired without a CQ entry and counted in ``DROPPED``.
 * ERROR to DRAINING: write ``ENABLE = 0`` or ``ABORT = 1``.
 
-``ABORT = 1`` in DRAINING marks the queue's remaining in-flight jobs aborted. A write with both ``ENABLE`` and ``ABORT`` set aborts. ``ABORT = 1`` in IDLE has no effect. ``CTRL.ENABLE`` reads 1 in ENABLED and ERROR. A completion write that fails while the queue is DRAINING leaves it DRAINING, and its later jobs are dropped and counted as in ERROR. ``ENABLE = 1`` in any state but IDLE and ENABLED completes with SLVERR. Descriptors that were not dispatched stay in the SQ through an abort and are dispatched after the next enable. A write to ``SQ_BASE_*``, ``CQ_BASE_*`` or ``RING_SIZE`` is accepted only in IDLE, completes with SLVERR in any other state, and when accepted clears ``SQ_HEAD``, ``SQ_TAIL``, ``CQ_HEAD``, ``CQ_TAIL`` and ``DROPPED`` and sets ``PHASE`` to 1. A ``RING_SIZE`` field outside 1 to 8 completes with SLVERR. ``SQ_TAIL`` and ``CQ_HEAD`` may be written in any state.
+``ABORT = 1`` in DRAINING marks the queue's remaining in-flight jobs aborted. A write with both ``ENABLE`` and ``ABORT`` set acts as ``ABORT = 1`` alone in every state, and completes with OKAY. ``ABORT = 1`` in IDLE has no effect. ``CTRL.ENABLE`` reads 1 in ENABLED and ERROR. A completion write that fails while the queue is DRAINING leaves it DRAINING, and its later jobs are dropped and counted as in ERROR. ``ENABLE = 1`` in any state but IDLE and ENABLED completes with SLVERR. Descriptors that were not dispatched stay in the SQ through an abort and are dispatched after the next enable. A write to ``SQ_BASE_*``, ``CQ_BASE_*`` or ``RING_SIZE`` is accepted only in IDLE, completes with SLVERR in any other state, and when accepted clears ``SQ_HEAD``, ``SQ_TAIL``, ``CQ_HEAD``, ``CQ_TAIL`` and ``DROPPED`` and sets ``PHASE`` to 1. A ``RING_SIZE`` field outside 1 to 8 completes with SLVERR. ``SQ_TAIL`` and ``CQ_HEAD`` may be written in any state.
 
 Dispatch
 ~~~~~~~~
@@ -294,7 +294,7 @@ byte    bits   field                  meaning
 12-15   32     reserved               zero
 ======  =====  =====================  ===================================================================
 
-A job aborted before its descriptor is read still has it read, so its ABORTED entry carries its ``sw_tag``. For ABORTED and for a BUS_ERROR of a job whose descriptor was read, ``cb_count`` and ``half_iters`` count only the code blocks that the decoder or encoder finished before the job was dropped, so they depend on timing. For DESC_ERROR and for a BUS_ERROR of the descriptor or code-table read only ``sw_tag`` (zero for a BUS_ERROR), ``sq_index``, ``status`` and the phase are meaningful, and the other fields are zero. The ``half_iters`` of an LDPC job counts full iterations, one to ``max_iter`` per code block, and ``STAT_HALF_ITERS`` adds it like a turbo job's half-iterations.
+A job aborted before its descriptor is read still has it read, so its ABORTED entry carries its ``sw_tag``. For ABORTED and for a BUS_ERROR of a job whose descriptor was read, ``cb_count`` and ``half_iters`` count only the code blocks that the decoder or encoder finished before the job was dropped, so they depend on timing. For DESC_ERROR and for a BUS_ERROR of the descriptor or code-table read only ``sw_tag`` (zero for a BUS_ERROR), ``sq_index``, ``status`` and the phase are meaningful, and the other fields are zero. In ABORTED entries, and in BUS_ERROR entries other than those of a descriptor or code-table read, ``cb_crc_fail`` and ``flags[2:1]`` are undefined. The ``half_iters`` of an LDPC job counts full iterations, one to ``max_iter`` per code block, and ``STAT_HALF_ITERS`` adds it like a turbo job's half-iterations.
 
 Errors
 ------
@@ -317,7 +317,7 @@ DENIED      0            1               1            open
 CONTINUE    1            1               1            open
 ==========  ===========  ==============  ===========  ==============================================
 
-When the synchronized ``qreqn_i`` is seen low in RUN, the register port stops accepting addresses and write data, so no transfer is accepted at the fourth or any later clock edge that samples ``qreqn_i`` low. Every transfer already accepted takes effect and returns its response. Once the port holds no transfer and no response, the controller decides in the next cycle. It accepts (``qacceptn_o`` falls) only when no job is in flight, no AXI transaction is outstanding, no ENABLED queue has an undispatched descriptor (even one that waits for a CQ slot), and no coalescing timer is running. Otherwise it denies (``qdeny_o`` rises) and the register port opens again. Work counts when it is present in the cycle before the answer or the cycle before that, so work that moves from one kind to another with a cycle between still denies. A doorbell accepted in the cycle that the request is seen therefore leaves a descriptor pending and the request is denied. With the register port's manager taking every response in the cycle it is offered and presenting the data of a write no later than the cycle after its address, ``qacceptn_o`` or ``qdeny_o`` answers within 8 cycles of ``qreqn_i`` falling. A request withdrawn before the answer, which the protocol does not allow, is denied when the withdrawal reaches the controller, through the two-flop synchronizer, before it decides. A withdrawal that arrives later cannot change the answer, so the request may then be accepted, and the channel returns to RUN through the normal exit.
+When the synchronized ``qreqn_i`` is seen low in RUN, the register port closes. From the fourth clock edge that samples ``qreqn_i`` low it accepts no new address and no new write data, only the other half of a write whose address or data it already holds. Every transfer already accepted takes effect and returns its response. Once the port holds no transfer and no response, the controller decides in the next cycle. It accepts (``qacceptn_o`` falls) only when no job is in flight, no AXI transaction is outstanding, no ENABLED queue has an undispatched descriptor (even one that waits for a CQ slot), and no coalescing timer is running. Otherwise it denies (``qdeny_o`` rises) and the register port opens again. Work counts when it is present in the cycle before the answer or the cycle before that, so work that moves from one kind to another with a cycle between still denies. A doorbell accepted in the cycle that the request is seen therefore leaves a descriptor pending and the request is denied. With the register port's manager taking every response in the cycle it is offered and presenting the data of a write no later than the cycle after its address, ``qacceptn_o`` or ``qdeny_o`` answers within 8 cycles of ``qreqn_i`` falling. A request withdrawn before the answer, which the protocol does not allow, is denied when the withdrawal reaches the controller, through the two-flop synchronizer, before it decides. A withdrawal that arrives later cannot change the answer, so the request may then be accepted, and the channel returns to RUN through the normal exit.
 
 In STOPPED every unit clock is gated and the register port accepts nothing. When the synchronized ``qreqn_i`` rises, ``qacceptn_o`` rises in the next cycle and the port opens in that same cycle, so an access presented in the first cycle after the exit is accepted. From DENIED, ``qdeny_o`` falls in the cycle after the synchronized ``qreqn_i`` rises.
 
@@ -330,7 +330,7 @@ Each unit (register bank, scheduler, statistics, descriptor fetch, DMA read engi
 Interrupts
 ----------
 
-Each queue counts the completion entries written since its ``CQ_DONE`` bit was last set by the block. The bit is set when the count reaches ``COAL_COUNT``, or when ``COAL_TIMER`` ticks have passed since the first counted entry. Both reset the count and stop the timer. A completion with status DESC_ERROR or BUS_ERROR sets ``CQ_DONE`` and ``Q_ERROR`` at once, and a queue entering ERROR sets ``Q_ERROR``.
+Each queue counts the completion entries written since its ``CQ_DONE`` bit was last set by the block. The bit is set when the count reaches ``COAL_COUNT``, or when ``COAL_TIMER`` ticks have passed since the first counted entry. Both reset the count and stop the timer. The count is compared with ``COAL_COUNT`` as each entry is written, so a ``COAL_COUNT`` written at or below the count sets the bit with the next entry unless the timer sets it first. A completion with status DESC_ERROR or BUS_ERROR sets ``CQ_DONE`` and ``Q_ERROR`` at once, and a queue entering ERROR sets ``Q_ERROR``. A failed completion write sets ``Q_ERROR`` in any state. For a bus error on a job's transfer, ``Q_ERROR`` is set at the clock edge after the failing response (for a read, the last beat of the failing burst), before the job's completion entry is written.
 
 Requests that meet
 ------------------
@@ -344,7 +344,7 @@ two queues ready in one cycle                                  the lower-numbere
 ring register write outside IDLE                               SLVERR, no change
 hardware set and software clear of an ``IRQ_STATUS`` bit       the bit stays set
 read and write accepted in one cycle                           the read returns the value from before the write
-abort and the completion of one of the queue's jobs            a job whose completion entry write has been issued completes with its own status; every later job completes ABORTED
+abort and the completion of one of the queue's jobs            a job whose completion entry the block has started by the edge at which the abort's ``s_axil_bvalid_o`` rises completes with its own status, and the entry's ``m_axi_awvalid_o`` rises at most four cycles after that edge, or later while other write bursts of the block wait. Every later job completes ABORTED
 bus error and abort of the same job                            BUS_ERROR
 two completion-ready jobs                                      dispatch order
 statistics write or clear and an update in one cycle           written value (zero for a clear) plus the update, saturated

@@ -101,7 +101,7 @@ Each figure below was measured by the make target beside it. The paragraph after
 | K = 6,144, rate 1/3, eight fixed iterations, back to back, DMA included | 52,000 cycles per block (radix-4 budget 28,000) | 25,093 cycles in the longest interval, 25,055 on average (15.7 Mbit/s at 64 MHz) | `make test TB=top TEST=fig_throughput` |
 | frame error rate, 2,000 K = 512 blocks, rate 1/3, at 1.25 dB (0.25 dB above the floating-point 1 % point, taken as 1.0 dB) | 1 % | 0.05 % (1 block; 95 % interval 0.01 to 0.28 %), the same blocks as with the radix-2 engines | `make test TB=top TEST=fig_fer` |
 | mean full iterations with CRC early termination, 2,000 blocks at 2.00 dB (1 dB above the same point) | 2.5 | 1.816, no block passing its CRC with wrong data, the same as with the radix-2 engines | `make test TB=top TEST=fig_et` |
-| floating-point max-log-MAP 1 % frame error point, K = 512, R = 1/3, eight iterations | reference | 0.998 dB (95 % interval 0.988 to 1.008 dB) | `make float` |
+| floating-point max-log-MAP 1 % frame error point, K = 512, R = 1/3, eight iterations, extrinsic scaled by 0.75 | reference | 0.998 dB (95 % interval 0.988 to 1.008 dB) | `make float` |
 | floating-point log-MAP 1 % frame error point, K = 512, R = 1/3, eight iterations, exact max*, no extrinsic scaling | reference | 0.918 dB (95 % interval 0.907 to 0.932 dB) | `make float` |
 | log-MAP mode, frame error rate, 2,000 blocks with the payload and noise seeds of the max-log figure and the reset table, at 1.168 dB (0.25 dB above the floating-point log-MAP 1 % point) | 1 % | 0.35 % (7 blocks) | `make test TB=top TEST=fig_fer_logmap` |
 | log-MAP mode, mean full iterations with CRC early termination, 2,000 blocks at 1.918 dB | 2.5 | 1.831, no block passing its CRC with wrong data | `make test TB=top TEST=fig_et_logmap` |
