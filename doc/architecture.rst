@@ -32,7 +32,7 @@ unit                   job
 =====================  ====================================================================
 register file          AXI4-Lite registers, queue state machines, ring indices (``kfec_csr``)
 queues                 dispatch, tags, kill vector, result table, completion writer (``kfec_queue_sched``)
-interrupt              coalescing by count and timer, W1C status, level output (``kfec_irq``)
+interrupt              coalescing by count, timer and full CQ, W1C status, level output (``kfec_irq``)
 descriptor fetch       64-byte fetch, validation, LDPC code-table read and check, job record (``kfec_desc_fetch``, ``kfec_ldpc_table_check``)
 DMA                    read and write engines with byte realignment and bus-error handling (``kfec_dma_rd``, ``kfec_dma_wr``)
 transmit path          TB gather, CRC, segmentation, encoders, rate matcher, packing (``kfec_tx_path``)

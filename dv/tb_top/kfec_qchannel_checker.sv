@@ -30,12 +30,17 @@ module kfec_qchannel_checker (
 
   logic [2:0] state;
   logic register_handshake;
+  logic write_address_handshake;
+  logic write_data_handshake;
+  logic new_register_transfer;
   logic manager_valid;
   logic register_valid;
 
   assign state = {qreqn_i, qacceptn_i, qdeny_i};
   assign register_handshake = (s_axil_awvalid_i && s_axil_awready_i)
       || (s_axil_wvalid_i && s_axil_wready_i) || (s_axil_arvalid_i && s_axil_arready_i);
+  assign write_address_handshake = s_axil_awvalid_i && s_axil_awready_i;
+  assign write_data_handshake = s_axil_wvalid_i && s_axil_wready_i;
   assign manager_valid = m_axi_awvalid_i || m_axi_wvalid_i || m_axi_arvalid_i;
   assign register_valid = s_axil_awvalid_i || s_axil_wvalid_i || s_axil_arvalid_i;
 
@@ -63,16 +68,20 @@ module kfec_qchannel_checker (
   logic past_valid_q;
   logic [2:0] state_q;
   int unsigned low_edges_q;  // consecutive edges that sampled QREQn low
+  int write_balance_q;  // write addresses accepted less write data accepted
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       past_valid_q <= 1'b0;
       state_q <= STATE_RUN;
       low_edges_q <= 0;
+      write_balance_q <= 0;
     end else begin
       past_valid_q <= 1'b1;
       state_q <= state;
       low_edges_q <= qreqn_i ? 0 : low_edges_q + 1;
+      write_balance_q <= write_balance_q + int'(write_address_handshake)
+          - int'(write_data_handshake);
     end
   end
 
@@ -104,9 +113,14 @@ module kfec_qchannel_checker (
   else $error("qactive_o low with a register access waiting while stopped");
 
   // A request is seen two edges after QREQn is first sampled low, and a transfer may still
-  // be accepted in that cycle, so the port must be shut from the next edge on.
+  // be accepted in that cycle, so the port must take no new address or write data from the
+  // next edge on. Only the missing half of a write whose other half it holds may follow.
+  assign new_register_transfer = (s_axil_arvalid_i && s_axil_arready_i)
+      || (write_address_handshake && write_balance_q >= 0)
+      || (write_data_handshake && write_balance_q <= 0);
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state == STATE_REQUEST && low_edges_q >= CLOSE_EDGES |-> !register_handshake)
+    state == STATE_REQUEST && low_edges_q >= CLOSE_EDGES |-> !new_register_transfer)
   else $error("register port accepted a transfer %0d edges into a Q-channel request",
               low_edges_q + 1);
 endmodule
