@@ -97,6 +97,7 @@ module kfec_rx_output
   logic              [OUT_BEATS_W-1:0]                total_beats_q;
   logic              [OUT_BEATS_W-1:0]                beats_sent_q;
   logic              [            7:0]                cb_fail_q;
+  logic              [        C_W-1:0]                cb_done_q;  // blocks taken before a drop
   logic              [           15:0]                half_sum_q;
 
   // BLOCK
@@ -251,6 +252,7 @@ module kfec_rx_output
       pay_left_q    <= '0;
       total_beats_q <= '0;
       cb_fail_q     <= '0;
+      cb_done_q     <= '0;
       half_sum_q    <= '0;
     end else begin
       if (job_start) begin
@@ -258,10 +260,18 @@ module kfec_rx_output
         job_drop_q    <= drop_at_start;
         job_req_q     <= !drop_at_start;
         total_beats_q <= OUT_BEATS_W'((ldr_out_job_i.tb_size + A_W'(AXI_DATA_W - 1)) >> 6);
-        half_sum_q    <= 16'(src_block.half_iters);
-      end else begin
-        if (state_q != OUT_IDLE) job_drop_q <= drop;
-        if (block_accept) half_sum_q <= half_sum_q + 16'(src_block.half_iters);
+      end else if (state_q != OUT_IDLE) begin
+        job_drop_q <= drop;
+      end
+
+      // A block taken in or after the cycle its job is dropped is not counted, since a
+      // killed decoder hands its block out unfinished.
+      if (job_start) begin
+        cb_done_q  <= C_W'(!drop_at_start);
+        half_sum_q <= drop_at_start ? '0 : 16'(src_block.half_iters);
+      end else if (block_accept && !drop) begin
+        cb_done_q  <= cb_done_q + C_W'(1);
+        half_sum_q <= half_sum_q + 16'(src_block.half_iters);
       end
       if (job_start) begin
         pay_left_q <= ldr_out_job_i.tb_size;
@@ -555,7 +565,7 @@ module kfec_rx_output
     rx_sched_result_o.tb_crc_pass = (job_q.tb_crc_len != '0) && tb_crc_zero;
     rx_sched_result_o.cb_crc_fail = cb_fail_q;
     rx_sched_result_o.half_iters = half_sum_q;
-    rx_sched_result_o.cb_count = 8'(job_q.c);
+    rx_sched_result_o.cb_count = 8'(cb_done_q);
     rx_sched_result_o.status         = ((cb_fail_q != '0)
         || ((job_q.tb_crc_len != '0) && !tb_crc_zero)) ? STATUS_CRC_FAIL : STATUS_OK;
   end
