@@ -30,6 +30,8 @@ module kfec_tx_checker
     input logic                             tx_busy_o,
     input kfec_job_t                        job_q,
     input logic                             job_start,
+    input logic                             seg_rd_error,
+    input logic                             rm_coded_release,
     input logic                             seg_enc_blk_valid,
     input logic                             enc_seg_blk_ready,
     input kfec_tx_blk_t                     seg_enc_blk,
@@ -262,8 +264,7 @@ module kfec_tx_checker
 
   a_result_for_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    tx_sched_result_valid_o |-> (jobs_open == 1) && (tx_sched_result_o.tag == job_q.tag)
-      && (tx_sched_result_o.cb_count == 8'(job_q.c)))
+    tx_sched_result_valid_o |-> (jobs_open == 1) && (tx_sched_result_o.tag == job_q.tag))
   else $error("result without a job, or for the wrong tag");
 
   a_result_after_transfers :
@@ -319,6 +320,47 @@ module kfec_tx_checker
       || rm_coded_rd_en |-> job_started_q)
   else $error("transfer or work outside a started job");
 
+  // FINISHED BLOCKS
+  // The result counts the blocks whose walk ended before the job was dropped, and a
+  // job that no kill or read error reached counts all C of them.
+  logic       job_dropped_q;
+  logic [7:0] coded_taken_q;
+  logic [7:0] walks_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_dropped_q <= 1'b0;
+      coded_taken_q <= '0;
+      walks_done_q  <= '0;
+    end else if (fetch_tx_job_valid_i && tx_fetch_job_ready_o) begin
+      job_dropped_q <= job_kill_i[fetch_tx_job_i.tag];
+      coded_taken_q <= '0;
+      walks_done_q  <= '0;
+    end else begin
+      // The read error flag of the previous job clears only at the start.
+      if (job_kill_i[job_q.tag] || (job_started_q && seg_rd_error)) job_dropped_q <= 1'b1;
+      if (enc_rm_valid && rm_enc_ready) coded_taken_q <= coded_taken_q + 8'd1;
+      if (rm_coded_release) walks_done_q <= walks_done_q + 8'd1;
+    end
+  end
+
+  a_result_blocks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    tx_sched_result_valid_o |-> (tx_sched_result_o.cb_count == walks_done_q)
+      && (walks_done_q <= coded_taken_q) && (coded_taken_q <= 8'(job_q.c)))
+  else
+    $error(
+        "result counts %0d blocks, %0d walks ended of %0d taken",
+        tx_sched_result_o.cb_count,
+        walks_done_q,
+        coded_taken_q
+    );
+
+  a_result_whole_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    tx_sched_result_valid_o && !job_dropped_q |-> (tx_sched_result_o.cb_count == 8'(job_q.c)))
+  else $error("job never dropped counts %0d of %0d blocks", tx_sched_result_o.cb_count, job_q.c);
+
   // Every accepted job gives exactly one result.
   // verilator lint_off VARHIDDEN
   a_job_result :
@@ -356,6 +398,8 @@ bind kfec_tx_path kfec_tx_checker u_tx_checker (
     .tx_busy_o              (tx_busy_o),
     .job_q                  (job_q),
     .job_start              (job_start),
+    .seg_rd_error           (seg_rd_error),
+    .rm_coded_release       (rm_coded_release),
     .seg_enc_blk_valid      (seg_enc_blk_valid),
     .enc_seg_blk_ready      (enc_seg_blk_ready),
     .seg_enc_blk            (seg_enc_blk),

@@ -66,6 +66,7 @@ module kfec_tx_path
   kfec_dma_req_t                     wr_req_q;
   logic                              wr_req_accept;
   logic                              wr_done_seen_q;
+  logic          [          C_W-1:0] cb_done_q;  // blocks rate matched before a drop
   logic                              seg_done;
   logic                              seg_rd_error;
   logic                              turbo_busy;
@@ -204,7 +205,7 @@ module kfec_tx_path
     tx_sched_result_o.tb_crc_pass    = 1'b0;
     tx_sched_result_o.cb_crc_fail    = '0;
     tx_sched_result_o.half_iters     = '0;
-    tx_sched_result_o.cb_count       = 8'(job_q.c);
+    tx_sched_result_o.cb_count       = 8'(cb_done_q);
   end
 
   assign tx_sched_result_valid_o = (job_state_q == JOB_RESULT);
@@ -415,5 +416,18 @@ module kfec_tx_path
       .rm_done_o             (rm_done),
       .rm_busy_o             (rm_busy)
   );
+
+  // FINISHED BLOCKS
+  // A block counts once its walk has put the last of its E bits in the output memory.
+  // The walk ends without that pulse once the job is dropped.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cb_done_q <= '0;
+    end else if (job_accept) begin
+      cb_done_q <= '0;
+    end else if (rm_coded_release) begin
+      cb_done_q <= cb_done_q + C_W'(1);
+    end
+  end
 
 endmodule
