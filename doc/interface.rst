@@ -294,7 +294,7 @@ byte    bits   field                  meaning
 12-15   32     reserved               zero
 ======  =====  =====================  ===================================================================
 
-A job aborted before its descriptor is read still has it read, so its ABORTED entry carries its ``sw_tag``. For ABORTED and for a BUS_ERROR of a job whose descriptor was read, ``cb_count`` and ``half_iters`` count only the code blocks that the decoder or encoder finished before the job was dropped, so they depend on timing. For DESC_ERROR and for a BUS_ERROR of the descriptor or code-table read only ``sw_tag`` (zero for a BUS_ERROR), ``sq_index``, ``status`` and the phase are meaningful, and the other fields are zero. In ABORTED entries, and in BUS_ERROR entries other than those of a descriptor or code-table read, ``cb_crc_fail`` and ``flags[2:1]`` are undefined. The ``half_iters`` of an LDPC job counts full iterations, one to ``max_iter`` per code block, and ``STAT_HALF_ITERS`` adds it like a turbo job's half-iterations.
+A job aborted before its descriptor is read still has it read, so its ABORTED entry carries its ``sw_tag``. For ABORTED and for a BUS_ERROR of a job whose descriptor was read, ``cb_count`` and ``half_iters`` count only the code blocks that the decoder or encoder finished before the job was dropped, so they depend on timing. A decoded block counts, with its half-iterations, when its decoder hands it to the decode output before the drop. A block handed over at or after the drop, or still in its decoder, does not count, and neither does a finished block that still waits for the decode output. An encoded block counts once rate matching has placed the last of its E bits in the transmit path's output memory before the drop, whether or not those bits have reached system memory. For DESC_ERROR and for a BUS_ERROR of the descriptor or code-table read only ``sw_tag`` (zero for a BUS_ERROR), ``sq_index``, ``status`` and the phase are meaningful, and the other fields are zero. In ABORTED entries, and in BUS_ERROR entries other than those of a descriptor or code-table read, ``cb_crc_fail`` and ``flags[2:1]`` are undefined. The ``half_iters`` of an LDPC job counts full iterations, one to ``max_iter`` per code block, and ``STAT_HALF_ITERS`` adds it like a turbo job's half-iterations.
 
 Errors
 ------
