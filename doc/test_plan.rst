@@ -423,6 +423,28 @@ The model is tested in ``tb_ref``:
 - ``ref_ldpc_rate``: the walk with wrap and filler, saturation of bytes and sums, combine, the HARQ layout and offsets, and the bank places for every Z
 - ``ref_ldpc_numpy`` and ``ref_ldpc_numpy_seed20``: 300 random blocks each and 8 blocks whose checks hold in an iteration that changed a sign, against the NumPy fixed-point decoder of ``dv/perf/float_ldpc.py`` (decisions, count, CRC flag and APP), and the image of every committed code against the code generator's
 
+Dropped jobs
+------------
+
+These tests hold a rule of the interface specification at the ports. An ABORTED entry, and a BUS_ERROR entry of a job whose descriptor was read, count in ``cb_count`` and ``half_iters`` only the code blocks finished before the job was dropped, and ``STAT_CBS`` and ``STAT_HALF_ITERS`` add those fields. Each test shows from the port trace that it met its case, and fails if the timing has moved it elsewhere.
+
+==============================  =====  ===============================================================================
+test                            seed   what it checks
+==============================  =====  ===============================================================================
+``abort_cb_count_gather``       1401   a K = 6,144 decode aborted 60 cycles after its descriptor read, with fewer LLR
+                                       beats requested than the block needs: ABORTED, 0 blocks, 0 half-iterations
+``bus_err_cb_count``            1402   a K = 1,024 decode whose first LLR burst gets SLVERR: BUS_ERROR, 0 and 0
+``abort_cb_count_iterating``    1403   an abort after the LLR gather of K = 6,144 (8 iterations) and K = 1,024
+                                       (4 iterations), before ``2 max_iter K/4`` cycles from the last LLR burst: 0 and 0
+``tx_abort_cb_count``           1404   a sixteen-block encode aborted 40 cycles after its descriptor read, before the TB
+                                       beats of block 0 have been requested: 0 blocks
+``abort_cb_count_partial``      1405   eight decode blocks of K = 1,024, early termination off, aborted once the hard
+                                       bits of block 0 are in memory and before the last block can end: 1 to 7 blocks,
+                                       each with all ``2 max_iter`` half-iterations
+==============================  =====  ===============================================================================
+
+The lower bound of ``abort_cb_count_partial`` holds because block 0's hard bits are its output copy, which exists only once the decoder has finished it. The upper bound takes each block as decoded alone, two engines of at most two trellis steps per cycle, so no block ends earlier than ``2 max_iter K/4`` cycles after the one before it, and block 0 no earlier than that after its last LLR burst was requested.
+
 Cover points
 ------------
 

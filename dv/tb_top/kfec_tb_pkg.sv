@@ -73,4 +73,5 @@ package kfec_tb_pkg;
   `include "kfec_tb_ldpc_front_tests.svh"
   `include "kfec_tb_ldpc_tests.svh"
   `include "kfec_tb_ldpc_figures.svh"
+  `include "kfec_tb_completion_tests.svh"
 endpackage
