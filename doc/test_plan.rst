@@ -423,10 +423,10 @@ The model is tested in ``tb_ref``:
 - ``ref_ldpc_rate``: the walk with wrap and filler, saturation of bytes and sums, combine, the HARQ layout and offsets, and the bank places for every Z
 - ``ref_ldpc_numpy`` and ``ref_ldpc_numpy_seed20``: 300 random blocks each and 8 blocks whose checks hold in an iteration that changed a sign, against the NumPy fixed-point decoder of ``dv/perf/float_ldpc.py`` (decisions, count, CRC flag and APP), and the image of every committed code against the code generator's
 
-Dropped jobs
-------------
+Dropped jobs and coalescing at a full CQ
+----------------------------------------
 
-These tests hold a rule of the interface specification at the ports. An ABORTED entry, and a BUS_ERROR entry of a job whose descriptor was read, count in ``cb_count`` and ``half_iters`` only the code blocks finished before the job was dropped, and ``STAT_CBS`` and ``STAT_HALF_ITERS`` add those fields. Each test shows from the port trace that it met its case, and fails if the timing has moved it elsewhere.
+These tests hold two rules of the interface specification at the ports. An ABORTED entry, and a BUS_ERROR entry of a job whose descriptor was read, count in ``cb_count`` and ``half_iters`` only the code blocks finished before the job was dropped, and ``STAT_CBS`` and ``STAT_HALF_ITERS`` add those fields. When software takes entries only on ``irq_o``, with ``COAL_COUNT`` above the room of the CQ and no timer, only the entry that leaves the CQ full can set ``CQ_DONE``, and it must, or the jobs behind it wait for a slot for ever. Each test shows from the port trace that it met its case, and fails if the timing has moved it elsewhere.
 
 ==============================  =====  ===============================================================================
 test                            seed   what it checks
@@ -441,9 +441,15 @@ test                            seed   what it checks
 ``abort_cb_count_partial``      1405   eight decode blocks of K = 1,024, early termination off, aborted once the hard
                                        bits of block 0 are in memory and before the last block can end: 1 to 7 blocks,
                                        each with all ``2 max_iter`` half-iterations
+``coalesce_cq_full_4``          1411   a CQ of four entries, ``COAL_COUNT`` 4, five K = 40 encodes with software taking
+                                       entries only on ``irq_o``: one rise, after the third entry, then none
+``coalesce_cq_full_2``          1412   a CQ of two entries, ``COAL_COUNT`` 2, five jobs: a rise after every entry
+``coalesce_cq_full_random_*``   1413   CQs of two, four and eight entries on three queues, random ``COAL_COUNT`` above
+                                to     the room, short encodes and memory timing
+                                1415
 ==============================  =====  ===============================================================================
 
-The lower bound of ``abort_cb_count_partial`` holds because block 0's hard bits are its output copy, which exists only once the decoder has finished it. The upper bound takes each block as decoded alone, two engines of at most two trellis steps per cycle, so no block ends earlier than ``2 max_iter K/4`` cycles after the one before it, and block 0 no earlier than that after its last LLR burst was requested.
+The lower bound of ``abort_cb_count_partial`` holds because block 0's hard bits are its output copy, which exists only once the decoder has finished it. The upper bound takes each block as decoded alone, two engines of at most two trellis steps per cycle, so no block ends earlier than ``2 max_iter K/4`` cycles after the one before it, and block 0 no earlier than that after its last LLR burst was requested. A cycle watchdog of 20,000 cycles without a new entry ends each coalescing run and names the registers of the queue. The run then reads the CQ by polling, so that the jobs still complete and are held against the model.
 
 Cover points
 ------------

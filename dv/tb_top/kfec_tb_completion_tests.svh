@@ -1,7 +1,9 @@
-// COMPLETION FIELDS OF DROPPED JOBS
+// DROPPED JOBS AND COALESCING AT A FULL CQ
 class kfec_tb_completion_tests extends kfec_tb_ldpc_figures;
   localparam int unsigned FETCH_WAIT = 10_000;  // cycles from a doorbell to its descriptor read
   localparam int unsigned GATHER_WAIT = 200_000;
+  localparam int unsigned COALESCE_WATCHDOG = 20_000;  // cycles without a new completion entry
+  localparam int unsigned IRQ_DELAY_MAX = 64;  // cycles from an entry's write response to irq_o
 
   function new(kfec_tb_env env, longint unsigned seed);
     super.new(env, seed);
@@ -381,6 +383,195 @@ class kfec_tb_completion_tests extends kfec_tb_ldpc_figures;
     env.check_quiet();
   endtask
 
+  // COALESCING AT A FULL CQ
+  // Software takes entries only when irq_o rises: it reads IRQ_STATUS, clears it, checks the
+  // entries and writes CQ_HEAD. With COAL_COUNT at least the room of the CQ and no timer, only
+  // an entry that leaves the CQ full can signal, so the k-th rise must follow the entry
+  // k room, and entries past the last full CQ leave IRQ_STATUS clear.
+  function int unsigned entries_written(kfec_tb_queue sq);
+    int unsigned count = 0;
+    foreach (env.axi.cqe_response_addrs[i])
+      if (env.axi.cqe_response_addrs[i] >= sq.cq_base
+          && env.axi.cqe_response_addrs[i] < sq.cq_base + 16 * sq.cq_size())
+        count++;
+    return count;
+  endfunction
+
+  function string cycle_list(longint unsigned cycles[$]);
+    string text = "";
+    foreach (cycles[i]) text = {text, $sformatf(" %0d", cycles[i])};
+    return (cycles.size() == 0) ? " none" : text;
+  endfunction
+
+  task automatic take_interrupt(int unsigned q);
+    bit [31:0] value;
+    env.reg_read(REG_IRQ_STATUS, value);
+    kfec_tb_log::check(value == (32'h1 << q), $sformatf(
+                       "IRQ_STATUS %08h at an interrupt, expected CQ_DONE of queue %0d alone", value, q));
+    if (value != 0) env.reg_write(REG_IRQ_STATUS, value);
+    env.drain(q);
+  endtask
+
+  task automatic report_hang(int unsigned q, int unsigned count, int unsigned written,
+                             int unsigned coal_count);
+    bit [31:0] irq_status;
+    bit [31:0] cq_tail;
+    bit [31:0] cq_head;
+    bit [31:0] sq_head;
+    bit [31:0] status;
+    env.reg_read(REG_IRQ_STATUS, irq_status);
+    env.reg_read(queue_reg(q, Q_CQ_TAIL), cq_tail);
+    env.reg_read(queue_reg(q, Q_CQ_HEAD), cq_head);
+    env.reg_read(queue_reg(q, Q_SQ_HEAD), sq_head);
+    env.reg_read(queue_reg(q, Q_STATUS), status);
+    kfec_tb_log::error($sformatf(
+                       "coalescing hang on queue %0d: %0d of %0d jobs completed, none for %0d cycles, CQ of %0d entries, COAL_COUNT %0d, COAL_TIMER 0; IRQ_STATUS %08h, CQ_TAIL %0d, CQ_HEAD %0d, SQ_HEAD %0d, IN_FLIGHT %0d, irq_o rose %0d times",
+                       q, written, count, COALESCE_WATCHDOG, env.queues[q].cq_size(), coal_count,
+                       irq_status, cq_tail[7:0], cq_head[7:0], sq_head[7:0], status[6:4],
+                       env.irq_rise_cycles.size()));
+  endtask
+
+  task automatic run_coalesce_cq_full(int unsigned q, int unsigned cq_log2, int unsigned coal_count,
+                                      int unsigned count, bit mixed);
+    int unsigned room = (1 << cq_log2) - 1;
+    int unsigned expected_rises = count / room;
+    int unsigned handled = 0;
+    int unsigned written = 0;
+    longint unsigned progress;
+    int unsigned taken_before;
+    bit hung = 0;
+    kfec_tb_queue sq;
+    bit [31:0] value;
+    env.configure_queue(q, 4, cq_log2, coal_count, 0);
+    env.enable_queue(q);
+    sq = env.queues[q];
+    taken_before = sq.completions;
+    env.reg_write(REG_IRQ_STATUS, 32'hff);
+    env.reg_write(REG_IRQ_ENABLE, 32'h1 << q);
+    if (mixed) stress();
+    kfec_tb_log::info($sformatf("queue %0d: CQ of %0d entries, COAL_COUNT %0d, COAL_TIMER 0, %0d jobs",
+                                q, sq.cq_size(), coal_count, count));
+    env.axi.cqe_response_cycles.delete();
+    env.axi.cqe_response_addrs.delete();
+    env.irq_rise_cycles.delete();
+    for (int unsigned n = 0; n < count; n++) begin
+      kfec_tb_job job;
+      if (!mixed || rng.chance(50))
+        job = env.make_encode(1, 16, 24, KFEC_REF_CRC24A, 0, rng.range(40, 400), 0, rng.range(0, 3),
+                              rng.range(1, 32));
+      else if (rng.chance(50)) job = turbo_block(rng.range(0, 20), rng.range(40, 600));
+      else job = cc_block(rng.range(16, 128), rng.range(16, 400));
+      env.submit(q, job, 0);
+    end
+    env.doorbell(q);
+
+    // INTERRUPT-DRIVEN SOFTWARE
+    progress = env.now();
+    while (written < count) begin
+      int unsigned now_written = entries_written(sq);
+      if (now_written != written) begin
+        written = now_written;
+        progress = env.now();
+      end
+      if (env.irq_rise_cycles.size() > handled) begin
+        handled++;
+        take_interrupt(q);
+      end else if (env.now() - progress > COALESCE_WATCHDOG) begin
+        report_hang(q, count, written, coal_count);
+        hung = 1;
+        break;
+      end else begin
+        env.cycles(1);
+      end
+    end
+    env.cycles(2 * IRQ_DELAY_MAX);
+    while (env.irq_rise_cycles.size() > handled) begin
+      handled++;
+      take_interrupt(q);
+    end
+
+    // SIGNALS
+    kfec_tb_log::info($sformatf("%0d entries written at cycles%s, irq_o rose at%s", written,
+                                cycle_list(env.axi.cqe_response_cycles),
+                                cycle_list(env.irq_rise_cycles)));
+    kfec_tb_log::check(env.irq_rise_cycles.size() == expected_rises, $sformatf(
+                       "irq_o rose %0d times for %0d entries into a CQ of room %0d, expected %0d",
+                       env.irq_rise_cycles.size(), written, room, expected_rises));
+    for (int unsigned k = 0; k < env.irq_rise_cycles.size() && k < expected_rises; k++) begin
+      int unsigned fill = (k + 1) * room - 1;
+      longint unsigned rise = env.irq_rise_cycles[k];
+      if (fill >= env.axi.cqe_response_cycles.size()) begin
+        kfec_tb_log::error($sformatf("irq_o rise %0d at cycle %0d before entry %0d was written", k,
+                                     rise, fill + 1));
+        continue;
+      end
+      kfec_tb_log::check(rise > env.axi.cqe_response_cycles[fill]
+                         && rise <= env.axi.cqe_response_cycles[fill] + IRQ_DELAY_MAX,
+                         $sformatf("irq_o rise %0d at cycle %0d, expected within %0d cycles after entry %0d, which leaves the CQ full (written at %0d)",
+                                   k, rise, IRQ_DELAY_MAX, fill + 1,
+                                   env.axi.cqe_response_cycles[fill]));
+    end
+    env.reg_read(REG_IRQ_STATUS, value);
+    kfec_tb_log::check(value == 0, $sformatf(
+                       "IRQ_STATUS %08h after %0d entries, of which the last %0d came after the last full CQ",
+                       value, written, written % room));
+
+    // REMAINING ENTRIES, TAKEN BY POLLING
+    progress = env.now();
+    while (sq.pending.size() != 0 && env.now() - progress < COALESCE_WATCHDOG) begin
+      int unsigned taken = sq.completions;
+      env.drain(q);
+      if (sq.completions != taken) progress = env.now();
+      env.cycles(16);
+    end
+    kfec_tb_log::check(sq.pending.size() == 0, $sformatf(
+                       "%0d jobs of queue %0d not completed even with the CQ read by polling",
+                       sq.pending.size(), q));
+    if (hung)
+      kfec_tb_log::info($sformatf("with the CQ read by polling, %0d of %0d jobs completed",
+                                  sq.completions - taken_before, count));
+    env.check_quiet();
+
+    // The queue goes back to IDLE, so that a later round may set up its rings again.
+    env.reg_write(queue_reg(q, Q_CTRL), 32'h0);
+    env.wait_state(q, QUEUE_IDLE);
+    env.reg_write(REG_IRQ_ENABLE, 32'h0);
+    env.reg_write(REG_IRQ_STATUS, 32'hff);
+  endtask
+
+  task automatic test_coalesce_cq_full_4();
+    run_coalesce_cq_full(rng.range(0, NUM_QUEUES - 1), 2, 4, 5, 0);
+  endtask
+
+  task automatic test_coalesce_cq_full_2();
+    run_coalesce_cq_full(rng.range(0, NUM_QUEUES - 1), 1, 2, 5, 0);
+  endtask
+
+  // One round for each CQ of room 1, 3 and 7, in random order, each with its own count, jobs
+  // and memory timing. Each round takes a queue of its own, because a ring set-up leaves the
+  // coalescing count of a queue as it was.
+  task automatic test_coalesce_cq_full_random();
+    int unsigned sizes[$] = '{1, 2, 3};
+    int unsigned queues[$] = '{0, 1, 2, 3};
+    shuffle(sizes);
+    shuffle(queues);
+    foreach (sizes[round]) begin
+      int unsigned room = (1 << sizes[round]) - 1;
+      int unsigned coal_count = rng.range(room + 1, rng.chance(50) ? 2 * room + 1 : 255);
+      int unsigned most = (3 * room + 2 > 15) ? 15 : 3 * room + 2;
+      run_coalesce_cq_full(queues[round], sizes[round], coal_count, rng.range(room + 1, most), 1);
+    end
+  endtask
+
+  function void shuffle(ref int unsigned values[$]);
+    for (int i = values.size() - 1; i > 0; i--) begin
+      int j = int'(rng.range(0, i));
+      int unsigned held = values[i];
+      values[i] = values[j];
+      values[j] = held;
+    end
+  endfunction
+
   // DISPATCH
   task automatic run(string name);
     case (name)
@@ -389,6 +580,9 @@ class kfec_tb_completion_tests extends kfec_tb_ldpc_figures;
       "abort_cb_count_iterating": test_abort_cb_count_iterating();
       "tx_abort_cb_count": test_tx_abort_cb_count();
       "abort_cb_count_partial": test_abort_cb_count_partial();
+      "coalesce_cq_full_4": test_coalesce_cq_full_4();
+      "coalesce_cq_full_2": test_coalesce_cq_full_2();
+      "coalesce_cq_full_random": test_coalesce_cq_full_random();
       default: super.run(name);
     endcase
   endtask
