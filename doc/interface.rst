@@ -330,7 +330,7 @@ Each unit (register bank, scheduler, statistics, descriptor fetch, DMA read engi
 Interrupts
 ----------
 
-Each queue counts the completion entries written since its ``CQ_DONE`` bit was last set by the block. The bit is set when the count reaches ``COAL_COUNT``, when ``COAL_TIMER`` ticks have passed since the first counted entry, or by an entry that leaves the CQ full, that is an entry after which ``CQ_TAIL + 1`` equals ``CQ_HEAD`` modulo the CQ size. Each of these sets resets the count and stops the timer, and a set by an entry takes effect at the clock edge at which the entry advances ``CQ_TAIL``. A driver clears ``CQ_DONE`` before it reads the CQ, because a clear after the read can remove the set of an entry written in between. The count is compared with ``COAL_COUNT`` as each entry is written, so a ``COAL_COUNT`` written at or below the count sets the bit with the next entry unless the timer sets it first. A completion with status DESC_ERROR or BUS_ERROR sets ``CQ_DONE`` and ``Q_ERROR`` at once, and a queue entering ERROR sets ``Q_ERROR``. A failed completion write sets ``Q_ERROR`` in any state. For a bus error on a job's transfer, ``Q_ERROR`` is set at the clock edge after the failing response (for a read, the last beat of the failing burst), before the job's completion entry is written.
+Each queue counts the completion entries written since its ``CQ_DONE`` bit was last set by the block. The bit is set when the count reaches ``COAL_COUNT``, when ``COAL_TIMER`` ticks have passed since the first counted entry, or by an entry that leaves the CQ full, that is an entry after which ``CQ_TAIL + 1`` equals ``CQ_HEAD`` modulo the CQ size. Each of these sets resets the count and stops the timer, and a set by an entry takes effect at the clock edge at which the entry advances ``CQ_TAIL``. A driver clears ``CQ_DONE`` before it reads the CQ, because a clear after the read can remove the set of an entry written in between. A write to the ring registers changes neither the count nor the timer. The count is compared with ``COAL_COUNT`` as each entry is written, so a ``COAL_COUNT`` written at or below the count sets the bit with the next entry unless the timer sets it first. A completion with status DESC_ERROR or BUS_ERROR sets ``CQ_DONE`` and ``Q_ERROR`` at once, and a queue entering ERROR sets ``Q_ERROR``. A failed completion write sets ``Q_ERROR`` in any state. For a bus error on a job's transfer, ``Q_ERROR`` is set at the clock edge after the failing response (for a read, the last beat of the failing burst), before the job's completion entry is written.
 
 Requests that meet
 ------------------

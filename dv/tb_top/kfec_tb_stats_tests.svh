@@ -45,6 +45,7 @@ class kfec_tb_stats_tests extends kfec_tb_gate_tests;
     if (status == KFEC_REF_STATUS_ABORTED || status == KFEC_REF_STATUS_BUS_ERROR) begin
       cb_high = job.desc.c;
       if (job.desc.opcode == KFEC_REF_OP_TURBO_DEC) half_high = 2 * job.desc.max_iter * job.desc.c;
+      if (job.desc.opcode == KFEC_REF_OP_LDPC_DEC) half_high = job.desc.max_iter * job.desc.c;
       return;
     end
     cb_low = job.model.cqe.cb_count;
