@@ -449,7 +449,7 @@ test                            seed   what it checks
                                 1415
 ==============================  =====  ===============================================================================
 
-The lower bound of ``abort_cb_count_partial`` holds because block 0's hard bits are its output copy, which exists only once the decoder has finished it. The upper bound takes each block as decoded alone, two engines of at most two trellis steps per cycle, so no block ends earlier than ``2 max_iter K/4`` cycles after the one before it, and block 0 no earlier than that after its last LLR burst was requested. A cycle watchdog of 20,000 cycles without a new entry ends each coalescing run and names the registers of the queue. The run then reads the CQ by polling, so that the jobs still complete and are held against the model.
+The lower bound of ``abort_cb_count_partial`` holds because block 0's hard bits are its output copy, which exists only once the decoder has finished it. The upper bound takes each block as decoded alone, two engines of at most two trellis steps per cycle, so no block ends earlier than ``2 max_iter K/4`` cycles after the one before it, and block 0 no earlier than that after its last LLR burst was requested. A cycle watchdog of 20,000 cycles without a new entry ends each coalescing run and names the registers of the queue. The run then reads the CQ by polling, so that the jobs still complete and are held against the model. The unit test ``tb_plat/cq_full_irq`` holds the same rule at the scheduler and the interrupt unit, including a set that stops a running timer and a ``CQ_HEAD`` write swept over the edge of the entry that fills the CQ.
 
 Cover points
 ------------
@@ -646,6 +646,7 @@ each queue dispatches its SQ entries in order                                  `
 a job ends (entry request or retirement) once, while it holds its tag          ``kfec_queue_sched``              abc bmc3            bounded, depth 40 (20 cycles)  ``a_end_held``
 the jobs of one queue end in SQ order                                          ``kfec_queue_sched``              abc bmc3            bounded, depth 40 (20 cycles)  ``a_end_sq_order``
 a completion entry carries its own job's SQ index                              ``kfec_queue_sched``              abc bmc3            bounded, depth 40 (20 cycles)  ``a_entry_index``
+an entry flags a full CQ exactly when it leaves CQ_TAIL + 1 = CQ_HEAD          ``kfec_queue_sched``              abc bmc3            bounded, depth 40 (20 cycles)  ``a_entry_full``
 at most eight bursts outstanding, read and write                               ``kfec_dma_rd``, ``kfec_dma_wr``  abc bmc3            bounded, depth 15              ``a_outstanding``
 no burst crosses 4 KB or exceeds 16 beats, read and write                      ``kfec_dma_rd``, ``kfec_dma_wr``  abc bmc3            bounded, depth 15              ``a_ax_aligned_in_page``, ``a_ax_shape``
 an error record names the ID and address of the burst that failed              ``kfec_dma_rd``, ``kfec_dma_wr``  abc bmc3            bounded, depth 12              ``a_error_record``, ``a_error_burst``
