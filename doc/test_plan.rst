@@ -479,6 +479,7 @@ The Q-channel and statistics tests (``q_*`` and ``stats_*`` in ``dv/tb_top/tests
 - a request denied for a job in flight, for a descriptor waiting for a CQ slot, for a running coalescing timer and for a HARQ write-back burst whose response is held back
 - a doorbell whose handshake is swept over the cycles around the one in which the synchronized request is seen, at both phases of ``qreqn_i``, giving both a deny and a refusal until the exit
 - the answer measured against its 8-cycle bound
+- a register write with its address and data in different cycles, in either order, swept over the close of the register port on an idle and on a busy block
 - a register access in the first cycle after an exit
 - a register write, a read and a doorbell presented with the clock stopped, raising ``qactive_o``
 - a reset in each of STOPPED, DENIED and REQUEST
@@ -488,6 +489,8 @@ The Q-channel and statistics tests (``q_*`` and ``stats_*`` in ``dv/tb_top/tests
 - a failed completion write, whose entry and dropped jobs are not counted
 - the reserved statistics offsets
 - a statistics access in the first cycle after reset
+
+``q_split_write`` numbers the edges from the first that samples ``qreqn_i`` low. It presents the first half of a register write at edges -1 to 7 and the other half one, two, three or five cycles later, on an idle block, which must accept, and with a K = 6,144 decode in flight, which must deny. A write with a half taken by edge 3 must have its other half taken as in RUN and its response before the answer, which comes two edges after that response and no earlier than edge 5. A write with no half taken by edge 3 must wait for the exit or the deny and be taken in the first open cycle. Every write is read back after the round. The 8-cycle answer bound is applied only where the halves are one cycle apart, because a held half whose other half comes later delays the answer past it.
 
 The statistics are checked exactly where the interface specification fixes every field of the entries counted. It leaves ``cb_count`` and ``half_iters`` open for an ABORTED entry and for a BUS_ERROR entry after the descriptor was read, so ``STAT_CBS`` and ``STAT_HALF_ITERS`` are then checked between the least and the most such entries can add.
 
