@@ -317,7 +317,7 @@ DENIED      0            1               1            open
 CONTINUE    1            1               1            open
 ==========  ===========  ==============  ===========  ==============================================
 
-When the synchronized ``qreqn_i`` is seen low in RUN, the register port closes. From the fourth clock edge that samples ``qreqn_i`` low it accepts no new address and no new write data, only the other half of a write whose address or data it already holds. Every transfer already accepted takes effect and returns its response. Once the port holds no transfer and no response, the controller decides in the next cycle. It accepts (``qacceptn_o`` falls) only when no job is in flight, no AXI transaction is outstanding, no ENABLED queue has an undispatched descriptor (even one that waits for a CQ slot), and no coalescing timer is running. Otherwise it denies (``qdeny_o`` rises) and the register port opens again. Work counts when it is present in the cycle before the answer or the cycle before that, so work that moves from one kind to another with a cycle between still denies. A doorbell accepted in the cycle that the request is seen therefore leaves a descriptor pending and the request is denied. With the register port's manager taking every response in the cycle it is offered and presenting the data of a write no later than the cycle after its address, ``qacceptn_o`` or ``qdeny_o`` answers within 8 cycles of ``qreqn_i`` falling. A request withdrawn before the answer, which the protocol does not allow, is denied when the withdrawal reaches the controller, through the two-flop synchronizer, before it decides. A withdrawal that arrives later cannot change the answer, so the request may then be accepted, and the channel returns to RUN through the normal exit.
+When the synchronized ``qreqn_i`` is seen low in RUN, the register port closes. From the fourth clock edge that samples ``qreqn_i`` low it accepts no new address and no new write data, only the other half of a write whose address or data it already holds. Every transfer already accepted takes effect and returns its response. Once the port holds no transfer and no response, the controller decides in the next cycle. It accepts (``qacceptn_o`` falls) only when no job is in flight, no AXI transaction is outstanding, no ENABLED queue has an undispatched descriptor (even one that waits for a CQ slot), and no coalescing timer is running. Otherwise it denies (``qdeny_o`` rises) and the register port opens again. Work counts when it is present in the cycle before the answer or the cycle before that, so work that moves from one kind to another with a cycle between still denies. A doorbell accepted in the cycle that the request is seen therefore leaves a descriptor pending and the request is denied. With the register port's manager taking every response in the cycle it is offered and presenting the address and data of a write no more than one cycle apart, ``qacceptn_o`` or ``qdeny_o`` answers within 8 cycles of ``qreqn_i`` falling. A request withdrawn before the answer, which the protocol does not allow, is denied when the withdrawal reaches the controller, through the two-flop synchronizer, before it decides. A withdrawal that arrives later cannot change the answer, so the request may then be accepted, and the channel returns to RUN through the normal exit.
 
 In STOPPED every unit clock is gated and the register port accepts nothing. When the synchronized ``qreqn_i`` rises, ``qacceptn_o`` rises in the next cycle and the port opens in that same cycle, so an access presented in the first cycle after the exit is accepted. From DENIED, ``qdeny_o`` falls in the cycle after the synchronized ``qreqn_i`` rises.
 
