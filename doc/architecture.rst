@@ -263,7 +263,7 @@ The block is laid out unit by unit, and every unit sits behind its own clock gat
 constraint                      value            meaning
 ==============================  ===============  ===========================================================================
 input delay, maximum            0.30 of period   logic and wire before the input (4.68 ns)
-output delay, maximum           0.30 of period   logic and wire after the output. The 0.40 of the period that two units leave between them covers the wire and the skew of their clocks
+output delay, maximum           0.30 of period   logic and wire after the output
 output delay, minimum           -0.40 ns         every output holds its value for 0.40 ns after the edge
 input delay, minimum            0.10 ns          every input may change 0.10 ns after the edge
 skew between unit clocks        0.30 ns          the difference of the two minimum delays, which the clock tree above the units must meet
@@ -271,4 +271,4 @@ input drive                     ``sg13g2_buf_2`` the port buffer of the unit bef
 output load                     0.02 pF          about 100 um of wire into the next unit's port buffer
 ==============================  ===============  ===========================================================================
 
-A unit's hold repair and routed report therefore cover its boundaries, and ``make pnr`` lists the worst hold paths from the inputs and to the outputs on their own lines. The LDPC shifter, which has no clock, takes its maximum shares from its place in the decoder (``syn/config.mk``) and the minimum delays above.
+Each unit may therefore take 0.70 of the period on either side of a port, and a path between two units meets the clock only where the driving unit's part fits the 0.30 of the period that the receiving unit leaves for it, wire and skew included. That holds for an output driven from a flop, and most outputs are. A unit's hold repair and routed report cover its boundaries against the minimum delays, and ``make pnr`` lists the worst hold paths from the inputs and to the outputs on their own lines. The LDPC shifter, which has no clock, takes its maximum shares from its place in the decoder (``syn/config.mk``) and the minimum delays above.

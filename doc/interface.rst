@@ -294,7 +294,7 @@ byte    bits   field                  meaning
 12-15   32     reserved               zero
 ======  =====  =====================  ===================================================================
 
-A job aborted before its descriptor is read still has it read, so its ABORTED entry carries its ``sw_tag``. For ABORTED and for a BUS_ERROR of a job whose descriptor was read, ``cb_count`` and ``half_iters`` count only the code blocks that the decoder or encoder finished before the job was dropped, so they depend on timing. A decoded block counts, with its half-iterations, when its decoder hands it to the decode output before the drop. A block handed over at or after the drop, or still in its decoder, does not count, and neither does a finished block that still waits for the decode output. An encoded block counts once rate matching has placed the last of its E bits in the transmit path's output memory before the drop, whether or not those bits have reached system memory. For DESC_ERROR and for a BUS_ERROR of the descriptor or code-table read only ``sw_tag`` (zero for a BUS_ERROR), ``sq_index``, ``status`` and the phase are meaningful, and the other fields are zero. In ABORTED entries, and in BUS_ERROR entries other than those of a descriptor or code-table read, ``cb_crc_fail`` and ``flags[2:1]`` are undefined. The ``half_iters`` of an LDPC job counts full iterations, one to ``max_iter`` per code block, and ``STAT_HALF_ITERS`` adds it like a turbo job's half-iterations.
+A job aborted before its descriptor is read still has it read, so its ABORTED entry carries its ``sw_tag``. For ABORTED and for a BUS_ERROR of a job whose descriptor was read, ``cb_count`` and ``half_iters`` count only the code blocks that had passed the points below before the job was dropped, so they depend on timing. A decoded block counts, with its half-iterations, when its decoder hands it to the decode output, and a block still in its decoder or waiting for the decode output does not. An encoded block counts once rate matching has placed the last of its E bits in the transmit path's output memory, whether or not those bits have reached system memory. The drop is the abort or the bus error as each path sees it, a few cycles after the port event and not at a cycle that software can observe. For DESC_ERROR and for a BUS_ERROR of the descriptor or code-table read only ``sw_tag`` (zero for a BUS_ERROR), ``sq_index``, ``status`` and the phase are meaningful, and the other fields are zero. In ABORTED entries, and in BUS_ERROR entries other than those of a descriptor or code-table read, ``cb_crc_fail`` and ``flags[2:1]`` are undefined. The ``half_iters`` of an LDPC job counts full iterations, one to ``max_iter`` per code block, and ``STAT_HALF_ITERS`` adds it like a turbo job's half-iterations.
 
 Errors
 ------
@@ -330,7 +330,7 @@ Each unit (register bank, scheduler, statistics, descriptor fetch, DMA read engi
 Interrupts
 ----------
 
-Each queue counts the completion entries written since its ``CQ_DONE`` bit was last set by the block. The bit is set when the count reaches ``COAL_COUNT``, when ``COAL_TIMER`` ticks have passed since the first counted entry, or by an entry that leaves the CQ full, that is an entry after which ``CQ_TAIL + 1`` equals ``CQ_HEAD`` modulo the CQ size. Each of these sets resets the count and stops the timer, and a set by an entry takes effect at the clock edge at which the entry advances ``CQ_TAIL``. A driver clears ``CQ_DONE`` before it reads the CQ, because a clear after the read can remove the set of an entry written in between. A write to the ring registers changes neither the count nor the timer. The count is compared with ``COAL_COUNT`` as each entry is written, so a ``COAL_COUNT`` written at or below the count sets the bit with the next entry unless the timer sets it first. A completion with status DESC_ERROR or BUS_ERROR sets ``CQ_DONE`` and ``Q_ERROR`` at once, and a queue entering ERROR sets ``Q_ERROR``. A failed completion write sets ``Q_ERROR`` in any state. For a bus error on a job's transfer, ``Q_ERROR`` is set at the clock edge after the failing response (for a read, the last beat of the failing burst), before the job's completion entry is written.
+Each queue counts the completion entries written since its ``CQ_DONE`` bit was last set by the block. The bit is set when the count reaches ``COAL_COUNT``, when ``COAL_TIMER`` ticks have passed since the first counted entry, or by an entry that leaves the CQ full, that is an entry after which ``CQ_TAIL + 1`` equals ``CQ_HEAD`` modulo the CQ size. Every set of ``CQ_DONE`` by the block, that of an error entry included, resets the count and stops the timer, and a set by an entry takes effect at the clock edge at which the entry advances ``CQ_TAIL``. A driver clears ``CQ_DONE`` before it reads the CQ, because a clear after the read can remove the set of an entry written in between. A write to the ring registers changes neither the count nor the timer. The count is compared with ``COAL_COUNT`` as each entry is written, so a ``COAL_COUNT`` written at or below the count sets the bit with the next entry unless the timer sets it first. A completion with status DESC_ERROR or BUS_ERROR sets ``CQ_DONE`` and ``Q_ERROR`` at once, and a queue entering ERROR sets ``Q_ERROR``. A failed completion write sets ``Q_ERROR`` in any state. For a bus error on a job's transfer, ``Q_ERROR`` is set at the clock edge after the failing response (for a read, the last beat of the failing burst), before the job's completion entry is written.
 
 Requests that meet
 ------------------

@@ -372,8 +372,8 @@ module kfec_queue_sched
       end
     end
 
-    // An entry that fills the CQ sets CQ_DONE, so a dispatch waiting for a slot is never left
-    // without an interrupt. The check uses the head from before a CQ_HEAD write at that edge.
+    // An entry that fills the CQ sets CQ_DONE to wake a driver whose dispatch waits for a
+    // slot. The check uses the head from before a CQ_HEAD write at that edge.
     assign sched_irq_entry_o[q] = entry_here;
     assign sched_irq_entry_error_o[q] = entry_here && writer_error_entry_q;
     assign sched_irq_entry_full_o[q] = entry_here

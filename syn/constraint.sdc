@@ -12,9 +12,11 @@ if {[llength $clk_port] > 0} {
 
 # PORT DELAYS
 # The logic outside a unit takes 0.30 of the period before its inputs and after its
-# outputs. A unit cut from a known path sets its own shares in config.mk, with the
-# reason there. The 0.40 of the period that two units' shares leave for a path between
-# them also covers the wire and the skew between their clocks.
+# outputs, so a unit may itself take 0.70 of the period on either side of a port. A
+# path between two units meets the clock only where the driving unit's part stays
+# within the 0.30 that the receiving unit leaves for it, wire and clock skew included,
+# as a flop at the output does. A unit cut from a known path sets its own shares in
+# config.mk, with the reason there.
 set input_share 0.30
 set output_share 0.30
 if {[info exists ::env(KFEC_INPUT_SHARE)] && $::env(KFEC_INPUT_SHARE) ne ""} {

@@ -23,7 +23,7 @@ Kupang-FEC is a forward-error-correction subsystem for the baseband of a battery
 
 ## Features
 
-- Four descriptor queues with submission and completion rings in system memory, strict priority, in-order completion per queue, abort, bus-error handling and interrupt coalescing by count and timer, with an interrupt whenever an entry fills the CQ.
+- Four descriptor queues with submission and completion rings in system memory, strict priority, in-order completion per queue, abort, bus-error handling and interrupt coalescing by count and timer, with `CQ_DONE` also set by the entry that fills the CQ.
 - Per-queue statistics of jobs, code blocks, CRC failures, errors and half-iterations, 32 bits each, saturating, writable and clearable during traffic.
 - Descriptor validation of every segmentation and rate-matching field before any data moves.
 - Turbo encoding for K from 40 to 6,144 with the QPP interleaver and twelve tail bits, and tail-biting convolutional encoding (constraint length 7, rate 1/3) for K from 16 to 512.
