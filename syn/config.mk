@@ -18,6 +18,14 @@ export HOLD_SLACK_MARGIN = 0.2
 # Extra hold margin for the repair of paths into SRAM inputs
 export PRE_CTS_TCL = $(KFEC_ROOT)/syn/hold_guard.tcl
 
+# The memories of the turbo decoder take their write data and addresses straight from
+# their ports, about a thousand SRAM inputs, and its first layout under the unit hold
+# budget stopped in clock-tree repair at the default limit of 1,655 hold buffers.
+export KFEC_HOLD_BUFFER_PERCENT =
+ifneq ($(filter kfec_turbo_mem,$(KFEC_TOP)),)
+export KFEC_HOLD_BUFFER_PERCENT = 100
+endif
+
 # LDPC SHIFTER
 # The cyclic shifter is combinational and is laid out alone at 96 lanes, with its
 # ports timed for its share of the decoder's cycle. OpenSTA on the netlist of make

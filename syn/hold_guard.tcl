@@ -11,3 +11,14 @@ set sram_clock_pins [get_pins -quiet \
 if {[llength $sram_clock_pins] > 0} {
   set_clock_uncertainty -hold 0.5 $sram_clock_pins
 }
+
+# HOLD BUFFER LIMIT
+# A unit whose inputs reach many SRAM pins through no logic pays its whole clock
+# insertion delay as hold delay on every such input, which can take more buffers than
+# the repair allows by default. Such a unit names a higher share in config.mk.
+if {[info exists ::env(KFEC_HOLD_BUFFER_PERCENT)] && $::env(KFEC_HOLD_BUFFER_PERCENT) ne ""} {
+  rename repair_timing_helper kfec_flow_repair_timing_helper
+  proc repair_timing_helper {args} {
+    kfec_flow_repair_timing_helper {*}$args -max_buffer_percent $::env(KFEC_HOLD_BUFFER_PERCENT)
+  }
+}
