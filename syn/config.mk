@@ -26,6 +26,17 @@ ifneq ($(filter kfec_turbo_mem,$(KFEC_TOP)),)
 export KFEC_HOLD_BUFFER_PERCENT = 100
 endif
 
+# The LLR buffer's request inputs reach the SRAM enables and addresses through its half
+# select. Its first layout under the unit hold budget missed setup by 0.589 ns at the
+# slow corner on such a path, which held 4.6 ns of hold delay cells put in at the fast
+# corner, so this unit repairs hold with smaller margins. Its routed hold figures are
+# still taken against the project SDC.
+export KFEC_SRAM_HOLD_GUARD =
+ifneq ($(filter kfec_llr_buf,$(KFEC_TOP)),)
+export KFEC_SRAM_HOLD_GUARD = 0.25
+export HOLD_SLACK_MARGIN = 0.1
+endif
+
 # LDPC SHIFTER
 # The cyclic shifter is combinational and is laid out alone at 96 lanes, with its
 # ports timed for its share of the decoder's cycle. OpenSTA on the netlist of make

@@ -4,12 +4,17 @@
 # Paths from flops into SRAM inputs lost up to 0.39 ns of hold slack between the
 # global-route estimate and extraction, while other paths kept their margin. Both
 # repair steps therefore see 0.5 ns of extra hold uncertainty at the macro clock
-# pins. The routed report times the design against the project SDC without it.
+# pins, or the guard that config.mk gives a unit. The routed report times the design
+# against the project SDC without it.
+set sram_hold_guard 0.5
+if {[info exists ::env(KFEC_SRAM_HOLD_GUARD)] && $::env(KFEC_SRAM_HOLD_GUARD) ne ""} {
+  set sram_hold_guard $::env(KFEC_SRAM_HOLD_GUARD)
+}
 set sram_clock_pins [get_pins -quiet \
   -of_objects [get_cells -quiet -hierarchical -filter "is_memory == 1"] \
   -filter "is_clock == 1"]
 if {[llength $sram_clock_pins] > 0} {
-  set_clock_uncertainty -hold 0.5 $sram_clock_pins
+  set_clock_uncertainty -hold $sram_hold_guard $sram_clock_pins
 }
 
 # HOLD BUFFER LIMIT
