@@ -18,13 +18,12 @@ export HOLD_SLACK_MARGIN = 0.2
 # Extra hold margin for the repair of paths into SRAM inputs
 export PRE_CTS_TCL = $(KFEC_ROOT)/syn/hold_guard.tcl
 
-# The memories of the turbo decoder take their write data and addresses straight from
-# their ports, about a thousand SRAM inputs, and its first layout under the unit hold
-# budget stopped in clock-tree repair at the default limit of 1,655 hold buffers.
-export KFEC_HOLD_BUFFER_PERCENT =
-ifneq ($(filter kfec_turbo_mem,$(KFEC_TOP)),)
+# Under the unit hold budget most inputs need hold delay, and a unit with many ports
+# and few cells behind them needs more hold buffers than the flow's default limit of a
+# fifth of its cells. The first layouts of the turbo decoder's memories (about a
+# thousand SRAM inputs straight from ports) and of its iteration control stopped in
+# clock-tree repair at that limit. A run that stays below it is not changed.
 export KFEC_HOLD_BUFFER_PERCENT = 100
-endif
 
 # The LLR buffer's request inputs reach the SRAM enables and addresses through its half
 # select. Its first layout under the unit hold budget missed setup by 0.589 ns at the

@@ -20,7 +20,7 @@ if {[llength $sram_clock_pins] > 0} {
 # HOLD BUFFER LIMIT
 # A unit whose inputs reach many SRAM pins through no logic pays its whole clock
 # insertion delay as hold delay on every such input, which can take more buffers than
-# the repair allows by default. Such a unit names a higher share in config.mk.
+# the repair allows by default, so config.mk sets a higher share.
 if {[info exists ::env(KFEC_HOLD_BUFFER_PERCENT)] && $::env(KFEC_HOLD_BUFFER_PERCENT) ne ""} {
   rename repair_timing_helper kfec_flow_repair_timing_helper
   proc repair_timing_helper {args} {
