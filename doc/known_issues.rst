@@ -6,15 +6,17 @@ Each line is a target not met or not measured, or a weakness we found. Every fea
 Targets not met or not measured
 -------------------------------
 
+* The whole top has not been synthesized, gate-checked or power-analysed on the RTL of main, whose ``kfec_rx_output``, ``kfec_tx_path``, ``kfec_queue_sched`` and ``kfec_irq`` changed after release 1.2 for the count of a dropped job's code blocks and the full-CQ interrupt. The figures below and in the README come from the RTL of release 1.2.
 * The whole top has not been placed, so its timing after layout is not known. After synthesis (``make synth TOP=kfec_top LISTS=kfec_top``, release 1.2, with the LDPC decoder at 96 lanes) it has 838,350 cells, 106,710 flops, 789 clock gates and 82 SRAM macros in 20.25 mm². With every fanout buffered and no wires, setup slack is +4.235 ns at the slow corner, from the AXI write-address ready input to the write engine's entry register, and +6.127 ns at the fast one, and hold slack -0.705 ns slow and -0.256 ns fast before clock-tree synthesis, on flop-to-SRAM-input paths, which the layouts of the units repair. An earlier synthesis of the top (commit c0ee6ca) had the engine's loops at 10.65 ns (forward) and 10.77 ns (backward), over the 10.4 ns guide, and a path of 10.81 ns from the backward loop register into the output unit of the other engine. Synthesis had merged the equal mode registers (``logmap_q``) of the forward, backward and output units of both engines into one, and in max-log mode that register masks every correction lookup, so ABC built lookup nodes of both engines from one copy. A keep on each unit's mode register (``syn/keep_modes.tcl``, in the flow's canonicalize step) stops the merge without an RTL change, and the timing report of ``make synth`` fails when a loop register reaches another unit. With it the loops of the release 1.2 top take 10.058 and 9.700 ns and no loop register reaches another unit. The release 1.2 synthesis has 838,350 cells where that of commit 5ebf15e, on which ``make gate`` ran and whose RTL differs only in the VERSION value, had 826,104. The cause of the difference was not traced, because the files of the earlier run were lost with a restart of the machine. Before the LDPC decoder (commit 31bd2b6) the top had 425,397 cells in 12.89 mm², with +3.01 ns of setup slack at the slow corner and +6.13 ns at the fast one after fanout buffering.
-* ``make pnr`` lays the block out unit by unit, because the top has far more than the specification's 40,000 cells for a whole layout and no size parameter would bring it under that. Every unit of ``PNR_UNITS`` closes. The turbo decoder goes as its memories (``kfec_turbo_mem``), its four control units and the four units of its engine, and the LDPC decoder at 16 lanes beside its shifter at 96. The glue above the units is in no layout: the unit clock gates and reset synchronizer of ``kfec_top``, the clock gates of ``kfec_rx_path``, and the wiring and few flops of ``kfec_top``, ``kfec_rx_path`` and ``kfec_turbo_dec``. No layout has placed two units beside each other, so the wires between units are timed only by the port delays of ``syn/constraint.sdc``. Every figure comes from ``syn/config.mk`` and ``syn/constraint.sdc`` as committed at the time of the run. KLayout DRC and LVS were not run.
+* ``make pnr`` lays the block out unit by unit, because the top has far more than the specification's 40,000 cells for a whole layout and no size parameter would bring it under that. The turbo decoder goes as its memories (``kfec_turbo_mem``), its four control units and the four units of its engine, and the LDPC decoder at 16 lanes beside its shifter at 96. The glue above the units is in no layout: the unit clock gates and reset synchronizer of ``kfec_top``, the clock gates of ``kfec_rx_path``, and the wiring and few flops of ``kfec_top``, ``kfec_rx_path`` and ``kfec_turbo_dec``. Every figure comes from ``syn/config.mk`` and ``syn/constraint.sdc`` as committed at the time of the run. KLayout DRC and LVS were not run.
 
+  - Since commit 9df5907 the units are laid out against minimum port delays that hold each unit boundary (architecture notes, Layout constraints). The README table names the units laid out again against them and those that keep layouts under the earlier constraints. Those earlier layouts closed with an input minimum delay of 0.78 ns and an output minimum of -0.2 ns, which counted on 0.58 ns of hold at every boundary that no unit guaranteed, so their hold figures do not cover their boundaries.
+  - The port delays are taken from the edge at each unit's clock port, so the clock tree above the units must bring the clock ports of any two units within 0.30 ns of each other. That tree is in no layout, so the skew budget is not shown. Each unit also pays its own clock insertion delay as hold delay on every input path into a flop or an SRAM pin: 1.25 to 1.92 ns at the SRAM clock pins of ``kfec_llr_buf`` at the fast corner, which its hold repair meets with chains of delay cells of about 0.25 ns at the fast corner and 0.6 ns at the slow one.
+  - ``kfec_llr_buf`` misses setup at the slow corner after two attempts, from a request input of the loader through its half select into an SRAM enable: -0.589 ns (commit 9df5907) and -0.488 ns with a smaller hold guard and margin (commit f9ca724), every net routed and every hold slack positive. The worst path holds 4.6 ns of hold delay cells beside 4.68 ns of input delay. ``kfec_turbo_mem`` misses after two attempts: the first stopped in clock-tree repair at the flow's limit of hold buffers (about a thousand SRAM inputs come straight from its ports), and the second (commit 6331e0a) routed every net with every slack positive but left one Metal5 short between a signal net and VSS. Registering the request inputs at the boundary of the LLR buffer and of the turbo memories, or taking the port delays from a clock sink of each unit (OpenSTA's ``-reference_pin``) under a tree that balances the sinks, would remove most of that delay. Neither was tried.
+  - A unit may take 0.70 of the period on either side of a port, so a path between two units meets the clock only where the driving unit's part fits the 0.30 of the period that the receiving unit leaves for it. That holds for outputs driven from flops, and most are, but outputs decoded from inputs or from long logic, such as the loader's LLR-buffer requests from ``job_kill_i``, are not checked against it. Paths between units are timed together only in the synthesis of the whole top, without wires.
   - The engine goes as its four units, and all four close (commit bd76cd8, figures in the README table). The whole engine was a miss after two attempts on the RTL of commit 1227fc5 (about 60,000 cells after placement): -0.019 ns of setup slack after global routing at best, and both attempts stopped in detailed routing with about 20,000 Metal2 shorts left (24,369 violations at best). The LDPC decoder, stopped at the same point, would have looked the same: 51,442, 18,448 and 15,352 violations after its first three passes, then 542 after the fourth and none after the fifteenth, so those two stops came too early to show that the engine does not converge. ``make drc-masters`` sorts the shorts of a report by cell master. The first report of the LDPC layout (after pass 5) held 9 Metal2 shorts on two cells, so no master pattern could be seen.
-  - ``kfec_turbo_mem`` closed (commit 1a524e9) after the rows that the power grid does not reach were removed: 60 rows on 30 rails without a via, then every net routed with no router violation and both supply nets connected.
-  - ``kfec_viterbi`` and ``kfec_rate_recovery`` missed hold on flop-to-SRAM-input paths after three and two attempts at release 1.1 (-0.190 and -0.054 ns at the slow corner). Those paths lost up to 0.39 ns of hold slack between the global-route estimate and extraction, because the flow repairs hold only on estimated wires, so both repair steps now see 0.5 ns of extra hold uncertainty at the macro clock pins (``syn/hold_guard.tcl``). ``kfec_turbo_mem`` closed hold with it (+0.470 ns slow, +0.193 ns fast). ``kfec_viterbi`` then closed (commit ec9709f, also on tracks at the LEF pitches), with +0.460 ns of hold slack at the slow corner and +0.190 ns at the fast one. A layout of ``kfec_rate_recovery`` with the guard, on the RTL with the LDPC walk and on the platform's track file (commit ec9709f), reached +0.004 ns of setup slack after global routing and was stopped in detailed routing with 33,404 and 18,564 violations after its first two passes. The next attempt (commit 0e35186), with the registered read-beat ready, tracks at the LEF pitches and a 35 % core at 0.55 density, closed: 34,518 nets routed with no router violation, setup +0.467 ns slow and +3.922 ns fast from ``job_kill_i`` to the LLR-buffer request outputs, hold +0.335 and +0.189 ns. Detailed routing went from 19,097 violations after its first pass to none after its sixth, and both antenna repairs after it routed again to none.
-  - ``kfec_ldpc_dec`` closes at 16 lanes (commit d469753, whose decoder RTL main keeps): 88,741 nets routed with no router violation, setup +2.016 ns slow and +4.482 ns fast, hold +0.311 and +0.172 ns, 89,707 cells in 1.98 mm² on a 30 % core at 0.50 density, in 8,048 s of flow time. At 96 lanes it has 386,064 cells after synthesis, past what this flow routes in a few hours on this machine. The full-width wiring between the APP memory, the shifter and the lanes is timed only in that synthesis, with no wires (+6.07 ns slow after fanout buffering).
+  - The LDPC decoder at 96 lanes has 386,064 cells after synthesis, past what this flow routes in a few hours on this machine. Its full-width wiring between the APP memory, the shifter and the lanes is timed only in that synthesis, with no wires (+6.07 ns slow after fanout buffering).
   - The LDPC cyclic shifter (``kfec_ldpc_shift``) goes alone at its full 96 lanes, beside the decoder at 16 lanes. A first attempt on three threads at the default density (commit bd76cd8) was stopped in its first detailed-routing pass, with about 21,000 violations at 80 % of it. The second (commit 0e35186), on a 25 % core at 0.42 density, closed: 15,314 nets routed with no router violation, setup +2.102 ns slow and +7.916 ns fast from the shift amount to an output, hold +1.272 and +0.851 ns, after 30,384 violations in the first pass and none after the eighth. Its report needed a script fix for a unit without flops (commit 5ebf15e). Its layout times it between ideal port delays taken from the synthesis of the 16-lane decoder (``make synth TOP=kfec_ldpc_dec LISTS=kfec_ldpc_dec PARAMS=MAX_Z=16``, commit d469753, whose decoder RTL main keeps), 3.12 ns before its inputs and 0.78 ns after its outputs (``syn/config.mk``). The full-width wiring from the APP memory through the shifter into the lanes is therefore timed only in synthesis of the whole decoder, with no wires. After ``make synth TOP=kfec_ldpc_shift LISTS=kfec_ldpc_dec`` (RTL of commit 090af5b) the shifter has 13,817 cells in 0.196 mm² (2,776 of them buffers that the timing script removes), with setup slack +8.92 ns slow and +10.54 ns fast after fanout buffering and hold slack +0.82 ns slow and +0.68 ns fast.
-  - The LDPC decode changed ``kfec_desc_fetch``, ``kfec_rate_recovery`` and ``kfec_rx_output`` after their layouts. All three close again (commits bd76cd8 and 0e35186).
 * ``make gate`` ran on the netlist of the whole top with the LDPC decoder at 96 lanes from commit 5ebf15e (826,104 cells), whose RTL differs from release 1.2 only in the VERSION value, not on the netlist of release 1.2 itself. ``tb_cells``, ``tb_gate`` from unknown state and the top-level tests ``gate_jobs``, ``gate_ldpc`` (LDPC jobs on codes of Z = 8 and Z = 13 besides a turbo and a convolutional job), ``smoke``, ``turbo_dec`` and ``cc_dec`` on the netlist passed, with a Verilator build of 1,171 s and 13.2 GB. ``gate_ldpc`` runs about 3,000 cycles of small codes; the budget code (Z = 96) has not run on a netlist of the whole top. The LDPC decoder's own netlist at 96 lanes has run under ``make power-ldpc``: 60,000 busy and 60,000 idle cycles replayed from the ports of ``tb_top``, with every compared output equal to the RTL's.
 * The forward, backward and output parts of each engine spend more per trellis step than their radix-2 limits, a miss after two attempts, accepted. By ``make power`` on the release 1.2 top at 16 LDPC lanes (max-log mode) they spend 37.19, 45.77 and 85.54 pJ per step against limits of 17.42, 26.25 and 72.24 pJ, and the whole engine 223.02 pJ against 519.3 pJ, with 46.13 uJ per block against 74.24 uJ; the copies of the loop registers and the flops at the unit boundaries cost the forward and backward parts the rise from commit 31bd2b6. On the netlist of commit 31bd2b6 (the reworked engines before their split, max-log mode) they spent 32.77, 29.59 and 92.00 pJ per step, the whole engine 205.47 pJ, the window LIFO 46.68 pJ against 254.58 pJ, and a block 43.40 uJ. The first attempt (release 1.1, commit 5f66847) spent 36.20, 35.00 and 97.16 pJ. The block meets its energy budget while three parts miss theirs. The split inside each part was not measured. The output unit, which still forms alpha of the odd step again from the LIFO entry with eight ``max*`` per pair, is the first place to look.
 * The energy per LDPC code block, 8.47 uJ (``make power-ldpc``, netlist of commit 577c509, traces from commit c0ee6ca), is that of the decoder alone: its netlist runs by itself, replayed from a trace of its ports recorded in the RTL simulation of ``tb_top``. The loader, LLR buffer and DMA that serve it keep no activity of that run. The turbo and idle figures of release 1.2 were taken again on the top with the LDPC decoder at 16 lanes (``make power``, netlist of ``make synth TOP=kfec_top LISTS=kfec_top PARAMS=LDPC_LANES=16``, RTL of commit 0e35186), which cannot decode the budget code. A power run on the whole top at 96 lanes was started and cut off by a restart of the machine, so it gave no figure, and the idle power of the top with the 96-lane decoder is not measured; the 96-lane decoder alone idles at 0.101 mW.

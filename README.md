@@ -119,7 +119,7 @@ Each figure below was measured by the make target beside it. The paragraph after
 | units alone after synthesis, 15.6 ns clock, setup with every fanout buffered | no negative slack | The engine's units at commit 090af5b, with the loop registers at the slow corner against the 10.4 ns guide: `kfec_siso_fwd` +5.85 ns slow and +8.79 ns fast (12,664 cells, 435 flops, alpha loop 9.32 ns), `kfec_siso_bwd` +6.63 and +9.63 ns (13,195 cells, 593 flops, beta loop 8.96 ns), `kfec_siso_llr` +3.83 and +7.98 ns (29,578 cells, 997 flops), `kfec_siso_win` +4.27 and +5.42 ns (9,259 cells, 4,401 flops). `kfec_ldpc_dec` +6.07 ns slow and +6.16 ns fast (386,064 cells, 73,671 flops, 3 SRAM macros, 7.28 mm²), hold -0.36 ns slow before clock-tree synthesis on flop-to-SRAM-input paths, commit 577c509, with the area by part in the table below. `kfec_ldpc_shift` alone at 96 lanes +8.92 ns slow and +10.54 ns fast (13,817 cells) between the port delays of its share of the decoder's cycle. The other units have routed figures in the layout table | `make synth TOP=<unit> LISTS=<list>` |
 | whole top after synthesis, 15.6 ns clock | no negative slack at either corner | release 1.2 (commit 7a15faa), with the LDPC decoder at 96 lanes: 838,350 cells with 82 SRAM macros, 106,710 flops and 789 clock gates in 20.25 mm². With every fanout buffered and no wires, setup +4.235 ns slow (from the AXI write-address ready input to the write engine's entry register) and +6.127 ns fast, hold -0.705 ns slow and -0.256 ns fast before clock-tree synthesis on flop-to-SRAM-input paths. The engine's loops take 10.058 ns (forward) and 9.700 ns (backward) against the 10.4 ns guide, and no loop register reaches another unit. At commit 31bd2b6, before the LDPC decoder: 425,397 cells, +3.01 ns slow and +6.13 ns fast with every fanout buffered | `make synth TOP=kfec_top LISTS=kfec_top` |
 | gate-level check of the synthesized top | decode and encode end to end, control outputs known after reset from X | on the netlist of the whole top with the LDPC decoder at 96 lanes (`make synth TOP=kfec_top LISTS=kfec_top`, commit 5ebf15e, 826,104 cells, whose RTL differs from release 1.2 only in the VERSION value; testbench of commit 922f87f): `tb_cells`, `tb_gate` from X, and `gate_jobs`, `gate_ldpc` (five jobs, LDPC codes of Z = 8 and Z = 13 besides turbo and convolutional ones, 215 checks), `smoke`, `turbo_dec` and `cc_dec` of `tb_top` on the netlist pass. The Verilator build of the netlist took 1,171 s and 13.2 GB. The same tests also passed on the top at `LDPC_LANES=16`. The netlist of release 1.2 itself has not run in `make gate` | `make gate` |
-| layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | every unit of `PNR_UNITS` closes: `kfec_irq`, `kfec_power_ctrl`, `kfec_queue_sched`, `kfec_csr`, `kfec_tx_path`, `kfec_dma_rd`, `kfec_dma_wr`, `kfec_llr_buf`, `kfec_turbo_mem` and `kfec_viterbi`, and, laid out since release 1.1, the engine's four units (`kfec_siso_fwd`, `kfec_siso_bwd`, `kfec_siso_llr`, `kfec_siso_win`), the turbo decoder's four control units, `kfec_ldpc_dec` at 16 lanes, `kfec_ldpc_shift` alone at 96 lanes, and `kfec_desc_fetch`, `kfec_rate_recovery` and `kfec_rx_output` with their LDPC parts. The engine, which missed its layout whole, closes as its four units. The glue of the top, the decode path and the turbo decoder (unit clock gates, reset synchronizer and a few flops between units) is in no unit, see the known issues. Figures in the table below | `make pnr` |
+| layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | laid out again since commit 9df5907 against the unit hold budget of the architecture notes (Layout constraints), with the worst hold from an input and to an output: 14 units close (`kfec_irq`, `kfec_desc_fetch`, `kfec_power_ctrl`, `kfec_queue_sched`, `kfec_rx_output`, `kfec_csr`, `kfec_tx_path`, `kfec_viterbi`, `kfec_rate_recovery`, `kfec_ldpc_dec` at 16 lanes, `kfec_iter_ctrl`, `kfec_turbo_crc_chk`, `kfec_turbo_fetch` and `kfec_turbo_tail`), and `kfec_llr_buf` and `kfec_turbo_mem` miss after two attempts, see the table and the known issues. `kfec_dma_rd`, `kfec_dma_wr`, `kfec_siso_fwd`, `kfec_siso_bwd`, `kfec_siso_llr`, `kfec_siso_win` and `kfec_ldpc_shift` at 96 lanes keep their layouts under the earlier constraints, which closed but whose hold figures do not cover their boundaries. The engine, which missed its layout whole, goes as its four units. The glue of the top, the decode path and the turbo decoder (unit clock gates, reset synchronizer and a few flops between units) is in no unit, see the known issues. Figures in the table below | `make pnr` |
 | CI, `.ci/run` on a clean clone with an empty `HOME` | about half an hour, within the two-hour limit | 346 tests passed. Two cores (`taskset`), commit f0be8c7, with layouts on the other six: 5,290 s (lint 170 s, elab 61 s, test 3,129 s, coverage 13 s, formal 414 s, mutants 1,499 s), 1,910 s inside the limit, past the half-hour aim | `.ci/run` |
 | idle power, one queue enabled and empty, typical corner, top with the LDPC decoder at 16 lanes | under 5 % of busy | idle 1.074 mW, busy 118.0 mW on back-to-back K = 6,144 decodes in max-log mode: 0.91 %, before layout (no clock tree or wire load), netlist of `make synth TOP=kfec_top LISTS=kfec_top PARAMS=LDPC_LANES=16` (564,025 cells, RTL of commit 0e35186). The LDPC decoder alone at 96 lanes idles at 0.101 mW against 206.6 mW busy (0.05 %) | `make power`, `make power-ldpc` |
 | energy of one K = 6,144 block, eight fixed iterations (busy power times the block interval of the same simulation), max-log mode, same netlist | no higher than release 1.0 by the same method (74.24 uJ) | 46.13 uJ (118.0 mW, 25,058 cycles): met. 43.40 uJ on the netlist of commit 31bd2b6, before the engine's split into units and without the LDPC decoder | `make power` |
@@ -172,33 +172,33 @@ LDPC decoder at 96 lanes by part: cell area and flops after synthesis (`make syn
 | code tables | 17,541 | 2,516 | 0.273 | 2.64 | 0.108 |
 | decoder | 386,064 | 73,671 | 7.276 | 206.59 | 8.473 |
 
-Unit layouts (`make pnr`), routed figures at the slow and fast corners:
+Unit layouts (`make pnr`), routed figures at the slow and fast corners. Rows with a commit are laid out against the constraints of that commit, from 9df5907 on with the unit hold budget of the architecture notes, and each such unit's RTL is that of main. Rows marked earlier used an input minimum delay of 0.78 ns and an output minimum of -0.2 ns, which counted on 0.58 ns of hold at every unit boundary that no unit guaranteed:
 
-| unit | nets | cell area | setup slow / fast | hold slow / fast | result |
-|---|---|---|---|---|---|
-| `kfec_irq` | 1,920 | not recorded | +8.27 / +9.90 ns | +0.44 / +0.19 ns | closed |
-| `kfec_desc_fetch` | 11,416 | 159,843 um² | +6.138 / +9.042 ns | +0.462 / +0.192 ns | closed (commit bd76cd8), with the LDPC code tables and tracks at the LEF pitches. Before the code tables: 6,132 nets, +7.45 / +9.58 ns |
-| `kfec_power_ctrl` | 75 | not recorded | +5.93 / +6.11 ns | +0.49 / +0.20 ns | closed |
-| `kfec_queue_sched` | 10,745 | not recorded | +2.64 / +5.07 ns | +0.30 / +0.19 ns | closed |
-| `kfec_rx_output` | 6,081 | 79,932 um² | +1.842 / +5.229 ns | +0.461 / +0.169 ns | closed (commit bd76cd8), with the LDPC source and tracks at the LEF pitches. Before the LDPC source: 5,555 nets, +2.15 / +5.42 ns |
-| `kfec_csr` | 11,580 | 177,238 um² | +2.76 / +4.87 ns | +0.23 / +0.19 ns | closed |
-| `kfec_tx_path` | 21,222 | 357,600 um² and 5 macros | +2.98 / +9.01 ns | +0.058 / +0.026 ns | closed |
-| `kfec_dma_rd` | 25,325 | 409,523 um² and 2 macros | +3.83 / +8.20 ns | +0.37 / +0.19 ns | closed |
-| `kfec_dma_wr` | 22,103 | 358,402 um² and 2 macros | +2.50 / +4.79 ns | +0.107 / +0.066 ns | closed |
-| `kfec_llr_buf` | 14,309 | 159,734 um² and 48 macros | +3.27 / +5.04 ns | +0.254 / +0.194 ns | closed |
-| `kfec_viterbi` | 25,157 | 345,004 um² and 2 macros | +3.100 / +4.954 ns | +0.460 / +0.190 ns | closed (commit ec9709f), with the hold guard at the SRAM clock pins and tracks at the LEF pitches |
-| `kfec_turbo_mem` | 10,372 | 126,190 um² and 18 macros | +1.219 / +4.163 ns | +0.470 / +0.193 ns | closed, with the rows that the power grid does not reach removed |
-| `kfec_rate_recovery` | 34,518 | 495,398 um² and 2 macros | +0.467 / +3.922 ns | +0.335 / +0.189 ns | closed (commit 0e35186), with the LDPC walk, the registered read-beat ready, the hold guard at the SRAM clock pins, tracks at the LEF pitches and a 35 % core at 0.55 density. At release 1.1, before the LDPC walk: 30,065 nets, +0.492 / +3.968 ns, hold missed by 0.054 ns into a staging macro's address |
-| `kfec_siso_fwd` | 12,458 | 142,830 um² | +0.881 / +8.736 ns | +0.467 / +0.189 ns | closed (commit bd76cd8), worst setup path the alpha loop into the copy of its register |
-| `kfec_siso_bwd` | 13,585 | 157,824 um² | +0.617 / +9.149 ns | +0.467 / +0.192 ns | closed (commit bd76cd8), worst setup path the beta loop into the copy of its register |
-| `kfec_siso_llr` | 24,329 | 287,758 um² | +1.531 / +7.346 ns | +0.420 / +0.192 ns | closed (commit bd76cd8) |
-| `kfec_siso_win` | 17,071 | 408,240 um² | +3.257 / +5.052 ns | +0.397 / +0.190 ns | closed (commit bd76cd8) |
-| `kfec_siso` | about 60,000 cells after placement | | -0.019 ns slow after global routing | | whole engine, no longer laid out: miss after two attempts on the engine of commit 1227fc5: detailed routing stopped at 24,369 violations, mostly Metal2 shorts |
-| `kfec_ldpc_dec` at 16 lanes | 88,741 | 1,980,459 um² | +2.016 / +4.482 ns | +0.311 / +0.172 ns | closed (commit d469753, decoder RTL as on main), 30 % core at 0.50 density |
-| `kfec_ldpc_shift` at 96 lanes | 15,314 | 196,625 um² | +2.102 / +7.916 ns | +1.272 / +0.851 ns | closed (commit 0e35186, report script of commit 5ebf15e), alone between the port delays of its share of the decoder's cycle, 25 % core at 0.42 density. It has no flops, so every figure is port to port |
-| `kfec_iter_ctrl` | 935 | 15,938 um² | +4.769 / +5.663 ns | +0.468 / +0.180 ns | closed (commit 5ebf15e) |
-| `kfec_turbo_crc_chk` | 1,833 | 21,435 um² | +2.394 / +5.885 ns | +0.478 / +0.169 ns | closed (commit 5ebf15e) |
-| `kfec_turbo_fetch` | 4,570 | 54,456 um² | +4.855 / +5.689 ns | +0.472 / +0.143 ns | closed (commit 5ebf15e), with its QPP address generators |
-| `kfec_turbo_tail` | 1,194 | 14,588 um² | +6.514 / +9.210 ns | +0.472 / +0.160 ns | closed (commit 5ebf15e) |
+| unit | commit | nets | cell area | setup slow / fast | hold slow / fast | input / output hold, slow / fast | result |
+|---|---|---|---|---|---|---|---|
+| `kfec_irq` | 01186d9 | 1,953 | 23,852 um² | +7.567 / +9.584 ns | +0.421 / +0.194 ns | +0.421 / +0.207 ns, +1.190 / +0.269 ns | closed |
+| `kfec_desc_fetch` | f9ca724 | 11,795 | 166,083 um² | +4.965 / +8.600 ns | +0.463 / +0.046 ns | +0.695 / +0.298 ns, +0.640 / +0.046 ns | closed |
+| `kfec_power_ctrl` | 9df5907 | 88 | 1,214 um² | +3.989 / +5.306 ns | +0.401 / +0.197 ns | +0.401 / +0.221 ns, +1.019 / +0.197 ns | closed |
+| `kfec_queue_sched` | f9ca724 | 11,895 | 165,450 um² | +0.493 / +4.144 ns | +0.460 / +0.190 ns | +0.593 / +0.222 ns, +1.022 / +0.217 ns | closed |
+| `kfec_rx_output` | f9ca724 | 6,611 | 89,172 um² | +0.857 / +4.065 ns | +0.472 / +0.125 ns | +0.627 / +0.234 ns, +0.782 / +0.125 ns | closed |
+| `kfec_csr` | 9df5907 | 12,889 | 194,917 um² | +2.193 / +4.652 ns | +0.474 / +0.195 ns | +0.546 / +0.246 ns, +1.011 / +0.242 ns | closed |
+| `kfec_tx_path` | 547fe73 | 21,945 | 376,924 um² and 5 macros | +3.088 / +8.862 ns | +0.463 / +0.191 ns | +0.922 / +0.361 ns, +1.238 / +0.333 ns | closed |
+| `kfec_dma_rd` | earlier | 25,325 | 409,523 um² and 2 macros | +3.83 / +8.20 ns | +0.37 / +0.19 ns | not reported | closed |
+| `kfec_dma_wr` | earlier | 22,103 | 358,402 um² and 2 macros | +2.50 / +4.79 ns | +0.107 / +0.066 ns | not reported | closed |
+| `kfec_llr_buf` | f9ca724 | 15,445 | 177,976 um² and 48 macros | -0.488 / +4.290 ns | +0.463 / +0.191 ns | +1.523 / +0.486 ns, +1.350 / +0.434 ns | miss after two attempts, setup at the slow corner from a request input through hold delay cells into an SRAM enable. First attempt (commit 9df5907): -0.589 ns. The second repaired hold with smaller margins, see the known issues |
+| `kfec_viterbi` | f9ca724 | 25,329 | 347,848 um² and 2 macros | +1.022 / +4.121 ns | +0.458 / +0.189 ns | +1.146 / +0.447 ns, +1.000 / +0.247 ns | closed |
+| `kfec_turbo_mem` | 6331e0a | 11,536 | 144,880 um² and 18 macros | +0.212 / +3.859 ns | +0.468 / +0.193 ns | +1.665 / +0.659 ns, +1.174 / +0.338 ns | miss after two attempts: one Metal5 short between a signal net and VSS left by detailed routing, every net routed and every slack positive. The first attempt (commit 9df5907) stopped in clock-tree repair at the default limit of hold buffers |
+| `kfec_rate_recovery` | 9df5907 | 36,411 | 526,214 um² and 2 macros | +0.342 / +3.856 ns | +0.463 / +0.182 ns | +0.984 / +0.374 ns, +1.110 / +0.297 ns | closed, 35 % core at 0.55 density |
+| `kfec_siso_fwd` | earlier | 12,458 | 142,830 um² | +0.881 / +8.736 ns | +0.467 / +0.189 ns | not reported | closed (commit bd76cd8), worst setup path the alpha loop into the copy of its register |
+| `kfec_siso_bwd` | earlier | 13,585 | 157,824 um² | +0.617 / +9.149 ns | +0.467 / +0.192 ns | not reported | closed (commit bd76cd8), worst setup path the beta loop into the copy of its register |
+| `kfec_siso_llr` | earlier | 24,329 | 287,758 um² | +1.531 / +7.346 ns | +0.420 / +0.192 ns | not reported | closed (commit bd76cd8) |
+| `kfec_siso_win` | earlier | 17,071 | 408,240 um² | +3.257 / +5.052 ns | +0.397 / +0.190 ns | not reported | closed (commit bd76cd8) |
+| `kfec_siso` | earlier | about 60,000 cells after placement |  | -0.019 ns slow after global routing |  | not reported | whole engine, no longer laid out: miss after two attempts on the engine of commit 1227fc5: detailed routing stopped at 24,369 violations, mostly Metal2 shorts |
+| `kfec_ldpc_dec` at 16 lanes | 9df5907 | 89,265 | 1,987,329 um² | +1.335 / +4.129 ns | +0.460 / +0.191 ns | +1.239 / +0.499 ns, +2.048 / +0.687 ns | closed at 16 lanes, 30 % core at 0.50 density, 6,014 s of flow time |
+| `kfec_ldpc_shift` at 96 lanes | earlier | 15,314 | 196,625 um² | +2.102 / +7.916 ns | +1.272 / +0.851 ns | not reported | closed (commit 0e35186, report script of commit 5ebf15e), alone between the port delays of its share of the decoder's cycle, 25 % core at 0.42 density. It has no flops, so every figure is port to port |
+| `kfec_iter_ctrl` | f9ca724 | 1,218 | 20,541 um² | +3.243 / +4.977 ns | +0.441 / +0.162 ns | +0.441 / +0.237 ns, +0.979 / +0.162 ns | closed |
+| `kfec_turbo_crc_chk` | 9df5907 | 1,859 | 21,887 um² | +1.476 / +5.086 ns | +0.380 / +0.196 ns | +0.380 / +0.200 ns, +1.065 / +0.218 ns | closed |
+| `kfec_turbo_fetch` | f9ca724 | 4,961 | 60,886 um² | +2.172 / +4.557 ns | +0.467 / +0.155 ns | +0.492 / +0.229 ns, +0.918 / +0.155 ns | closed |
+| `kfec_turbo_tail` | 9df5907 | 1,236 | 15,274 um² | +6.460 / +9.188 ns | +0.469 / +0.195 ns | +0.610 / +0.302 ns, +1.095 / +0.228 ns | closed |
 
-The six CI targets ran on two cores on a clean clone of commit e03effd, whose RTL is that of release 1.2 except the VERSION value. After it came the layouts of the loader, the shifter and the turbo decoder's control units with their script fixes, the power script's search for the engine units' mode registers, the VERSION change (after which `tb_plat` and `tb_top/reg_map` passed and `make lint` was clean) and documents. We did not run the whole CI again. The synthesis of the whole top is that of release 1.2. The gate-level check ran on the netlist of commit 5ebf15e, and the power figures of release 1.2 on the top at 16 lanes (RTL of commit 0e35186), both with the engine and LDPC RTL of release 1.2. `make power-ldpc` comes from the netlist of commit 577c509, whose decoder RTL is that of release 1.2. The simulated figures of the table above come from `make test`. Each layout row names its commit or release. Every unit of `make pnr` closes; the glue between units is in no layout and the top has not been placed whole, see `doc/known_issues.rst`. The decoding figures are also checked bit for bit against the reference model in every block.
+CI ran on two cores on a clean clone of commit f0be8c7, whose RTL is that of main. The commits after it change documents, comments, the layout constraints and scripts outside CI. The synthesis of the whole top, the gate-level check and the power figures come from RTL before the count of a dropped job's code blocks and the full-CQ interrupt changed `kfec_rx_output`, `kfec_tx_path`, `kfec_queue_sched` and `kfec_irq`, so neither `make synth` of the top, `make gate` nor `make power` has run on the RTL of main. `make power-ldpc` comes from the netlist of commit 577c509, whose decoder RTL is that of main. The simulated figures of the table above come from `make test`. The glue between units is in no layout and the top has not been placed whole, see `doc/known_issues.rst`. The decoding figures are also checked bit for bit against the reference model in every block.
