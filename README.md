@@ -52,7 +52,7 @@ Release 1.2 is the commit that raises VERSION to 1.2. It adds:
 - the LDPC decoder, with its code tables, loader walk, reference model, unit testbench and top-level tests,
 - the read-beat ready of the HARQ gather taken from a flop, and a top parameter `LDPC_LANES` that builds the LDPC decoder with fewer lanes and refuses tables with a larger Z,
 - a power method that takes the activity of every net from a zero-delay simulation of the synthesized netlist, the energy of the LDPC decoder from its own netlist replayed from a trace of its ports (`make power-ldpc`), and its area by part (`make synth-split`),
-- layout flow fixes (extra hold uncertainty at the SRAM clock pins during repair, rows that the power grid does not reach removed, tracks at the LEF pitches, a keep on the engine units' mode registers in synthesis), with which every unit of `make pnr` closes, the engine as its four units and the LDPC decoder at 16 lanes beside its shifter at 96,
+- layout flow fixes (extra hold uncertainty at the SRAM clock pins during repair, rows that the power grid does not reach removed, tracks at the LEF pitches, a keep on the engine units' mode registers in synthesis), with which every unit of `make pnr` closed under the constraints of that release, the engine as its four units and the LDPC decoder at 16 lanes beside its shifter at 96,
 - the whole top synthesized and timed with the LDPC decoder, and the gate-level check run on it with an LDPC job.
 
 What release 1.2 does not meet, and every weakness we know of, is listed in `doc/known_issues.rst`, which holds no data corruption and no hang.
