@@ -21,7 +21,7 @@ Targets not met or not measured
 * The forward, backward and output parts of each engine spend more per trellis step than their radix-2 limits, a miss after two attempts, accepted. By ``make power`` on the release 1.2 top at 16 LDPC lanes (max-log mode) they spend 37.19, 45.77 and 85.54 pJ per step against limits of 17.42, 26.25 and 72.24 pJ, and the whole engine 223.02 pJ against 519.3 pJ, with 46.13 uJ per block against 74.24 uJ; the copies of the loop registers and the flops at the unit boundaries cost the forward and backward parts the rise from commit 31bd2b6. On the netlist of commit 31bd2b6 (the reworked engines before their split, max-log mode) they spent 32.77, 29.59 and 92.00 pJ per step, the whole engine 205.47 pJ, the window LIFO 46.68 pJ against 254.58 pJ, and a block 43.40 uJ. The first attempt (release 1.1, commit 5f66847) spent 36.20, 35.00 and 97.16 pJ. The block meets its energy budget while three parts miss theirs. The split inside each part was not measured. The output unit, which still forms alpha of the odd step again from the LIFO entry with eight ``max*`` per pair, is the first place to look.
 * The energy per LDPC code block, 8.47 uJ (``make power-ldpc``, netlist of commit 577c509, traces from commit c0ee6ca), is that of the decoder alone: its netlist runs by itself, replayed from a trace of its ports recorded in the RTL simulation of ``tb_top``. The loader, LLR buffer and DMA that serve it keep no activity of that run. The turbo and idle figures of release 1.2 were taken again on the top with the LDPC decoder at 16 lanes (``make power``, netlist of ``make synth TOP=kfec_top LISTS=kfec_top PARAMS=LDPC_LANES=16``, RTL of commit 0e35186), which cannot decode the budget code. A power run on the whole top at 96 lanes was started and cut off by a restart of the machine, so it gave no figure, and the idle power of the top with the 96-lane decoder is not measured; the 96-lane decoder alone idles at 0.101 mW.
 * The power figures are taken on the synthesized netlist before layout, so they have no clock tree and no wire load. OpenSTA does not use the annotation of the SRAM macros' output pins (1,686 pins in the busy runs of commits 5f66847 and 31bd2b6), so their net switching power is left out. Verilator counts one toggle too many on each net that is high when the window opens. The constant-pin list of ``make power`` matched no pin in any run, so its exclusion has never been exercised. The split by unit places unnamed cells by the named cells they feed, which is a heuristic. The LDPC decoder is measured on its netlist alone (``make power-ldpc``), replayed from a trace of its ports recorded in the RTL simulation of the same run, because the power run of the whole top at 96 lanes gave no figure. Its unit clock gate is outside it, the logic around it keeps no activity of that run, and its data outputs are compared with the trace only while their valid is high, since the registers behind them are not reset.
-* The recursion loops grow by half or more once placed, even in a unit of 13,000 cells whose loop register drives only its own loop. The alpha loop of ``kfec_siso_fwd`` takes 9.32 ns after synthesis and has 1.19 ns of setup slack after detailed placement, 0.03 ns after global routing and 0.881 ns once routed. The beta loop of ``kfec_siso_bwd`` takes 8.96 ns after synthesis, with 0.97, 0.05 and 0.617 ns of slack at the same steps (``make pnr``, commit bd76cd8, each time on the path from the loop register to its copy, which takes the same next value). Both units close, but with less than a nanosecond to spare at the slow corner.
+* The recursion loops grow by half or more once placed, even in a unit of 13,000 cells whose loop register drives only its own loop. The alpha loop of ``kfec_siso_fwd`` takes 9.32 ns after synthesis and had 1.19 ns of setup slack after detailed placement, 0.03 ns after global routing and 0.881 ns once routed (``make pnr``, commit bd76cd8). The beta loop of ``kfec_siso_bwd`` takes 8.96 ns after synthesis, with 0.97, 0.05 and 0.617 ns of slack at the same steps. Laid out again under the unit hold budget (commit f9ca724) they close with 0.681 and 0.598 ns once routed, each time on the path from the loop register to its copy, which takes the same next value. Both units close, but with less than a nanosecond to spare at the slow corner.
 * CI misses its half-hour aim. ``.ci/run`` on two cores (``taskset``), on a clean clone of commit f0be8c7 with an empty ``HOME`` while layouts ran on the other six cores, took 5,290 s (lint 170 s, elab 61 s, test 3,129 s, coverage 13 s, formal 414 s, mutants 1,499 s), 1,910 s inside the two-hour limit. The seven channel figures of 2,000 blocks take most of ``make test``. The commits after it change documents, comments, the layout constraints and scripts outside CI, and CI has not run again on them.
 * The LDPC decoder has 7.28 mm², nearly twice the turbo decoder. By ``make synth TOP=kfec_ldpc_dec LISTS=kfec_ldpc_dec`` (commit 577c509) the layer FIFO takes 1.45 mm² (21,600 flops), the APP memory 1.31 mm² (19,200 flops), the check messages 1.27 mm² (18,720 flops), the check-node lanes 1.21 mm², the decision copies 0.68 mm², the shifters 0.46 mm², control 0.33 mm², the edge signs 0.31 mm² with their three SRAM macros and the code tables 0.27 mm². A second read port of the APP memory with a second shifter, which would form the Q values again instead of keeping them in the layer FIFO, was not tried. By ``make power-ldpc`` the layer FIFO and the APP memory also draw two thirds of the decoder's busy power (73.8 and 62.8 of 206.6 mW), most of it in the read selects and write logic of their flop arrays, so they are where the energy per code block would be cut first.
 

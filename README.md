@@ -119,7 +119,7 @@ Each figure below was measured by the make target beside it. The paragraph after
 | units alone after synthesis, 15.6 ns clock, setup with every fanout buffered | no negative slack | The engine's units at commit 090af5b, with the loop registers at the slow corner against the 10.4 ns guide: `kfec_siso_fwd` +5.85 ns slow and +8.79 ns fast (12,664 cells, 435 flops, alpha loop 9.32 ns), `kfec_siso_bwd` +6.63 and +9.63 ns (13,195 cells, 593 flops, beta loop 8.96 ns), `kfec_siso_llr` +3.83 and +7.98 ns (29,578 cells, 997 flops), `kfec_siso_win` +4.27 and +5.42 ns (9,259 cells, 4,401 flops). `kfec_ldpc_dec` +6.07 ns slow and +6.16 ns fast (386,064 cells, 73,671 flops, 3 SRAM macros, 7.28 mm²), hold -0.36 ns slow before clock-tree synthesis on flop-to-SRAM-input paths, commit 577c509, with the area by part in the table below. `kfec_ldpc_shift` alone at 96 lanes +8.92 ns slow and +10.54 ns fast (13,817 cells) between the port delays of its share of the decoder's cycle. The other units have routed figures in the layout table | `make synth TOP=<unit> LISTS=<list>` |
 | whole top after synthesis, 15.6 ns clock | no negative slack at either corner | release 1.2 (commit 7a15faa), with the LDPC decoder at 96 lanes: 838,350 cells with 82 SRAM macros, 106,710 flops and 789 clock gates in 20.25 mm². With every fanout buffered and no wires, setup +4.235 ns slow (from the AXI write-address ready input to the write engine's entry register) and +6.127 ns fast, hold -0.705 ns slow and -0.256 ns fast before clock-tree synthesis on flop-to-SRAM-input paths. The engine's loops take 10.058 ns (forward) and 9.700 ns (backward) against the 10.4 ns guide, and no loop register reaches another unit. At commit 31bd2b6, before the LDPC decoder: 425,397 cells, +3.01 ns slow and +6.13 ns fast with every fanout buffered | `make synth TOP=kfec_top LISTS=kfec_top` |
 | gate-level check of the synthesized top | decode and encode end to end, control outputs known after reset from X | on the netlist of the whole top with the LDPC decoder at 96 lanes (`make synth TOP=kfec_top LISTS=kfec_top`, commit 5ebf15e, 826,104 cells, whose RTL differs from release 1.2 only in the VERSION value; testbench of commit 922f87f): `tb_cells`, `tb_gate` from X, and `gate_jobs`, `gate_ldpc` (five jobs, LDPC codes of Z = 8 and Z = 13 besides turbo and convolutional ones, 215 checks), `smoke`, `turbo_dec` and `cc_dec` of `tb_top` on the netlist pass. The Verilator build of the netlist took 1,171 s and 13.2 GB. The same tests also passed on the top at `LDPC_LANES=16`. The netlist of release 1.2 itself has not run in `make gate` | `make gate` |
-| layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | laid out again since commit 9df5907 against the unit hold budget of the architecture notes (Layout constraints), with the worst hold from an input and to an output: 17 units close (`kfec_irq`, `kfec_desc_fetch`, `kfec_power_ctrl`, `kfec_queue_sched`, `kfec_rx_output`, `kfec_csr`, `kfec_tx_path`, `kfec_dma_wr`, `kfec_viterbi`, `kfec_rate_recovery`, `kfec_siso_fwd`, `kfec_siso_llr`, `kfec_ldpc_dec` at 16 lanes, `kfec_iter_ctrl`, `kfec_turbo_crc_chk`, `kfec_turbo_fetch` and `kfec_turbo_tail`), and `kfec_llr_buf` and `kfec_turbo_mem` miss after two attempts, see the table and the known issues. `kfec_dma_rd`, `kfec_siso_bwd`, `kfec_siso_win` and `kfec_ldpc_shift` at 96 lanes keep their layouts under the earlier constraints, which closed but whose hold figures do not cover their boundaries. The engine, which missed its layout whole, goes as its four units. The glue of the top, the decode path and the turbo decoder (unit clock gates, reset synchronizer and a few flops between units) is in no unit, see the known issues. Figures in the table below | `make pnr` |
+| layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | laid out again since commit 9df5907 against the unit hold budget of the architecture notes (Layout constraints), with the worst hold from an input and to an output: 19 units close (`kfec_irq`, `kfec_desc_fetch`, `kfec_power_ctrl`, `kfec_queue_sched`, `kfec_rx_output`, `kfec_csr`, `kfec_tx_path`, `kfec_dma_rd`, `kfec_dma_wr`, `kfec_viterbi`, `kfec_rate_recovery`, `kfec_siso_fwd`, `kfec_siso_bwd`, `kfec_siso_llr`, `kfec_ldpc_dec` at 16 lanes, `kfec_iter_ctrl`, `kfec_turbo_crc_chk`, `kfec_turbo_fetch` and `kfec_turbo_tail`), and `kfec_llr_buf` and `kfec_turbo_mem` miss after two attempts, see the table and the known issues. `kfec_siso_win` and `kfec_ldpc_shift` at 96 lanes keep their layouts under the earlier constraints, which closed but whose hold figures do not cover their boundaries. The engine, which missed its layout whole, goes as its four units. The glue of the top, the decode path and the turbo decoder (unit clock gates, reset synchronizer and a few flops between units) is in no unit, see the known issues. Figures in the table below | `make pnr` |
 | CI, `.ci/run` on a clean clone with an empty `HOME` | about half an hour, within the two-hour limit | 346 tests passed. Two cores (`taskset`), commit f0be8c7, with layouts on the other six: 5,290 s (lint 170 s, elab 61 s, test 3,129 s, coverage 13 s, formal 414 s, mutants 1,499 s), 1,910 s inside the limit, past the half-hour aim | `.ci/run` |
 | idle power, one queue enabled and empty, typical corner, top with the LDPC decoder at 16 lanes | under 5 % of busy | idle 1.074 mW, busy 118.0 mW on back-to-back K = 6,144 decodes in max-log mode: 0.91 %, before layout (no clock tree or wire load), netlist of `make synth TOP=kfec_top LISTS=kfec_top PARAMS=LDPC_LANES=16` (564,025 cells, RTL of commit 0e35186). The LDPC decoder alone at 96 lanes idles at 0.101 mW against 206.6 mW busy (0.05 %) | `make power`, `make power-ldpc` |
 | energy of one K = 6,144 block, eight fixed iterations (busy power times the block interval of the same simulation), max-log mode, same netlist | no higher than release 1.0 by the same method (74.24 uJ) | 46.13 uJ (118.0 mW, 25,058 cycles): met. 43.40 uJ on the netlist of commit 31bd2b6, before the engine's split into units and without the LDPC decoder | `make power` |
@@ -183,14 +183,14 @@ Unit layouts (`make pnr`), routed figures at the slow and fast corners. Rows wit
 | `kfec_rx_output` | f9ca724 | 6,611 | 89,172 um² | +0.857 / +4.065 ns | +0.472 / +0.125 ns | +0.627 / +0.234 ns, +0.782 / +0.125 ns | closed |
 | `kfec_csr` | 9df5907 | 12,889 | 194,917 um² | +2.193 / +4.652 ns | +0.474 / +0.195 ns | +0.546 / +0.246 ns, +1.011 / +0.242 ns | closed |
 | `kfec_tx_path` | 547fe73 | 21,945 | 376,924 um² and 5 macros | +3.088 / +8.862 ns | +0.463 / +0.191 ns | +0.922 / +0.361 ns, +1.238 / +0.333 ns | closed |
-| `kfec_dma_rd` | earlier | 25,325 | 409,523 um² and 2 macros | +3.83 / +8.20 ns | +0.37 / +0.19 ns | not reported | closed |
+| `kfec_dma_rd` | f9ca724 | 26,608 | 430,441 um² and 2 macros | +2.540 / +7.634 ns | +0.459 / +0.190 ns | +0.848 / +0.375 ns, +1.018 / +0.226 ns | closed |
 | `kfec_dma_wr` | f9ca724 | 23,973 | 389,202 um² and 2 macros | +0.555 / +3.934 ns | +0.460 / +0.162 ns | +1.100 / +0.474 ns, +0.862 / +0.162 ns | closed |
 | `kfec_llr_buf` | f9ca724 | 15,445 | 177,976 um² and 48 macros | -0.488 / +4.290 ns | +0.463 / +0.191 ns | +1.523 / +0.486 ns, +1.350 / +0.434 ns | miss after two attempts, setup at the slow corner from a request input through hold delay cells into an SRAM enable. First attempt (commit 9df5907): -0.589 ns. The second repaired hold with smaller margins, see the known issues |
 | `kfec_viterbi` | f9ca724 | 25,329 | 347,848 um² and 2 macros | +1.022 / +4.121 ns | +0.458 / +0.189 ns | +1.146 / +0.447 ns, +1.000 / +0.247 ns | closed |
 | `kfec_turbo_mem` | 6331e0a | 11,536 | 144,880 um² and 18 macros | +0.212 / +3.859 ns | +0.468 / +0.193 ns | +1.665 / +0.659 ns, +1.174 / +0.338 ns | miss after two attempts: one Metal5 short between a signal net and VSS left by detailed routing, every net routed and every slack positive. The first attempt (commit 9df5907) stopped in clock-tree repair at the default limit of hold buffers |
 | `kfec_rate_recovery` | 9df5907 | 36,411 | 526,214 um² and 2 macros | +0.342 / +3.856 ns | +0.463 / +0.182 ns | +0.984 / +0.374 ns, +1.110 / +0.297 ns | closed, 35 % core at 0.55 density |
-| `kfec_siso_fwd` | f9ca724 | 12,812 | 148,759 um² | +0.681 / +8.204 ns | +0.477 / +0.053 ns | +0.561 / +0.274 ns, +0.592 / +0.053 ns | closed, worst setup path the alpha loop into the copy of its register |
-| `kfec_siso_bwd` | earlier | 13,585 | 157,824 um² | +0.617 / +9.149 ns | +0.467 / +0.192 ns | not reported | closed (commit bd76cd8), worst setup path the beta loop into the copy of its register |
+| `kfec_siso_fwd` | f9ca724 | 12,812 | 148,759 um² | +0.681 / +8.204 ns | +0.477 / +0.053 ns | +0.561 / +0.274 ns, +0.592 / +0.053 ns | closed, worst setup path from the alpha loop register into its copy for the window unit |
+| `kfec_siso_bwd` | f9ca724 | 14,169 | 167,456 um² | +0.598 / +8.679 ns | +0.455 / +0.060 ns | +0.606 / +0.251 ns, +0.603 / +0.060 ns | closed, worst setup path from the beta loop register into its window-end copy |
 | `kfec_siso_llr` | f9ca724 | 24,968 | 298,004 um² | +0.476 / +6.862 ns | +0.474 / +0.106 ns | +0.903 / +0.369 ns, +0.723 / +0.106 ns | closed, worst setup path from the alpha input into its register |
 | `kfec_siso_win` | earlier | 17,071 | 408,240 um² | +3.257 / +5.052 ns | +0.397 / +0.190 ns | not reported | closed (commit bd76cd8) |
 | `kfec_siso` | earlier | about 60,000 cells after placement |  | -0.019 ns slow after global routing |  | not reported | whole engine, no longer laid out: miss after two attempts on the engine of commit 1227fc5: detailed routing stopped at 24,369 violations, mostly Metal2 shorts |
