@@ -55,7 +55,9 @@ Release 1.2 is the commit that raises VERSION to 1.2. It adds:
 - layout flow fixes (extra hold uncertainty at the SRAM clock pins during repair, rows that the power grid does not reach removed, tracks at the LEF pitches, a keep on the engine units' mode registers in synthesis), with which every unit of `make pnr` closed under the constraints of that release, the engine as its four units and the LDPC decoder at 16 lanes beside its shifter at 96,
 - the whole top synthesized and timed with the LDPC decoder, and the gate-level check run on it with an LDPC job.
 
-What release 1.2 does not meet, and every weakness we know of, is listed in `doc/known_issues.rst`, which holds no data corruption and no hang.
+Since release 1.2, main counts only the code blocks finished before the drop in the `cb_count` and `half_iters` of ABORTED and BUS_ERROR entries (the transmit path reported every block, the decode output also blocks handed over after the kill), sets `CQ_DONE` with the entry that fills the CQ, which ends a wait for ever with `COAL_COUNT` above the room of the CQ and the timer off, and lays the units out against minimum port delays that hold their boundaries. VERSION still reads 1.2.
+
+What release 1.2 and main do not meet, and every weakness we know of, is listed in `doc/known_issues.rst`, which holds no data corruption and no hang.
 
 ## Repository
 
@@ -172,7 +174,7 @@ LDPC decoder at 96 lanes by part: cell area and flops after synthesis (`make syn
 | code tables | 17,541 | 2,516 | 0.273 | 2.64 | 0.108 |
 | decoder | 386,064 | 73,671 | 7.276 | 206.59 | 8.473 |
 
-Unit layouts (`make pnr`), routed figures at the slow and fast corners. Rows with a commit are laid out against the constraints of that commit, from 9df5907 on with the unit hold budget of the architecture notes, and each such unit's RTL is that of main. Rows marked earlier used an input minimum delay of 0.78 ns and an output minimum of -0.2 ns, which counted on 0.58 ns of hold at every unit boundary that no unit guaranteed:
+Unit layouts (`make pnr`), routed figures at the slow and fast corners. Rows with a commit are laid out against the unit hold budget of the architecture notes (Layout constraints), with the constraints and scripts of that commit and the unit's RTL as on main. Rows marked earlier used an input minimum delay of 0.78 ns and an output minimum of -0.2 ns, which counted on 0.58 ns of hold at every unit boundary that no unit guaranteed:
 
 | unit | commit | nets | cell area | setup slow / fast | hold slow / fast | input / output hold, slow / fast | result |
 |---|---|---|---|---|---|---|---|
