@@ -14,7 +14,7 @@ Targets not met or not measured
   - The port delays are taken from the edge at each unit's clock port, so the clock tree above the units must bring the clock ports of any two units within 0.30 ns of each other. That tree is in no layout, so the skew budget is not shown. Each unit also pays its own clock insertion delay as hold delay on every input path into a flop or an SRAM pin: 1.25 to 1.92 ns at the SRAM clock pins of ``kfec_llr_buf`` at the fast corner, which its hold repair meets with chains of delay cells of about 0.25 ns at the fast corner and 0.6 ns at the slow one.
   - ``kfec_llr_buf`` misses setup at the slow corner after two attempts, from a request input of the loader through its half select into an SRAM enable: -0.589 ns (commit 9df5907) and -0.488 ns with a smaller hold guard and margin (commit f9ca724), every net routed and every hold slack positive. The worst path holds 4.6 ns of hold delay cells beside 4.68 ns of input delay. ``kfec_turbo_mem`` misses after two attempts: the first stopped in clock-tree repair at the flow's limit of hold buffers (about a thousand SRAM inputs come straight from its ports), and the second (commit 6331e0a) routed every net with every slack positive but left one Metal5 short between a signal net and VSS. Registering the request inputs at the boundary of the LLR buffer and of the turbo memories, or taking the port delays from a clock sink of each unit (OpenSTA's ``-reference_pin``) under a tree that balances the sinks, would remove most of that delay. Neither was tried.
   - A unit may take 0.70 of the period on either side of a port, so a path between two units meets the clock only where the driving unit's part fits the 0.30 of the period that the receiving unit leaves for it. That holds for outputs driven from flops, and most are, but outputs decoded from inputs or from long logic, such as the loader's LLR-buffer requests from ``job_kill_i``, are not checked against it. Paths between units are timed together only in the synthesis of the whole top, without wires.
-  - The engine goes as its four units, and all four close (commit bd76cd8, figures in the README table). The whole engine was a miss after two attempts on the RTL of commit 1227fc5 (about 60,000 cells after placement): -0.019 ns of setup slack after global routing at best, and both attempts stopped in detailed routing with about 20,000 Metal2 shorts left (24,369 violations at best). The LDPC decoder, stopped at the same point, would have looked the same: 51,442, 18,448 and 15,352 violations after its first three passes, then 542 after the fourth and none after the fifteenth, so those two stops came too early to show that the engine does not converge. ``make drc-masters`` sorts the shorts of a report by cell master. The first report of the LDPC layout (after pass 5) held 9 Metal2 shorts on two cells, so no master pattern could be seen.
+  - The engine goes as its four units, and all four close under the unit hold budget (commit f9ca724, figures in the README table). The whole engine was a miss after two attempts on the RTL of commit 1227fc5 (about 60,000 cells after placement): -0.019 ns of setup slack after global routing at best, and both attempts stopped in detailed routing with about 20,000 Metal2 shorts left (24,369 violations at best). The LDPC decoder, stopped at the same point, would have looked the same: 51,442, 18,448 and 15,352 violations after its first three passes, then 542 after the fourth and none after the fifteenth, so those two stops came too early to show that the engine does not converge. ``make drc-masters`` sorts the shorts of a report by cell master. The first report of the LDPC layout (after pass 5) held 9 Metal2 shorts on two cells, so no master pattern could be seen.
   - The LDPC decoder at 96 lanes has 386,064 cells after synthesis, past what this flow routes in a few hours on this machine. Its full-width wiring between the APP memory, the shifter and the lanes is timed only in that synthesis, with no wires (+6.07 ns slow after fanout buffering).
   - The LDPC cyclic shifter has not been laid out again under the unit hold budget. A layout on two threads (commit f9ca724) was still in its third detailed-routing pass, with 20,800 violations after the first, when the figures were recorded, so it gives no figure.
   - The LDPC cyclic shifter (``kfec_ldpc_shift``) goes alone at its full 96 lanes, beside the decoder at 16 lanes. A first attempt on three threads at the default density (commit bd76cd8) was stopped in its first detailed-routing pass, with about 21,000 violations at 80 % of it. The second (commit 0e35186), on a 25 % core at 0.42 density, closed: 15,314 nets routed with no router violation, setup +2.102 ns slow and +7.916 ns fast from the shift amount to an output, hold +1.272 and +0.851 ns, after 30,384 violations in the first pass and none after the eighth. Its report needed a script fix for a unit without flops (commit 5ebf15e). Its layout times it between ideal port delays taken from the synthesis of the 16-lane decoder (``make synth TOP=kfec_ldpc_dec LISTS=kfec_ldpc_dec PARAMS=MAX_Z=16``, commit d469753, whose decoder RTL main keeps), 3.12 ns before its inputs and 0.78 ns after its outputs (``syn/config.mk``). The full-width wiring from the APP memory through the shifter into the lanes is therefore timed only in synthesis of the whole decoder, with no wires. After ``make synth TOP=kfec_ldpc_shift LISTS=kfec_ldpc_dec`` (RTL of commit 090af5b) the shifter has 13,817 cells in 0.196 mm² (2,776 of them buffers that the timing script removes), with setup slack +8.92 ns slow and +10.54 ns fast after fanout buffering and hold slack +0.82 ns slow and +0.68 ns fast.
