@@ -6,8 +6,8 @@ Each line is a target not met or not measured, or a weakness we found. Every fea
 Targets not met or not measured
 -------------------------------
 
-* The whole top has not been gate-checked or power-analysed on the RTL of main, whose ``kfec_rx_output``, ``kfec_tx_path``, ``kfec_queue_sched`` and ``kfec_irq`` changed after release 1.2 for the count of a dropped job's code blocks and the full-CQ interrupt. Those figures come from the RTL of release 1.2. Its synthesis on main (``make synth TOP=kfec_top LISTS=kfec_top``, commit 8b5428c, 32 minutes) has 827,707 cells and 82 SRAM macros in 20.16 mm², setup +3.614 ns slow and +6.067 ns fast with every fanout buffered, and hold -0.885 ns slow and -0.278 ns fast before clock-tree synthesis, from the AXI read-data input into the read engine's buffer macro, which the unit layouts repair. Its forward loop takes 10.418 ns, 0.018 ns over the 10.4 ns guide, where release 1.2 had 10.058 ns. The guide is not a target, and the layout of ``kfec_siso_fwd`` closes with 0.681 ns to spare on that loop.
-* The whole top has not been placed, so its timing after layout is not known. After synthesis (``make synth TOP=kfec_top LISTS=kfec_top``, release 1.2, with the LDPC decoder at 96 lanes) it has 838,350 cells, 106,710 flops, 789 clock gates and 82 SRAM macros in 20.25 mm². With every fanout buffered and no wires, setup slack is +4.235 ns at the slow corner, from the AXI write-address ready input to the write engine's entry register, and +6.127 ns at the fast one, and hold slack -0.705 ns slow and -0.256 ns fast before clock-tree synthesis, on flop-to-SRAM-input paths, which the layouts of the units repair. An earlier synthesis of the top (commit c0ee6ca) had the engine's loops at 10.65 ns (forward) and 10.77 ns (backward), over the 10.4 ns guide, and a path of 10.81 ns from the backward loop register into the output unit of the other engine. Synthesis had merged the equal mode registers (``logmap_q``) of the forward, backward and output units of both engines into one, and in max-log mode that register masks every correction lookup, so ABC built lookup nodes of both engines from one copy. A keep on each unit's mode register (``syn/keep_modes.tcl``, in the flow's canonicalize step) stops the merge without an RTL change, and the timing report of ``make synth`` fails when a loop register reaches another unit. With it the loops of the release 1.2 top take 10.058 and 9.700 ns and no loop register reaches another unit. The release 1.2 synthesis has 838,350 cells where that of commit 5ebf15e, on which ``make gate`` ran and whose RTL differs only in the VERSION value, had 826,104. The cause of the difference was not traced, because the files of the earlier run were lost with a restart of the machine. Before the LDPC decoder (commit 31bd2b6) the top had 425,397 cells in 12.89 mm², with +3.01 ns of setup slack at the slow corner and +6.13 ns at the fast one after fanout buffering.
+* The whole top has not been gate-checked or power-analysed on the RTL of main, whose ``kfec_rx_output``, ``kfec_tx_path``, ``kfec_queue_sched`` and ``kfec_irq`` changed after release 1.2 for the count of a dropped job's code blocks and the full-CQ interrupt. Those figures come from the RTL of release 1.2.
+* The whole top has not been placed, so its timing after layout is not known. After synthesis on main (``make synth TOP=kfec_top LISTS=kfec_top``, commit 8b5428c, with the LDPC decoder at 96 lanes, 32 minutes) it has 827,707 cells and 82 SRAM macros in 20.16 mm². With every fanout buffered and no wires, setup slack is +3.614 ns at the slow corner, from the AXI write-address ready input to the write engine's entry register, and +6.067 ns at the fast one, and hold slack -0.885 ns slow and -0.278 ns fast before clock-tree synthesis, from the AXI read-data input into the read engine's buffer macro, which the unit layouts repair. Its forward loop takes 10.418 ns, 0.018 ns over the 10.4 ns guide, and its backward loop 10.228 ns. The guide is not a target, and the layout of ``kfec_siso_fwd`` closes with 0.681 ns to spare on that loop. An earlier synthesis of the top (commit c0ee6ca) had the engine's loops at 10.65 ns (forward) and 10.77 ns (backward), over the 10.4 ns guide, and a path of 10.81 ns from the backward loop register into the output unit of the other engine. Synthesis had merged the equal mode registers (``logmap_q``) of the forward, backward and output units of both engines into one, and in max-log mode that register masks every correction lookup, so ABC built lookup nodes of both engines from one copy. A keep on each unit's mode register (``syn/keep_modes.tcl``, in the flow's canonicalize step) stops the merge without an RTL change, and the timing report of ``make synth`` fails when a loop register reaches another unit. With it no loop register of the top reaches another unit. The release 1.2 synthesis had 838,350 cells in 20.25 mm² (loops 10.058 and 9.700 ns) where that of commit 5ebf15e, on which ``make gate`` ran and whose RTL differs only in the VERSION value, had 826,104. The cause of the difference was not traced, because the files of the earlier run were lost with a restart of the machine. Before the LDPC decoder (commit 31bd2b6) the top had 425,397 cells in 12.89 mm², with +3.01 ns of setup slack at the slow corner and +6.13 ns at the fast one after fanout buffering.
 * ``make pnr`` lays the block out unit by unit, because the top has far more than the specification's 40,000 cells for a whole layout and no size parameter would bring it under that. The turbo decoder goes as its memories (``kfec_turbo_mem``), its four control units and the four units of its engine, and the LDPC decoder at 16 lanes beside its shifter at 96. The glue above the units is in no layout: the unit clock gates and reset synchronizer of ``kfec_top``, the clock gates of ``kfec_rx_path``, and the wiring and few flops of ``kfec_top``, ``kfec_rx_path`` and ``kfec_turbo_dec``. Every figure comes from ``syn/config.mk`` and ``syn/constraint.sdc`` as committed at the time of the run. KLayout DRC and LVS were not run.
 
   - Since commit 9df5907 the units are laid out against minimum port delays that hold each unit boundary (architecture notes, Layout constraints). The README table names the units laid out again against them and those that keep layouts under the earlier constraints. Those earlier layouts closed with an input minimum delay of 0.78 ns and an output minimum of -0.2 ns, which counted on 0.58 ns of hold at every boundary that no unit guaranteed, so their hold figures do not cover their boundaries.
