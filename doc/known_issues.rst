@@ -16,8 +16,7 @@ Targets not met or not measured
   - A unit may take 0.70 of the period on either side of a port, so a path between two units meets the clock only where the driving unit's part fits the 0.30 of the period that the receiving unit leaves for it. That holds for outputs driven from flops, and most are, but outputs decoded from inputs or from long logic, such as the loader's LLR-buffer requests from ``job_kill_i``, are not checked against it. Paths between units are timed together only in the synthesis of the whole top, without wires.
   - The engine goes as its four units, and all four close under the unit hold budget (commit f9ca724, figures in the README table). The whole engine was a miss after two attempts on the RTL of commit 1227fc5 (about 60,000 cells after placement): -0.019 ns of setup slack after global routing at best, and both attempts stopped in detailed routing with about 20,000 Metal2 shorts left (24,369 violations at best). The LDPC decoder, stopped at the same point, would have looked the same: 51,442, 18,448 and 15,352 violations after its first three passes, then 542 after the fourth and none after the fifteenth, so those two stops came too early to show that the engine does not converge. ``make drc-masters`` sorts the shorts of a report by cell master. The first report of the LDPC layout (after pass 5) held 9 Metal2 shorts on two cells, so no master pattern could be seen.
   - The LDPC decoder at 96 lanes has 386,064 cells after synthesis, past what this flow routes in a few hours on this machine. Its full-width wiring between the APP memory, the shifter and the lanes is timed only in that synthesis, with no wires (+6.07 ns slow after fanout buffering).
-  - The LDPC cyclic shifter has not been laid out again under the unit hold budget. A layout on two threads (commit f9ca724) was still in its third detailed-routing pass, after 25,586 and 20,800 violations in the first two, when the figures were recorded, so it gives no figure.
-  - The LDPC cyclic shifter (``kfec_ldpc_shift``) goes alone at its full 96 lanes, beside the decoder at 16 lanes. A first attempt on three threads at the default density (commit bd76cd8) was stopped in its first detailed-routing pass, with about 21,000 violations at 80 % of it. The second (commit 0e35186), on a 25 % core at 0.42 density, closed: 15,314 nets routed with no router violation, setup +2.102 ns slow and +7.916 ns fast from the shift amount to an output, hold +1.272 and +0.851 ns, after 30,384 violations in the first pass and none after the eighth. Its report needed a script fix for a unit without flops (commit 5ebf15e). Its layout times it between ideal port delays taken from the synthesis of the 16-lane decoder (``make synth TOP=kfec_ldpc_dec LISTS=kfec_ldpc_dec PARAMS=MAX_Z=16``, commit d469753, whose decoder RTL main keeps), 3.12 ns before its inputs and 0.78 ns after its outputs (``syn/config.mk``). The full-width wiring from the APP memory through the shifter into the lanes is therefore timed only in synthesis of the whole decoder, with no wires. After ``make synth TOP=kfec_ldpc_shift LISTS=kfec_ldpc_dec`` (RTL of commit 090af5b) the shifter has 13,817 cells in 0.196 mm² (2,776 of them buffers that the timing script removes), with setup slack +8.92 ns slow and +10.54 ns fast after fanout buffering and hold slack +0.82 ns slow and +0.68 ns fast.
+  - The LDPC cyclic shifter (``kfec_ldpc_shift``) goes alone at its full 96 lanes, beside the decoder at 16 lanes. Under the unit hold budget (commit f9ca724, two threads, 25 % core at 0.42 density) it closed with 15,338 nets routed and no router violation, setup +2.380 ns slow and +8.019 ns fast from the shift amount to an output, hold +0.896 and +0.175 ns, after 29,413, 20,800, 19,213 and 1,072 violations in its first four detailed-routing passes. Its layout times it between ideal port delays taken from the synthesis of the 16-lane decoder (``make synth TOP=kfec_ldpc_dec LISTS=kfec_ldpc_dec PARAMS=MAX_Z=16``, commit d469753, whose decoder RTL main keeps), 3.12 ns before its inputs and 0.78 ns after its outputs (``syn/config.mk``). The full-width wiring from the APP memory through the shifter into the lanes is therefore timed only in synthesis of the whole decoder, with no wires. After ``make synth TOP=kfec_ldpc_shift LISTS=kfec_ldpc_dec`` (RTL of commit 090af5b) the shifter has 13,817 cells in 0.196 mm² (2,776 of them buffers that the timing script removes), with setup slack +8.92 ns slow and +10.54 ns fast after fanout buffering and hold slack +0.82 ns slow and +0.68 ns fast.
 * ``make gate`` ran on the netlist of the whole top with the LDPC decoder at 96 lanes from commit 5ebf15e (826,104 cells), whose RTL differs from release 1.2 only in the VERSION value, not on the netlist of release 1.2 itself. ``tb_cells``, ``tb_gate`` from unknown state and the top-level tests ``gate_jobs``, ``gate_ldpc`` (LDPC jobs on codes of Z = 8 and Z = 13 besides a turbo and a convolutional job), ``smoke``, ``turbo_dec`` and ``cc_dec`` on the netlist passed, with a Verilator build of 1,171 s and 13.2 GB. ``gate_ldpc`` runs about 3,000 cycles of small codes; the budget code (Z = 96) has not run on a netlist of the whole top. The LDPC decoder's own netlist at 96 lanes has run under ``make power-ldpc``: 60,000 busy and 60,000 idle cycles replayed from the ports of ``tb_top``, with every compared output equal to the RTL's.
 * The forward, backward and output parts of each engine spend more per trellis step than their radix-2 limits, a miss after two attempts, accepted. By ``make power`` on the release 1.2 top at 16 LDPC lanes (max-log mode) they spend 37.19, 45.77 and 85.54 pJ per step against limits of 17.42, 26.25 and 72.24 pJ, and the whole engine 223.02 pJ against 519.3 pJ, with 46.13 uJ per block against 74.24 uJ; the copies of the loop registers and the flops at the unit boundaries cost the forward and backward parts the rise from commit 31bd2b6. On the netlist of commit 31bd2b6 (the reworked engines before their split, max-log mode) they spent 32.77, 29.59 and 92.00 pJ per step, the whole engine 205.47 pJ, the window LIFO 46.68 pJ against 254.58 pJ, and a block 43.40 uJ. The first attempt (release 1.1, commit 5f66847) spent 36.20, 35.00 and 97.16 pJ. The block meets its energy budget while three parts miss theirs. The split inside each part was not measured. The output unit, which still forms alpha of the odd step again from the LIFO entry with eight ``max*`` per pair, is the first place to look.
 * The energy per LDPC code block, 8.47 uJ (``make power-ldpc``, netlist of commit 577c509, traces from commit c0ee6ca), is that of the decoder alone: its netlist runs by itself, replayed from a trace of its ports recorded in the RTL simulation of ``tb_top``. The loader, LLR buffer and DMA that serve it keep no activity of that run. The turbo and idle figures of release 1.2 were taken again on the top with the LDPC decoder at 16 lanes (``make power``, netlist of ``make synth TOP=kfec_top LISTS=kfec_top PARAMS=LDPC_LANES=16``, RTL of commit 0e35186), which cannot decode the budget code. A power run on the whole top at 96 lanes was started and cut off by a restart of the machine, so it gave no figure, and the idle power of the top with the 96-lane decoder is not measured; the 96-lane decoder alone idles at 0.101 mW.

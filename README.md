@@ -121,7 +121,7 @@ Each figure below was measured by the make target beside it. The paragraph after
 | units alone after synthesis, 15.6 ns clock, setup with every fanout buffered | no negative slack | The engine's units at commit 090af5b, with the loop registers at the slow corner against the 10.4 ns guide: `kfec_siso_fwd` +5.85 ns slow and +8.79 ns fast (12,664 cells, 435 flops, alpha loop 9.32 ns), `kfec_siso_bwd` +6.63 and +9.63 ns (13,195 cells, 593 flops, beta loop 8.96 ns), `kfec_siso_llr` +3.83 and +7.98 ns (29,578 cells, 997 flops), `kfec_siso_win` +4.27 and +5.42 ns (9,259 cells, 4,401 flops). `kfec_ldpc_dec` +6.07 ns slow and +6.16 ns fast (386,064 cells, 73,671 flops, 3 SRAM macros, 7.28 mm²), hold -0.36 ns slow before clock-tree synthesis on flop-to-SRAM-input paths, commit 577c509, with the area by part in the table below. `kfec_ldpc_shift` alone at 96 lanes +8.92 ns slow and +10.54 ns fast (13,817 cells) between the port delays of its share of the decoder's cycle. The other units have routed figures in the layout table | `make synth TOP=<unit> LISTS=<list>` |
 | whole top after synthesis, 15.6 ns clock | no negative slack at either corner | main (commit 8b5428c), with the LDPC decoder at 96 lanes and the unit constraints: 827,707 cells with 82 SRAM macros in 20.16 mm². With every fanout buffered and no wires, setup +3.614 ns slow (from the AXI write-address ready input to the write engine's entry register) and +6.067 ns fast, hold -0.885 ns slow and -0.278 ns fast before clock-tree synthesis, from the AXI read-data input into the read engine's buffer macro. The forward loop takes 10.418 ns, 0.018 ns over the 10.4 ns guide, and the backward loop 10.228 ns, and no loop register reaches another unit. Release 1.2 (commit 7a15faa) had 838,350 cells in 20.25 mm², +4.235 and +6.127 ns, and loops of 10.058 and 9.700 ns. At commit 31bd2b6, before the LDPC decoder: 425,397 cells, +3.01 ns slow and +6.13 ns fast with every fanout buffered | `make synth TOP=kfec_top LISTS=kfec_top` |
 | gate-level check of the synthesized top | decode and encode end to end, control outputs known after reset from X | on the netlist of the whole top with the LDPC decoder at 96 lanes (`make synth TOP=kfec_top LISTS=kfec_top`, commit 5ebf15e, 826,104 cells, whose RTL differs from release 1.2 only in the VERSION value; testbench of commit 922f87f): `tb_cells`, `tb_gate` from X, and `gate_jobs`, `gate_ldpc` (five jobs, LDPC codes of Z = 8 and Z = 13 besides turbo and convolutional ones, 215 checks), `smoke`, `turbo_dec` and `cc_dec` of `tb_top` on the netlist pass. The Verilator build of the netlist took 1,171 s and 13.2 GB. The same tests also passed on the top at `LDPC_LANES=16`. The netlist of release 1.2 itself has not run in `make gate` | `make gate` |
-| layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | laid out again since commit 9df5907 against the unit hold budget of the architecture notes (Layout constraints), with the worst hold from an input and to an output: 20 units close (`kfec_irq`, `kfec_desc_fetch`, `kfec_power_ctrl`, `kfec_queue_sched`, `kfec_rx_output`, `kfec_csr`, `kfec_tx_path`, `kfec_dma_rd`, `kfec_dma_wr`, `kfec_viterbi`, `kfec_rate_recovery`, `kfec_siso_fwd`, `kfec_siso_bwd`, `kfec_siso_llr`, `kfec_siso_win`, `kfec_ldpc_dec` at 16 lanes, `kfec_iter_ctrl`, `kfec_turbo_crc_chk`, `kfec_turbo_fetch` and `kfec_turbo_tail`), and `kfec_llr_buf` and `kfec_turbo_mem` miss after two attempts, see the table and the known issues. `kfec_ldpc_shift` at 96 lanes keeps its layout under the earlier constraints, which closed but whose hold figures do not cover its boundaries. The engine, which missed its layout whole, goes as its four units. The glue of the top, the decode path and the turbo decoder (unit clock gates, reset synchronizer and a few flops between units) is in no unit, see the known issues. Figures in the table below | `make pnr` |
+| layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | laid out again since commit 9df5907 against the unit hold budget of the architecture notes (Layout constraints), with the worst hold from an input and to an output: 21 units close (`kfec_irq`, `kfec_desc_fetch`, `kfec_power_ctrl`, `kfec_queue_sched`, `kfec_rx_output`, `kfec_csr`, `kfec_tx_path`, `kfec_dma_rd`, `kfec_dma_wr`, `kfec_viterbi`, `kfec_rate_recovery`, `kfec_siso_fwd`, `kfec_siso_bwd`, `kfec_siso_llr`, `kfec_siso_win`, `kfec_ldpc_dec` at 16 lanes, `kfec_ldpc_shift` at 96 lanes, `kfec_iter_ctrl`, `kfec_turbo_crc_chk`, `kfec_turbo_fetch` and `kfec_turbo_tail`), and `kfec_llr_buf` and `kfec_turbo_mem` miss after two attempts, see the table and the known issues. The engine, which missed its layout whole, goes as its four units. The glue of the top, the decode path and the turbo decoder (unit clock gates, reset synchronizer and a few flops between units) is in no unit, see the known issues. Figures in the table below | `make pnr` |
 | CI, `.ci/run` on a clean clone with an empty `HOME` | about half an hour, within the two-hour limit | 346 tests passed. Two cores (`taskset`), commit f0be8c7, with layouts on the other six: 5,290 s (lint 170 s, elab 61 s, test 3,129 s, coverage 13 s, formal 414 s, mutants 1,499 s), 1,910 s inside the limit, past the half-hour aim | `.ci/run` |
 | idle power, one queue enabled and empty, typical corner, top with the LDPC decoder at 16 lanes | under 5 % of busy | idle 1.074 mW, busy 118.0 mW on back-to-back K = 6,144 decodes in max-log mode: 0.91 %, before layout (no clock tree or wire load), netlist of `make synth TOP=kfec_top LISTS=kfec_top PARAMS=LDPC_LANES=16` (564,025 cells, RTL of commit 0e35186). The LDPC decoder alone at 96 lanes idles at 0.101 mW against 206.6 mW busy (0.05 %) | `make power`, `make power-ldpc` |
 | energy of one K = 6,144 block, eight fixed iterations (busy power times the block interval of the same simulation), max-log mode, same netlist | no higher than release 1.0 by the same method (74.24 uJ) | 46.13 uJ (118.0 mW, 25,058 cycles): met. 43.40 uJ on the netlist of commit 31bd2b6, before the engine's split into units and without the LDPC decoder | `make power` |
@@ -197,7 +197,7 @@ Unit layouts (`make pnr`), routed figures at the slow and fast corners. Rows wit
 | `kfec_siso_win` | f9ca724 | 18,013 | 423,632 um² | +0.304 / +3.810 ns | +0.465 / +0.190 ns | +0.796 / +0.247 ns, +1.027 / +0.241 ns | closed |
 | `kfec_siso` | earlier | about 60,000 cells after placement |  | -0.019 ns slow after global routing |  | not reported | whole engine, no longer laid out: miss after two attempts on the engine of commit 1227fc5: detailed routing stopped at 24,369 violations, mostly Metal2 shorts |
 | `kfec_ldpc_dec` at 16 lanes | 9df5907 | 89,265 | 1,987,329 um² | +1.335 / +4.129 ns | +0.460 / +0.191 ns | +1.239 / +0.499 ns, +2.048 / +0.687 ns | closed at 16 lanes, 30 % core at 0.50 density, 6,014 s of flow time |
-| `kfec_ldpc_shift` at 96 lanes | earlier | 15,314 | 196,625 um² | +2.102 / +7.916 ns | +1.272 / +0.851 ns | not reported | closed (commit 0e35186, report script of commit 5ebf15e), alone between the port delays of its share of the decoder's cycle, 25 % core at 0.42 density. It has no flops, so every figure is port to port |
+| `kfec_ldpc_shift` at 96 lanes | f9ca724 | 15,338 | 196,955 um² | +2.380 / +8.019 ns | +0.896 / +0.175 ns | +0.896 / +0.175 ns, +0.896 / +0.175 ns | closed, alone between the port delays of its share of the decoder's cycle, 25 % core at 0.42 density. It has no flops, so every figure is port to port |
 | `kfec_iter_ctrl` | f9ca724 | 1,218 | 20,541 um² | +3.243 / +4.977 ns | +0.441 / +0.162 ns | +0.441 / +0.237 ns, +0.979 / +0.162 ns | closed |
 | `kfec_turbo_crc_chk` | 9df5907 | 1,859 | 21,887 um² | +1.476 / +5.086 ns | +0.380 / +0.196 ns | +0.380 / +0.200 ns, +1.065 / +0.218 ns | closed |
 | `kfec_turbo_fetch` | f9ca724 | 4,961 | 60,886 um² | +2.172 / +4.557 ns | +0.467 / +0.155 ns | +0.492 / +0.229 ns, +0.918 / +0.155 ns | closed |
