@@ -120,7 +120,7 @@ Each figure below was measured by the make target beside it. The paragraph after
 | formal | every task proved or bounded at its stated depth | 11 full proofs, 8 bounded tasks (depths 12 to 40), 9 cover tasks reached | `make formal` |
 | units alone after synthesis, 15.6 ns clock, setup with every fanout buffered | no negative slack | The engine's units at commit 090af5b, with the loop registers at the slow corner against the 10.4 ns guide: `kfec_siso_fwd` +5.85 ns slow and +8.79 ns fast (12,664 cells, 435 flops, alpha loop 9.32 ns), `kfec_siso_bwd` +6.63 and +9.63 ns (13,195 cells, 593 flops, beta loop 8.96 ns), `kfec_siso_llr` +3.83 and +7.98 ns (29,578 cells, 997 flops), `kfec_siso_win` +4.27 and +5.42 ns (9,259 cells, 4,401 flops). `kfec_ldpc_dec` +6.07 ns slow and +6.16 ns fast (386,064 cells, 73,671 flops, 3 SRAM macros, 7.28 mm²), hold -0.36 ns slow before clock-tree synthesis on flop-to-SRAM-input paths, commit 577c509, with the area by part in the table below. `kfec_ldpc_shift` alone at 96 lanes +8.92 ns slow and +10.54 ns fast (13,817 cells) between the port delays of its share of the decoder's cycle. The other units have routed figures in the layout table | `make synth TOP=<unit> LISTS=<list>` |
 | whole top after synthesis, 15.6 ns clock | no negative slack at either corner | main (commit 8b5428c), with the LDPC decoder at 96 lanes and the unit constraints: 827,707 cells with 82 SRAM macros in 20.16 mm². With every fanout buffered and no wires, setup +3.614 ns slow (from the AXI write-address ready input to the write engine's entry register) and +6.067 ns fast, hold -0.885 ns slow and -0.278 ns fast before clock-tree synthesis, from the AXI read-data input into the read engine's buffer macro. The forward loop takes 10.418 ns, 0.018 ns over the 10.4 ns guide, and the backward loop 10.228 ns, and no loop register reaches another unit. Release 1.2 (commit 7a15faa) had 838,350 cells in 20.25 mm², +4.235 and +6.127 ns, and loops of 10.058 and 9.700 ns. At commit 31bd2b6, before the LDPC decoder: 425,397 cells, +3.01 ns slow and +6.13 ns fast with every fanout buffered | `make synth TOP=kfec_top LISTS=kfec_top` |
-| gate-level check of the synthesized top | decode and encode end to end, control outputs known after reset from X | on the netlist of the whole top with the LDPC decoder at 96 lanes (`make synth TOP=kfec_top LISTS=kfec_top`, commit 5ebf15e, 826,104 cells, whose RTL differs from release 1.2 only in the VERSION value; testbench of commit 922f87f): `tb_cells`, `tb_gate` from X, and `gate_jobs`, `gate_ldpc` (five jobs, LDPC codes of Z = 8 and Z = 13 besides turbo and convolutional ones, 215 checks), `smoke`, `turbo_dec` and `cc_dec` of `tb_top` on the netlist pass. The Verilator build of the netlist took 1,171 s and 13.2 GB. The same tests also passed on the top at `LDPC_LANES=16`. The netlist of release 1.2 itself has not run in `make gate` | `make gate` |
+| gate-level check of the synthesized top | decode and encode end to end, control outputs known after reset from X | on the netlist of the whole top with the LDPC decoder at 96 lanes (`make synth TOP=kfec_top LISTS=kfec_top`, commit 8b5428c, whose RTL is that of main, 827,707 cells; testbench of commit 3e181c5): `tb_cells`, `tb_gate` from X, and `gate_jobs`, `gate_ldpc` (five jobs, LDPC codes of Z = 8 and Z = 13 besides turbo and convolutional ones, 215 checks), `smoke`, `turbo_dec` and `cc_dec` of `tb_top` on the netlist pass. The Verilator build of the netlist took 915 s and 13.4 GB at `JOBS=8` | `make gate` |
 | layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | laid out again since commit 9df5907 against the unit hold budget of the architecture notes (Layout constraints), with the worst hold from an input and to an output: 21 units close (`kfec_irq`, `kfec_desc_fetch`, `kfec_power_ctrl`, `kfec_queue_sched`, `kfec_rx_output`, `kfec_csr`, `kfec_tx_path`, `kfec_dma_rd`, `kfec_dma_wr`, `kfec_viterbi`, `kfec_rate_recovery`, `kfec_siso_fwd`, `kfec_siso_bwd`, `kfec_siso_llr`, `kfec_siso_win`, `kfec_ldpc_dec` at 16 lanes, `kfec_ldpc_shift` at 96 lanes, `kfec_iter_ctrl`, `kfec_turbo_crc_chk`, `kfec_turbo_fetch` and `kfec_turbo_tail`), and `kfec_llr_buf` and `kfec_turbo_mem` miss after two attempts, see the table and the known issues. The engine, which missed its layout whole, goes as its four units. The glue of the top, the decode path and the turbo decoder (unit clock gates, reset synchronizer and a few flops between units) is in no unit, see the known issues. Figures in the table below | `make pnr` |
 | CI, `.ci/run` on a clean clone with an empty `HOME` | about half an hour, within the two-hour limit | 346 tests passed. Two cores (`taskset`), commit f0be8c7, with layouts on the other six: 5,290 s (lint 170 s, elab 61 s, test 3,129 s, coverage 13 s, formal 414 s, mutants 1,499 s), 1,910 s inside the limit, past the half-hour aim | `.ci/run` |
 | idle power, one queue enabled and empty, typical corner, top with the LDPC decoder at 16 lanes | under 5 % of busy | idle 1.074 mW, busy 118.0 mW on back-to-back K = 6,144 decodes in max-log mode: 0.91 %, before layout (no clock tree or wire load), netlist of `make synth TOP=kfec_top LISTS=kfec_top PARAMS=LDPC_LANES=16` (564,025 cells, RTL of commit 0e35186). The LDPC decoder alone at 96 lanes idles at 0.101 mW against 206.6 mW busy (0.05 %) | `make power`, `make power-ldpc` |
@@ -203,4 +203,4 @@ Unit layouts (`make pnr`), routed figures at the slow and fast corners. Rows wit
 | `kfec_turbo_fetch` | f9ca724 | 4,961 | 60,886 um² | +2.172 / +4.557 ns | +0.467 / +0.155 ns | +0.492 / +0.229 ns, +0.918 / +0.155 ns | closed |
 | `kfec_turbo_tail` | 9df5907 | 1,236 | 15,274 um² | +6.460 / +9.188 ns | +0.469 / +0.195 ns | +0.610 / +0.302 ns, +1.095 / +0.228 ns | closed |
 
-CI ran on two cores on a clean clone of commit f0be8c7, whose RTL is that of main. The commits after it change documents, comments, the layout constraints and scripts outside CI. The whole top was synthesized on main (commit 8b5428c). The gate-level check and the power figures come from RTL before the count of a dropped job's code blocks and the full-CQ interrupt changed `kfec_rx_output`, `kfec_tx_path`, `kfec_queue_sched` and `kfec_irq`, so neither `make gate` nor `make power` has run on the RTL of main. `make power-ldpc` comes from the netlist of commit 577c509, whose decoder RTL is that of main. The simulated figures of the table above come from `make test`. The glue between units is in no layout and the top has not been placed whole, see `doc/known_issues.rst`. The decoding figures are also checked bit for bit against the reference model in every block.
+CI ran on two cores on a clean clone of commit f0be8c7, whose RTL is that of main. The commits after it change documents, comments, the layout constraints and scripts outside CI. The whole top was synthesized on main (commit 8b5428c), and `make gate` ran on that netlist. The power figures come from RTL before the count of a dropped job's code blocks and the full-CQ interrupt changed `kfec_rx_output`, `kfec_tx_path`, `kfec_queue_sched` and `kfec_irq`, so `make power` has not run on the RTL of main. `make power-ldpc` comes from the netlist of commit 577c509, whose decoder RTL is that of main. The simulated figures of the table above come from `make test`. The glue between units is in no layout and the top has not been placed whole, see `doc/known_issues.rst`. The decoding figures are also checked bit for bit against the reference model in every block.
