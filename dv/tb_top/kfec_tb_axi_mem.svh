@@ -9,6 +9,7 @@ class kfec_axi_burst;
   longint unsigned accept_cycle;
   longint unsigned ready_cycle;
   longint unsigned response_cycle;  // write response handshake
+  longint unsigned beat_cycles[$];  // read data handshakes
   bit [1:0]        resp;
   bit [1:0]        beat_resp[$];
   bit [63:0]       data[$];
@@ -505,6 +506,7 @@ class kfec_axi_mem;
     // READ DATA
     if (r_handshake) begin
       kfec_axi_burst burst = read_queue[vif.rid][0];
+      if (keep_trace) burst.beat_cycles.push_back(vsys.cycle);
       burst.beat++;
       read_beats++;
       if (burst.beat == burst.beats) begin

@@ -74,4 +74,5 @@ package kfec_tb_pkg;
   `include "kfec_tb_ldpc_tests.svh"
   `include "kfec_tb_ldpc_figures.svh"
   `include "kfec_tb_completion_tests.svh"
+  `include "kfec_tb_abort_count_tests.svh"
 endpackage

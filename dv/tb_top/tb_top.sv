@@ -221,7 +221,7 @@ module tb_top;
 `ifdef KFEC_POWER_TESTS
     kfec_power_pkg::kfec_power_tests tests;
 `else
-    kfec_tb_completion_tests tests;
+    kfec_tb_abort_count_tests tests;
 `endif
     static string name = "smoke";
     static longint unsigned seed = 1;
