@@ -53,7 +53,7 @@ Weaknesses
 * A register-port manager that presents one half of a write and holds back the other keeps a Q-channel request waiting in REQUEST until the other half comes, because the port drains every accepted transfer before the decision. Jobs and the other ports run on meanwhile, and AXI4-Lite obliges the manager to send what it owes, so this is a wait on the manager rather than a hang of the block. ``tb_top/q_split_write`` sweeps split writes over the close, with halves up to five cycles apart and answers of up to 12 cycles, but always takes the write response in the cycle it is offered, so a held write whose response is held back across the close is not tested.
 * The queue scheduler and DMA proofs of ``make formal`` are bounded (depth 40, and 15 and 12 for the DMA tasks). That every job eventually completes is not proved, only that none completes twice or out of order. The Q-channel proof assumes that the register port drains within three cycles of closing, which is not proved for ``kfec_csr``. The loader proof cuts out the LLR gather and the walk and lets a write-back response arrive at any time, which only adds behaviour. The DMA proofs compile the flop RAMs with their word gates as write enables, so no proof covers the gated clocks themselves. The flop branch of the two RAM wrappers also repeats its word-gate array in both files, once more for the proofs' branch.
 * Every deliberate test bug of ``dv/formal/planted_bugs.sh`` is caught, but the two in the QPP generator only by its helper assertions (``a_run_recursion`` and ``a_setup_state``), so no planted bug has been shown to break ``a_range`` or ``a_permutation`` themselves. The unreduced ``pi`` and the loader bug fail only the induction step, and neither gives a trace from reset within the proofs' depth of 3.
-* For an ABORTED entry, and for a BUS_ERROR entry whose descriptor was read, ``cb_count`` and ``half_iters`` depend on timing, so the statistics tests check ``STAT_CBS`` and ``STAT_HALF_ITERS`` between bounds after such jobs. The decode output sees a kill in the cycle it rises and the transmit path a cycle later, so a decoded block handed over in that cycle does not count while an encoded block whose rate matching ends in it does. The exact counts are asserted in the checkers of both units against their own count of blocks, which restates the rule of the design. Only the assertion that a job never dropped reports every block, and the top-level tests ``abort_cb_count_*``, ``bus_err_cb_count`` and ``tx_abort_cb_count``, check it from outside.
+* For an ABORTED entry, and for a BUS_ERROR entry whose descriptor was read, ``cb_count`` and ``half_iters`` depend on timing, so the statistics tests check ``STAT_CBS`` and ``STAT_HALF_ITERS`` between bounds after such jobs. The decode output sees a kill in the cycle it rises and the transmit path a cycle later, so a decoded block handed over in that cycle does not count while an encoded block whose rate matching ends in it does. The exact counts are asserted in the checkers of both units against their own count of blocks, which restates the rule of the design. Only the assertion that a job never dropped reports every block, and the top-level tests ``abort_cb_count_*``, ``bus_err_cb_count``, ``tx_abort_cb_count``, ``cc_dec_abort_cb_count_*``, ``ldpc_abort_cb_count_*`` and ``cc_enc_abort_cb_count_*``, check it from outside.
 * A ``CQ_HEAD`` written backwards, which is not a legal consumption, can fill the CQ without an entry and sets no bit, so a driver that does so can still wait for ever.
 * Two rules of the interface specification have no test: a read burst and a write burst of one queue failing at the same edge (the write is recorded in ``ERR_ADDR`` and ``ERR_INFO``), and an abort that takes effect exactly five cycles before a completion entry's ``awvalid`` would rise (ABORTED, because the entry was not started when the abort took effect).
 * Ten branches and eleven lines stay unhit in ``make coverage`` without exclusion, in the CI run of commit c0ee6ca. The list below was taken from the run of commit e63a09c, which left the same counts unhit:

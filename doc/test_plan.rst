@@ -428,28 +428,51 @@ Dropped jobs and coalescing at a full CQ
 
 These tests hold two rules of the interface specification at the ports. An ABORTED entry, and a BUS_ERROR entry of a job whose descriptor was read, count in ``cb_count`` and ``half_iters`` only the code blocks finished before the job was dropped, and ``STAT_CBS`` and ``STAT_HALF_ITERS`` add those fields. When software takes entries only on ``irq_o``, with ``COAL_COUNT`` above the room of the CQ and no timer, only the entry that leaves the CQ full can set ``CQ_DONE``, and it must, or the jobs behind it wait for a slot for ever. Each test shows from the port trace that it met its case, and fails if the timing has moved it elsewhere.
 
-==============================  =====  ===============================================================================
-test                            seed   what it checks
-==============================  =====  ===============================================================================
-``abort_cb_count_gather``       1401   a K = 6,144 decode aborted 60 cycles after its descriptor read, with fewer LLR
-                                       beats requested than the block needs: ABORTED, 0 blocks, 0 half-iterations
-``bus_err_cb_count``            1402   a K = 1,024 decode whose first LLR burst gets SLVERR: BUS_ERROR, 0 and 0
-``abort_cb_count_iterating``    1403   an abort after the LLR gather of K = 6,144 (8 iterations) and K = 1,024
-                                       (4 iterations), before ``2 max_iter K/4`` cycles from the last LLR burst: 0 and 0
-``tx_abort_cb_count``           1404   a sixteen-block encode aborted 40 cycles after its descriptor read, before the TB
-                                       beats of block 0 have been requested: 0 blocks
-``abort_cb_count_partial``      1405   eight decode blocks of K = 1,024, early termination off, aborted once the hard
-                                       bits of block 0 are in memory and before the last block can end: 1 to 7 blocks,
-                                       each with all ``2 max_iter`` half-iterations
-``coalesce_cq_full_4``          1411   a CQ of four entries, ``COAL_COUNT`` 4, five K = 40 encodes with software taking
-                                       entries only on ``irq_o``: one rise, after the third entry, then none
-``coalesce_cq_full_2``          1412   a CQ of two entries, ``COAL_COUNT`` 2, five jobs: a rise after every entry
-``coalesce_cq_full_random_*``   1413   CQs of two, four and eight entries on three queues, random ``COAL_COUNT`` above
-                                to     the room, short encodes and memory timing
-                                1415
-==============================  =====  ===============================================================================
+=================================  =====  ===================================================================================
+test                               seed   what it checks
+=================================  =====  ===================================================================================
+``abort_cb_count_gather``          1401   a K = 6,144 decode aborted 60 cycles after its descriptor read, with fewer LLR
+                                          beats requested than the block needs: ABORTED, 0 blocks, 0 half-iterations
+``bus_err_cb_count``               1402   a K = 1,024 decode whose first LLR burst gets SLVERR: BUS_ERROR, 0 and 0
+``abort_cb_count_iterating``       1403   an abort after the LLR gather of K = 6,144 (8 iterations) and K = 1,024
+                                          (4 iterations), before ``2 max_iter K/4`` cycles from the last LLR burst: 0 and 0
+``tx_abort_cb_count``              1404   a sixteen-block encode aborted 40 cycles after its descriptor read, before the TB
+                                          beats of block 0 have been requested: 0 blocks
+``abort_cb_count_partial``         1405   eight decode blocks of K = 1,024, early termination off, aborted once the hard
+                                          bits of block 0 are in memory and before the last block can end: 1 to 7 blocks,
+                                          each with all ``2 max_iter`` half-iterations
+``cc_dec_abort_cb_count_gather``   1406   a Viterbi decode of K = 400 to 512 with E near E_MAX, aborted soon after its
+                                          first LLR burst, with fewer LLR beats requested than the block needs: 0 and 0
+``cc_dec_abort_cb_count_written``  1407   a Viterbi decode with write responses held back, aborted once every data beat
+                                          of its hard bits has been accepted and before the first response: ABORTED,
+                                          1 block and 0 half-iterations, with the hard bits at the port equal to the model's
+``ldpc_abort_cb_count_gather``     1408   a one-block LDPC decode of the Z = 96, rate-1/2 code with E near E_MAX, aborted
+                                          in its LLR gather: 0 and 0
+``ldpc_abort_cb_count_iterating``  1409   a one-block LDPC decode of the Z = 24, rate-1/2 code at eight fixed iterations,
+                                          aborted within half the time that seven iterations take at the ports: 0 and 0
+``ldpc_abort_cb_count_partial``    1410   8 to 16 LDPC blocks of the Z = 24 code, early termination off, aborted once the
+                                          hard bits of block 0 are in memory: cb_count between the blocks written and the
+                                          blocks gathered when the abort took effect, each with ``max_iter`` iterations
+``cc_enc_abort_cb_count_unread``   1416   a convolutional encode aborted after its descriptor's last beat and before its
+                                          first TB beat, with a read latency of 300 cycles: 0 blocks
+``cc_enc_abort_cb_count_placed``   1417   a convolutional encode with write responses held back, aborted once all E coded
+                                          bits have been accepted: ABORTED, 1 block, with the coded bits equal to the model's
+``abort_cb_count_random_*``        1421   eight trials each of a turbo decode of C = 3 to 8 at fixed iterations, run whole
+                                   to     for its length and then aborted at a cycle drawn uniformly over it: cb_count
+                                   1423   between the blocks whose hard bits were answered OKAY and the blocks whose last
+                                          LLR beat was accepted, ``2 max_iter`` half-iterations each, and the counters
+                                          moved by exactly the entry's fields
+``coalesce_cq_full_4``             1411   a CQ of four entries, ``COAL_COUNT`` 4, five K = 40 encodes with software taking
+                                          entries only on ``irq_o``: one rise, after the third entry, then none
+``coalesce_cq_full_2``             1412   a CQ of two entries, ``COAL_COUNT`` 2, five jobs: a rise after every entry
+``coalesce_cq_full_random_*``      1413   CQs of two, four and eight entries on three queues, random ``COAL_COUNT`` above
+                                   to     the room, short encodes and memory timing
+                                   1415
+=================================  =====  ===================================================================================
 
 The lower bound of ``abort_cb_count_partial`` holds because block 0's hard bits are its output copy, which exists only once the decoder has finished it. The upper bound takes each block as decoded alone, two engines of at most two trellis steps per cycle, so no block ends earlier than ``2 max_iter K/4`` cycles after the one before it, and block 0 no earlier than that after its last LLR burst was requested. A cycle watchdog of 20,000 cycles without a new entry ends each coalescing run and names the registers of the queue. The run then reads the CQ by polling, so that the jobs still complete and are held against the model. The unit test ``tb_plat/cq_full_irq`` holds the same rule at the scheduler and the interrupt unit, including a set that stops a running timer and a ``CQ_HEAD`` write swept over the edge of the entry that fills the CQ.
+
+A convolutional job has one code block by the descriptor checks, so the Viterbi and convolutional-encode tests have C = 1. Where the abort must come after a job's output has reached the port and before the job can complete, the memory model holds every write response back by 4,000 cycles, so the completion entry cannot have been started. No cycle count of an LDPC iteration is specified, so ``ldpc_abort_cb_count_iterating`` first runs the same block whole at one and at eight fixed iterations, with fixed memory timing. The difference of their spans from the last LLR beat to the first hard-bit address is seven iterations, the least time from the last LLR beat to the hand-over of the eight-iteration block. ``ldpc_abort_cb_count_partial`` reads with gaps in the read data, so that the gather sets the pace and the last blocks are still to come when block 0 is written. The bounds of ``abort_cb_count_random_*`` are port events of the same run. A block cannot be handed over sooner than ``2 max_iter K/4`` cycles after its last LLR beat, far more than the few cycles from the abort's write response to the drop. A trial whose job completed before the abort is held against the model.
 
 Cover points
 ------------
