@@ -1411,12 +1411,19 @@ module tb_plat;
   longint unsigned write_edge;
   longint unsigned retire_edge;
   bit bvalid_before;
+  bit timer_before;  // a coalescing timer ran in the cycle before the edge
+  bit retire_timer_running;  // the same, for the last retire edge
+
+  always @(negedge clk) timer_before = vif.timer_running;
 
   always @(posedge clk) begin
     edge_count++;
     if (vif.bvalid && !bvalid_before) write_edge = edge_count - 1;
     bvalid_before = vif.bvalid;
-    if (vif.rst_ni && vif.done_valid && !vif.done.err) retire_edge = edge_count;
+    if (vif.rst_ni && vif.done_valid && !vif.done.err) begin
+      retire_edge = edge_count;
+      retire_timer_running = timer_before;
+    end
   end
 
   // GATED CLOCK EDGES
@@ -1675,6 +1682,7 @@ module tb_plat;
     queues[2].submit(plans);
     wait_irq_rise();
     expect_full_irq(2, base + 3, "with three entries in a CQ of four");
+    check(!retire_timer_running, "coalescing timer running with COAL_TIMER 0");
     cycles(100);
     check(env.cqe_count == base + 3, "entry written to a full CQ");
     expect_reg(queue_reg(2, CQ_TAIL), 32'h3);
@@ -1720,6 +1728,7 @@ module tb_plat;
     queues[3].submit(plans);
     wait_irq_rise();
     expect_full_irq(3, base + 3, "with the timer running");
+    check(retire_timer_running, "coalescing timer not running when the entry filled the CQ");
     check(!vif.timer_running, "coalescing timer still running after the CQ filled");
     env.irq_rise_cycle = 0;
     service_irq(3, 3);
