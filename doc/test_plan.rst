@@ -490,7 +490,7 @@ The Q-channel and statistics tests (``q_*`` and ``stats_*`` in ``dv/tb_top/tests
 - the reserved statistics offsets
 - a statistics access in the first cycle after reset
 
-``q_split_write`` numbers the edges from the first that samples ``qreqn_i`` low. It presents the first half of a register write at edges -1 to 7 and the other half one, two, three or five cycles later, on an idle block, which must accept, and with a K = 6,144 decode in flight, which must deny. A write with a half taken by edge 3 must have its other half taken as in RUN and its response before the answer, which comes two edges after that response and no earlier than edge 5. A write with no half taken by edge 3 must wait for the exit or the deny and be taken in the first open cycle. Every write is read back after the round. The 8-cycle answer bound is applied only where the halves are one cycle apart, because a held half whose other half comes later delays the answer past it.
+``q_split_write`` numbers the edges from the first that samples ``qreqn_i`` low. It presents the first half of a register write at edges -1 to 7 and the other half one, two, three or five cycles later, on an idle block, which must accept, and with a K = 6,144 decode in flight, which must deny. A half presented by edge 3 must be taken as in RUN, so a port that closes early fails. A write with a half taken by edge 3 must have its other half taken as in RUN and its response before the answer, which comes two edges after that response and no earlier than edge 5. A write with no half taken by edge 3 must wait for the exit or the deny and be taken in the first open cycle. Every write is read back after the round. The 8-cycle answer bound is applied only where the halves are one cycle apart, because a held half whose other half comes later delays the answer past it.
 
 The statistics are checked exactly where the interface specification fixes every field of the entries counted. It leaves ``cb_count`` and ``half_iters`` open for an ABORTED entry and for a BUS_ERROR entry after the descriptor was read, so ``STAT_CBS`` and ``STAT_HALF_ITERS`` are then checked between the least and the most such entries can add.
 

@@ -826,6 +826,17 @@ class kfec_tb_power_tests extends kfec_tb_figures;
                        $sformatf("%s: request %s", what, answer_name()));
     kfec_tb_log::check(job_open, $sformatf("%s: the busy job ended before the answer", what));
 
+    // OPEN UNTIL THE CLOSE
+    // A half that RUN would take by edge 3 is taken there, so the close cannot come early.
+    foreach (present[half]) begin
+      int run_edge = present[half] + split_offset[data_first][half];
+      if (run_edge < int'(CLOSE_EDGE))
+        kfec_tb_log::check(taken[half] == run_edge,
+                           $sformatf("%s: %s presented at edge %0d taken at %0d, before the close, in RUN %0d later",
+                                     what, half_names[half], present[half], taken[half],
+                                     split_offset[data_first][half]));
+    end
+
     // CLOSE
     // From edge 4 until the port opens again, a half is taken only when the other half is
     // already held.
