@@ -328,10 +328,9 @@ POWER_TIMEOUT ?= 7200
 POWER_RUN_busy = +test=fig_throughput +blocks=$(POWER_BUSY_BLOCKS) +dump_start=$(POWER_BUSY_START)
 POWER_RUN_busy_logmap = $(POWER_RUN_busy) +logmap=1
 POWER_RUN_idle = +test=power_idle +dump_start=$(POWER_IDLE_START)
-# busy_ldpc is left out of POWER_RUNS by default. The top with the LDPC decoder has
-# 827,283 cells after make synth (commit c0ee6ca), twice the netlist that took 9.4 GB
-# to build, so the decoder's energy is taken from its own netlist by make power-ldpc.
-# It decodes back-to-back code blocks of the budget code as the busy run of power-ldpc does.
+# busy_ldpc decodes back-to-back code blocks of the budget code as the busy run of
+# power-ldpc does. It needs the decoder at its full 96 lanes, so it is not a default run.
+# The netlist build of such a top takes about 19 GB, against 12.5 GB at LDPC_LANES=16.
 POWER_LDPC_TOP_BLOCKS ?= 50
 POWER_RUN_busy_ldpc = +test=power_ldpc +blocks=$(POWER_LDPC_TOP_BLOCKS) +dump_start=$(POWER_LDPC_BUSY_START)
 POWER_LIBS = $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_typ_1p20V_25C.lib \
