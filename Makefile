@@ -329,8 +329,9 @@ POWER_RUN_busy = +test=fig_throughput +blocks=$(POWER_BUSY_BLOCKS) +dump_start=$
 POWER_RUN_busy_logmap = $(POWER_RUN_busy) +logmap=1
 POWER_RUN_idle = +test=power_idle +dump_start=$(POWER_IDLE_START)
 # busy_ldpc decodes back-to-back code blocks of the budget code as the busy run of
-# power-ldpc does. It needs the decoder at its full 96 lanes, so it is not a default run.
-# The netlist build of such a top takes about 19 GB, against 12.5 GB at LDPC_LANES=16.
+# power-ldpc does. It needs a netlist with the decoder at 96 lanes, which a top built with
+# LDPC_LANES=16 lacks, so it is not a default run.
+# The netlist build of the whole top at 96 lanes takes about 19 GB, against 12.5 GB at 16.
 POWER_LDPC_TOP_BLOCKS ?= 50
 POWER_RUN_busy_ldpc = +test=power_ldpc +blocks=$(POWER_LDPC_TOP_BLOCKS) +dump_start=$(POWER_LDPC_BUSY_START)
 POWER_LIBS = $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_typ_1p20V_25C.lib \

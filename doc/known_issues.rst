@@ -6,22 +6,22 @@ Each line is a target not met or not measured, or a weakness we found. Every fea
 Targets not met or not measured
 -------------------------------
 
-* The whole top has not been placed, so its timing after layout is not known. After synthesis on main (``make synth TOP=kfec_top LISTS=kfec_top``, commit 8b5428c, with the LDPC decoder at 96 lanes, 32 minutes) it has 827,707 cells and 82 SRAM macros in 20.16 mm². With every fanout buffered and no wires, setup slack is +3.614 ns at the slow corner, from the AXI write-address ready input to the write engine's entry register, and +6.067 ns at the fast one, and hold slack -0.885 ns slow and -0.278 ns fast before clock-tree synthesis, from the AXI read-data input into the read engine's buffer macro, which the unit layouts repair. Its forward loop takes 10.418 ns, 0.018 ns over the 10.4 ns guide, and its backward loop 10.228 ns. The guide is not a target, and the layout of ``kfec_siso_fwd`` closes with 0.681 ns to spare on that loop. An earlier synthesis of the top (commit c0ee6ca) had the engine's loops at 10.65 ns (forward) and 10.77 ns (backward), over the 10.4 ns guide, and a path of 10.81 ns from the backward loop register into the output unit of the other engine. Synthesis had merged the equal mode registers (``logmap_q``) of the forward, backward and output units of both engines into one, and in max-log mode that register masks every correction lookup, so ABC built lookup nodes of both engines from one copy. A keep on each unit's mode register (``syn/keep_modes.tcl``, in the flow's canonicalize step) stops the merge without an RTL change, and the timing report of ``make synth`` fails when a loop register reaches another unit. With it no loop register of the top reaches another unit. The release 1.2 synthesis had 838,350 cells in 20.25 mm² (loops 10.058 and 9.700 ns) where that of commit 5ebf15e, on which ``make gate`` ran and whose RTL differs only in the VERSION value, had 826,104. The cause of the difference was not traced, because the files of the earlier run were lost with a restart of the machine. Before the LDPC decoder (commit 31bd2b6) the top had 425,397 cells in 12.89 mm², with +3.01 ns of setup slack at the slow corner and +6.13 ns at the fast one after fanout buffering.
+* The whole top has not been placed, so its timing after layout is not known. After synthesis on main (``make synth TOP=kfec_top LISTS=kfec_top``, commit 8b5428c, with the LDPC decoder at 96 lanes, 32 minutes) it has 827,707 cells and 82 SRAM macros in 20.16 mm². With every fanout buffered and no wires, setup slack is +3.614 ns at the slow corner, from the AXI write-address ready input to the write engine's entry register, and +6.067 ns at the fast one, and hold slack -0.885 ns slow and -0.278 ns fast before clock-tree synthesis, from the AXI read-data input into the read engine's buffer macro, which the unit layouts repair. Its forward loop takes 10.418 ns, 0.018 ns over the 10.4 ns guide, and its backward loop 10.228 ns. The guide is not a target, and the layout of ``kfec_siso_fwd`` closes with 0.681 ns to spare on that loop. An earlier synthesis of the top (commit c0ee6ca) had the engine's loops at 10.65 ns (forward) and 10.77 ns (backward), over the 10.4 ns guide, and a path of 10.81 ns from the backward loop register into the output unit of the other engine. Synthesis had merged the equal mode registers (``logmap_q``) of the forward, backward and output units of both engines into one, and in max-log mode that register masks every correction lookup, so ABC built lookup nodes of both engines from one copy. A keep on each unit's mode register (``syn/keep_modes.tcl``, in the flow's canonicalize step) stops the merge without an RTL change, and the timing report of ``make synth`` fails when a loop register reaches another unit. With it no loop register of the top reaches another unit. The release 1.2 synthesis had 838,350 cells in 20.25 mm² (loops 10.058 and 9.700 ns) where that of commit 5ebf15e, whose RTL differs only in the VERSION value, had 826,104. The cause of the difference was not traced, because the files of the earlier run were lost with a restart of the machine. Before the LDPC decoder (commit 31bd2b6) the top had 425,397 cells in 12.89 mm², with +3.01 ns of setup slack at the slow corner and +6.13 ns at the fast one after fanout buffering.
 * ``make pnr`` lays the block out unit by unit, because the top has far more than the specification's 40,000 cells for a whole layout and no size parameter would bring it under that. The turbo decoder goes as its memories (``kfec_turbo_mem``), its four control units and the four units of its engine, and the LDPC decoder at 16 lanes beside its shifter at 96. The glue above the units is in no layout: the unit clock gates and reset synchronizer of ``kfec_top``, the clock gates of ``kfec_rx_path``, and the wiring and few flops of ``kfec_top``, ``kfec_rx_path`` and ``kfec_turbo_dec``. Every figure comes from ``syn/config.mk`` and ``syn/constraint.sdc`` as committed at the time of the run. KLayout DRC and LVS were not run.
 
-  - Since commit 9df5907 the units are laid out against minimum port delays that hold each unit boundary (architecture notes, Layout constraints). The README table names the units laid out again against them and those that keep layouts under the earlier constraints. Those earlier layouts closed with an input minimum delay of 0.78 ns and an output minimum of -0.2 ns, which counted on 0.58 ns of hold at every boundary that no unit guaranteed, so their hold figures do not cover their boundaries.
+  - Since commit 9df5907 the units are laid out against minimum port delays that hold each unit boundary (architecture notes, Layout constraints). Every unit of ``make pnr`` has been laid out against them. Only the whole engine (``kfec_siso``), which is no longer laid out, was last tried under the earlier minimum delays of 0.78 ns in and -0.2 ns out, which counted on 0.58 ns of hold at every boundary that no unit guaranteed.
   - The port delays are taken from the edge at each unit's clock port, so the clock tree above the units must bring the clock ports of any two units within 0.30 ns of each other. That tree is in no layout, so the skew budget is not shown. Each unit also pays its own clock insertion delay as hold delay on every input path into a flop or an SRAM pin: 1.25 to 1.92 ns at the SRAM clock pins of ``kfec_llr_buf`` at the fast corner, which its hold repair meets with chains of delay cells of about 0.25 ns at the fast corner and 0.6 ns at the slow one.
   - ``kfec_llr_buf`` misses setup at the slow corner after two attempts, from a request input of the loader through its half select into an SRAM enable: -0.589 ns (commit 9df5907) and -0.488 ns with a smaller hold guard and margin (commit f9ca724), every net routed and every hold slack positive. The worst path holds 4.6 ns of hold delay cells beside 4.68 ns of input delay. ``kfec_turbo_mem`` misses after two attempts: the first stopped in clock-tree repair at the flow's limit of hold buffers (about a thousand SRAM inputs come straight from its ports), and the second (commit 6331e0a) routed every net with every slack positive but left one Metal5 short between a signal net and VSS. Registering the request inputs at the boundary of the LLR buffer and of the turbo memories, or taking the port delays from a clock sink of each unit (OpenSTA's ``-reference_pin``) under a tree that balances the sinks, would remove most of that delay. Neither was tried.
   - A unit may take 0.70 of the period on either side of a port, so a path between two units meets the clock only where the driving unit's part fits the 0.30 of the period that the receiving unit leaves for it. That holds for outputs driven from flops, and most are, but outputs decoded from inputs or from long logic, such as the loader's LLR-buffer requests from ``job_kill_i``, are not checked against it. Paths between units are timed together only in the synthesis of the whole top, without wires.
   - The engine goes as its four units, and all four close under the unit hold budget (commit f9ca724, figures in the README table). The whole engine was a miss after two attempts on the RTL of commit 1227fc5 (about 60,000 cells after placement): -0.019 ns of setup slack after global routing at best, and both attempts stopped in detailed routing with about 20,000 Metal2 shorts left (24,369 violations at best). The LDPC decoder, stopped at the same point, would have looked the same: 51,442, 18,448 and 15,352 violations after its first three passes, then 542 after the fourth and none after the fifteenth, so those two stops came too early to show that the engine does not converge. ``make drc-masters`` sorts the shorts of a report by cell master. The first report of the LDPC layout (after pass 5) held 9 Metal2 shorts on two cells, so no master pattern could be seen.
   - The LDPC decoder at 96 lanes has 386,064 cells after synthesis, past what this flow routes in a few hours on this machine. Its full-width wiring between the APP memory, the shifter and the lanes is timed only in that synthesis, with no wires (+6.07 ns slow after fanout buffering).
-  - The LDPC cyclic shifter (``kfec_ldpc_shift``) goes alone at its full 96 lanes, beside the decoder at 16 lanes. Under the unit hold budget (commit f9ca724, two threads, 25 % core at 0.42 density) it closed with 15,338 nets routed and no router violation, setup +2.380 ns slow and +8.019 ns fast from the shift amount to an output, hold +0.896 and +0.175 ns, after 29,413, 20,800, 19,213 and 1,072 violations in its first four detailed-routing passes. Its layout times it between ideal port delays taken from the synthesis of the 16-lane decoder (``make synth TOP=kfec_ldpc_dec LISTS=kfec_ldpc_dec PARAMS=MAX_Z=16``, commit d469753, whose decoder RTL main keeps), 3.12 ns before its inputs and 0.78 ns after its outputs (``syn/config.mk``). The full-width wiring from the APP memory through the shifter into the lanes is therefore timed only in synthesis of the whole decoder, with no wires. After ``make synth TOP=kfec_ldpc_shift LISTS=kfec_ldpc_dec`` (RTL of commit 090af5b) the shifter has 13,817 cells in 0.196 mm² (2,776 of them buffers that the timing script removes), with setup slack +8.92 ns slow and +10.54 ns fast after fanout buffering and hold slack +0.82 ns slow and +0.68 ns fast.
-* ``make gate`` ran on the netlist of the whole top with the LDPC decoder at 96 lanes from commit 8b5428c (827,707 cells), whose RTL is that of main. ``tb_cells``, ``tb_gate`` from unknown state and the top-level tests ``gate_jobs``, ``gate_ldpc`` (LDPC jobs on codes of Z = 8 and Z = 13 besides a turbo and a convolutional job), ``smoke``, ``turbo_dec`` and ``cc_dec`` on the netlist passed, with a Verilator build of 915 s and 13.4 GB. ``gate_ldpc`` runs about 3,000 cycles of small codes. The budget code (Z = 96) ran on the netlist of the whole top only in the ``busy_ldpc`` run of ``make power`` (44 of 50 code blocks completed by the end of its window), which reported no failed check but ends with its window and gives no verdict, so it is not a gate-level test of that code. The LDPC decoder's own netlist at 96 lanes has run under ``make power-ldpc``: 60,000 busy and 60,000 idle cycles replayed from the ports of ``tb_top``, with every compared output equal to the RTL's.
-* The forward, backward and output parts of each engine spend more per trellis step than their radix-2 limits, a miss after two attempts, accepted. By ``make power`` on the whole top of commit 8b5428c (max-log mode) they spend 38.03, 46.76 and 85.70 pJ per step against limits of 17.42, 26.25 and 72.24 pJ, and the whole engine 221.93 pJ against 519.3 pJ, with 46.14 uJ per block against 74.24 uJ; the copies of the loop registers and the flops at the unit boundaries cost the forward and backward parts the rise from commit 31bd2b6. On the netlist of commit 31bd2b6 (the reworked engines before their split, max-log mode) they spent 32.77, 29.59 and 92.00 pJ per step, the whole engine 205.47 pJ, the window LIFO 46.68 pJ against 254.58 pJ, and a block 43.40 uJ. The first attempt (release 1.1, commit 5f66847) spent 36.20, 35.00 and 97.16 pJ. The block meets its energy budget while three parts miss theirs. The split inside each part was not measured. The output unit, which still forms alpha of the odd step again from the LIFO entry with eight ``max*`` per pair, is the first place to look.
-* The power figures are taken on the synthesized netlist before layout, so they have no clock tree and no wire load. OpenSTA does not use the annotation of the SRAM macros' output pins (1,738 pins in the turbo busy runs of commit 8b5428c), so their net switching power is left out. Verilator counts one toggle too many on each net that is high when the window opens. The constant-pin list of ``make power`` matched no pin in any run, so its exclusion has never been exercised. The split by unit places unnamed cells by the named cells they feed, which is a heuristic. In ``make power-ldpc`` the decoder's netlist runs alone, with its unit clock gate outside it, and its data outputs are compared with the trace only while their valid is high, since the registers behind them are not reset.
+  - The LDPC cyclic shifter (``kfec_ldpc_shift``) goes alone at its full 96 lanes, beside the decoder at 16 lanes. It closes under the unit hold budget (commit f9ca724, figures in the README table). Its layout times it between ideal port delays taken from the synthesis of the 16-lane decoder (``make synth TOP=kfec_ldpc_dec LISTS=kfec_ldpc_dec PARAMS=MAX_Z=16``, commit d469753, whose decoder RTL main keeps), 3.12 ns before its inputs and 0.78 ns after its outputs (``syn/config.mk``). The full-width wiring from the APP memory through the shifter into the lanes is therefore timed only in synthesis of the whole decoder, with no wires.
+* On the netlist of the whole top (``make gate``, commit 8b5428c), LDPC jobs run only the small codes of ``gate_ldpc`` (Z = 8 and Z = 13, about 3,000 cycles). The budget code (Z = 96) ran on the netlist of the whole top only in the ``busy_ldpc`` run of ``make power`` (44 of 50 code blocks completed by the end of its window), which reported no failed check but ends with its window and gives no verdict, so it is not a gate-level test of that code. The LDPC decoder's own netlist at 96 lanes has run under ``make power-ldpc``, 60,000 busy and 60,000 idle cycles replayed from the ports of ``tb_top``, with every compared output equal to the RTL's.
+* The forward, backward and output parts of each engine spend more per trellis step than their radix-2 limits, a miss after two attempts, accepted. By ``make power`` on the whole top of commit 8b5428c (max-log mode) they spend 38.03, 46.76 and 85.70 pJ per step against limits of 17.42, 26.25 and 72.24 pJ, and the whole engine 221.93 pJ against 519.3 pJ, with 46.14 uJ per block against 74.24 uJ. The copies of the loop registers and the flops at the unit boundaries account for the rise of the forward and backward parts since commit 31bd2b6. On the netlist of commit 31bd2b6 (the reworked engines before their split, max-log mode) they spent 32.77, 29.59 and 92.00 pJ per step, the whole engine 205.47 pJ, the window LIFO 46.68 pJ against 254.58 pJ, and a block 43.40 uJ. The first attempt (release 1.1, commit 5f66847) spent 36.20, 35.00 and 97.16 pJ. The block meets its energy budget while three parts miss theirs. The split inside each part was not measured. The output unit, which still forms alpha of the odd step again from the LIFO entry with eight ``max*`` per pair, is the first place to look.
+* The power figures are taken on the synthesized netlist before layout, so they have no clock tree and no wire load. OpenSTA does not use the annotation of the SRAM macros' output pins (1,738 pins in the turbo busy runs and 1,138 in ``busy_ldpc``, commit 8b5428c), so their net switching power is left out. In ``busy_ldpc`` two more output pins, not on a macro, are also below their simulated rate, and we have not traced them. Verilator counts one toggle too many on each net that is high when the window opens. The constant-pin list of ``make power`` matched no pin in any run, so its exclusion has never been exercised. The split by unit places unnamed cells by the named cells they feed, which is a heuristic. In ``make power-ldpc`` the decoder's netlist runs alone, with its unit clock gate outside it, and its data outputs are compared with the trace only while their valid is high, since the registers behind them are not reset.
 * The recursion loops grow by half or more once placed, even in a unit of 13,000 cells whose loop register drives only its own loop. The alpha loop of ``kfec_siso_fwd`` takes 9.32 ns after synthesis and had 1.19 ns of setup slack after detailed placement, 0.03 ns after global routing and 0.881 ns once routed (``make pnr``, commit bd76cd8). The beta loop of ``kfec_siso_bwd`` takes 8.96 ns after synthesis, with 0.97, 0.05 and 0.617 ns of slack at the same steps. Laid out again under the unit hold budget (commit f9ca724) they close with 0.681 and 0.598 ns once routed, each time on the path from the loop register to its copy, which takes the same next value. Both units close, but with less than a nanosecond to spare at the slow corner.
 * CI misses its half-hour aim. ``.ci/run`` on two cores (``taskset``), on a clean clone of commit f0be8c7 with an empty ``HOME`` while layouts ran on the other six cores, took 5,290 s (lint 170 s, elab 61 s, test 3,129 s, coverage 13 s, formal 414 s, mutants 1,499 s), 1,910 s inside the two-hour limit. The seven channel figures of 2,000 blocks take most of ``make test``. The commits after it change documents, comments, the layout constraints and scripts outside CI, and CI has not run again on them.
-* The LDPC decoder has 7.28 mm², nearly twice the turbo decoder. By ``make synth TOP=kfec_ldpc_dec LISTS=kfec_ldpc_dec`` (commit 577c509) the layer FIFO takes 1.45 mm² (21,600 flops), the APP memory 1.31 mm² (19,200 flops), the check messages 1.27 mm² (18,720 flops), the check-node lanes 1.21 mm², the decision copies 0.68 mm², the shifters 0.46 mm², control 0.33 mm², the edge signs 0.31 mm² with their three SRAM macros and the code tables 0.27 mm². A second read port of the APP memory with a second shifter, which would form the Q values again instead of keeping them in the layer FIFO, was not tried. By ``make power-ldpc`` the layer FIFO and the APP memory also draw two thirds of the decoder's busy power (73.8 and 62.8 of 206.6 mW), most of it in the read selects and write logic of their flop arrays, so they are where the energy per code block would be cut first.
+* The LDPC decoder has 7.28 mm², nearly twice the turbo decoder. By ``make synth TOP=kfec_ldpc_dec LISTS=kfec_ldpc_dec`` (commit 577c509) the layer FIFO takes 1.45 mm² (21,600 flops), the APP memory 1.31 mm² (19,200 flops), the check messages 1.27 mm² (18,720 flops), the check-node lanes 1.21 mm², the decision copies 0.68 mm², the shifters 0.46 mm², control 0.33 mm², the edge signs 0.31 mm² with their three SRAM macros and the code tables 0.27 mm². A second read port of the APP memory with a second shifter, which would form the Q values again instead of keeping them in the layer FIFO, was not tried. By ``make power`` on the whole top the layer FIFO and the APP memory also draw two thirds of the decoder's busy power (73.6 and 63.3 of 204.8 mW), most of it in the read selects and write logic of their flop arrays, so they are where the energy per code block would be cut first.
 
 Weaknesses
 ----------
@@ -51,7 +51,7 @@ Weaknesses
 * A register-port manager that presents one half of a write and holds back the other keeps a Q-channel request waiting in REQUEST until the other half comes, because the port drains every accepted transfer before the decision. Jobs and the other ports run on meanwhile, and AXI4-Lite obliges the manager to send what it owes, so this is a wait on the manager rather than a hang of the block. ``tb_top/q_split_write`` sweeps split writes over the close, with halves up to five cycles apart and answers of up to 12 cycles, but always takes the write response in the cycle it is offered, so a held write whose response is held back across the close is not tested.
 * ``tb_top/q_split_write`` takes the handshake offsets of a write in RUN from the design and holds the split writes to them, so a uniform change of the port's latency in RUN would pass it. It writes only ``COAL_TIMER`` and ``STAT_JOBS``, so a split doorbell or ``CTRL`` write held over the close, which must deny, is not tested, nor an SLVERR write, a read presented while a write is held, back-to-back writes or halves 0 or 4 cycles apart.
 * ``tb_plat/cq_full_irq`` fills CQs of 2 and 4 entries with ``COAL_COUNT`` above their room. A filling entry that is also an error entry, one in the cycle of a ``IRQ_STATUS`` clear, one while ``CQ_DONE`` is already set, ``COAL_COUNT`` equal to the room, larger CQs and the ERROR state are not tested.
-* Of the dropped-job count tests, those of single-block jobs cannot tell a unit that counts every block of the job from a correct one. ``ldpc_abort_cb_count_iterating`` takes its window from the length of the same block decoded at one and at eight iterations, because no LDPC cycle count is specified. ``abort_cb_count_random_*`` holds ``cb_count`` between bounds seen at the ports, whose upper bound assumes that the drop comes within 16 cycles of the abort's write response and that a turbo block takes at least 2 x ``max_iter`` x K/4 cycles after its last LLR beat. Each trial draws its abort cycle over a length measured in a separate run, so a draw can fall after the job's completion, in which case the entry is checked against the reference model instead.
+* Of the dropped-job count tests, those of single-block jobs cannot tell a unit that counts every block of the job from a correct one. ``ldpc_abort_cb_count_iterating`` takes its window from the length of the same block decoded at one and at eight iterations, because no LDPC cycle count is specified. ``abort_cb_count_random_*`` holds ``cb_count`` between bounds seen at the ports, whose upper bound assumes that the drop comes less than 2 x ``max_iter`` x K/4 cycles after the abort's write response, the least time a turbo block takes after its last LLR beat by the engine architecture. Each trial draws its abort cycle over a length measured in a separate run, so a draw can fall after the job's completion, in which case the entry is checked against the reference model instead.
 * The queue scheduler and DMA proofs of ``make formal`` are bounded (depth 40, and 15 and 12 for the DMA tasks). That every job eventually completes is not proved, only that none completes twice or out of order. The Q-channel proof assumes that the register port drains within three cycles of closing, which is not proved for ``kfec_csr``. The loader proof cuts out the LLR gather and the walk and lets a write-back response arrive at any time, which only adds behaviour. The DMA proofs compile the flop RAMs with their word gates as write enables, so no proof covers the gated clocks themselves. The flop branch of the two RAM wrappers also repeats its word-gate array in both files, once more for the proofs' branch.
 * Every deliberate test bug of ``dv/formal/planted_bugs.sh`` is caught, but the two in the QPP generator only by its helper assertions (``a_run_recursion`` and ``a_setup_state``), so no planted bug has been shown to break ``a_range`` or ``a_permutation`` themselves. The unreduced ``pi`` and the loader bug fail only the induction step, and neither gives a trace from reset within the proofs' depth of 3.
 * For an ABORTED entry, and for a BUS_ERROR entry whose descriptor was read, ``cb_count`` and ``half_iters`` depend on timing, so the statistics tests check ``STAT_CBS`` and ``STAT_HALF_ITERS`` between bounds after such jobs. The decode output sees a kill in the cycle it rises and the transmit path a cycle later, so a decoded block handed over in that cycle does not count while an encoded block whose rate matching ends in it does. The exact counts are asserted in the checkers of both units against their own count of blocks, which restates the rule of the design. Only the assertion that a job never dropped reports every block, and the top-level tests ``abort_cb_count_*``, ``bus_err_cb_count``, ``tx_abort_cb_count``, ``cc_dec_abort_cb_count_*``, ``ldpc_abort_cb_count_*`` and ``cc_enc_abort_cb_count_*``, check it from outside.

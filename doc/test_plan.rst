@@ -472,7 +472,7 @@ test                               seed   what it checks
 
 The lower bound of ``abort_cb_count_partial`` holds because block 0's hard bits are its output copy, which exists only once the decoder has finished it. The upper bound takes each block as decoded alone, two engines of at most two trellis steps per cycle, so no block ends earlier than ``2 max_iter K/4`` cycles after the one before it, and block 0 no earlier than that after its last LLR burst was requested. A cycle watchdog of 20,000 cycles without a new entry ends each coalescing run and names the registers of the queue. The run then reads the CQ by polling, so that the jobs still complete and are held against the model. The unit test ``tb_plat/cq_full_irq`` holds the same rule at the scheduler and the interrupt unit, including a set that stops a running timer and a ``CQ_HEAD`` write swept over the edge of the entry that fills the CQ.
 
-A convolutional job has one code block by the descriptor checks, so the Viterbi and convolutional-encode tests have C = 1. Where the abort must come after a job's output has reached the port and before the job can complete, the memory model holds every write response back by 4,000 cycles, so the completion entry cannot have been started. No cycle count of an LDPC iteration is specified, so ``ldpc_abort_cb_count_iterating`` first runs the same block whole at one and at eight fixed iterations, with fixed memory timing. The difference of their spans from the last LLR beat to the first hard-bit address is seven iterations, the least time from the last LLR beat to the hand-over of the eight-iteration block. ``ldpc_abort_cb_count_partial`` reads with gaps in the read data, so that the gather sets the pace and the last blocks are still to come when block 0 is written. The bounds of ``abort_cb_count_random_*`` are port events of the same run. A block cannot be handed over sooner than ``2 max_iter K/4`` cycles after its last LLR beat, far more than the few cycles from the abort's write response to the drop. A trial whose job completed before the abort is held against the model.
+A convolutional job has one code block by the descriptor checks, so the Viterbi and convolutional-encode tests have C = 1. Where the abort must come after a job's output has reached the port and before the job can complete, the memory model holds every write response back by 4,000 cycles, so the completion entry cannot have been started. No cycle count of an LDPC iteration is specified, so ``ldpc_abort_cb_count_iterating`` first runs the same block whole at one and at eight fixed iterations, with fixed memory timing. The difference of their spans from the last LLR beat to the first hard-bit address is seven iterations, the least time from the last LLR beat to the hand-over of the eight-iteration block. ``ldpc_abort_cb_count_partial`` reads with gaps in the read data, so that the gather sets the pace and the last blocks are still to come when block 0 is written. The bounds of ``abort_cb_count_random_*`` are port events of the same run. The upper bound holds while the drop comes sooner than ``2 max_iter K/4`` cycles after the abort's write response, the least time a block takes after its last LLR beat with two engines of at most two trellis steps per cycle (architecture notes). Each run must have at least one trial aborted with some but not all of its blocks written. A trial whose job completed before the abort is held against the model.
 
 Cover points
 ------------
@@ -513,7 +513,7 @@ The Q-channel and statistics tests (``q_*`` and ``stats_*`` in ``dv/tb_top/tests
 - the reserved statistics offsets
 - a statistics access in the first cycle after reset
 
-``q_split_write`` numbers the edges from the first that samples ``qreqn_i`` low. It presents the first half of a register write at edges -1 to 7 and the other half one, two, three or five cycles later, on an idle block, which must accept, and with a K = 6,144 decode in flight, which must deny. A half presented by edge 3 must be taken as in RUN, so a port that closes early fails. A write with a half taken by edge 3 must have its other half taken as in RUN and its response before the answer, which comes two edges after that response and no earlier than edge 5. A write with no half taken by edge 3 must wait for the exit or the deny and be taken in the first open cycle. Every write is read back after the round. The 8-cycle answer bound is applied only where the halves are one cycle apart, because a held half whose other half comes later delays the answer past it.
+``q_split_write`` numbers the edges from the first that samples ``qreqn_i`` low. It presents the first half of a register write at edges -1 to 7 and the other half one, two, three or five cycles later, on an idle block, which must accept, and with a K = 6,144 decode in flight, which must deny. A half that RUN would take by edge 3 must be taken at that edge, so a port that closes early fails. A write with a half taken by edge 3 must have its other half taken as in RUN and its response before the answer, which comes two edges after that response and no earlier than edge 5. A write with no half taken by edge 3 must wait for the exit or the deny and be taken in the first open cycle. Every write is read back after the round. The 8-cycle answer bound is applied only where the halves are one cycle apart, because a held half whose other half comes later delays the answer past it.
 
 The statistics are checked exactly where the interface specification fixes every field of the entries counted. It leaves ``cb_count`` and ``half_iters`` open for an ABORTED entry and for a BUS_ERROR entry after the descriptor was read, so ``STAT_CBS`` and ``STAT_HALF_ITERS`` are then checked between the least and the most such entries can add.
 

@@ -19,7 +19,7 @@ class kfec_tb_abort_count_tests extends kfec_tb_completion_tests;
     return index < burst.beat_cycles.size() && burst.beat_cycles[index] <= by_cycle;
   endfunction
 
-  // Read data beats of one ID into [lo, hi) accepted by the given cycle.
+  // Read data beats accepted by the given cycle, of the bursts of one ID that overlap [lo, hi).
   function int unsigned beats_taken(int unsigned id, longint unsigned lo, longint unsigned hi,
                                     longint unsigned by_cycle);
     int unsigned beats = 0;
@@ -131,8 +131,8 @@ class kfec_tb_abort_count_tests extends kfec_tb_completion_tests;
   endfunction
 
   // CODE BLOCKS AT THE PORTS
-  // Output bytes [lo, hi) that hold only payload bits of block r. A byte shared with the next
-  // block is left to that block, so the count of written blocks stays a lower bound.
+  // Output bytes [lo, hi) that hold only payload bits of block r. A byte shared with a
+  // neighbouring block is left out of both, so the count of written blocks stays a lower bound.
   function void block_output(kfec_ref_desc d, int unsigned r, output longint unsigned lo,
                              output longint unsigned hi);
     int unsigned l_cb = (d.c > 1) ? CB_CRC_LEN : 0;
@@ -347,7 +347,8 @@ class kfec_tb_abort_count_tests extends kfec_tb_completion_tests;
   // and the abort that follows must count it. A convolutional job has no half-iterations.
   task automatic test_cc_dec_abort_cb_count_written();
     int unsigned k = rng.range(40, 512);
-    kfec_ref_desc d = cc_desc(k, 16, KFEC_REF_CRC16, rng.range(k, 3 * k + 40), rng.range(1, 32));
+    kfec_ref_desc d = cc_desc(k, 16, KFEC_REF_CRC16, rng.range(k + 4, 3 * k + 40),
+                              rng.range(1, 32));
     kfec_tb_job job;
     longint unsigned placed;
     longint unsigned effect;
@@ -613,8 +614,10 @@ class kfec_tb_abort_count_tests extends kfec_tb_completion_tests;
   // gives its length, then the same descriptor again with ABORT written at a cycle drawn
   // uniformly over that length. The entry's cb_count must lie between the blocks whose hard
   // bits were all answered OKAY and the blocks whose last LLR beat had been accepted when
-  // the abort took effect. A block takes at least 2 max_iter K/4 cycles after its last LLR
-  // beat, far more than the few cycles to the drop.
+  // the abort took effect. The upper bound holds while the drop comes sooner than the least
+  // time a block takes after its last LLR beat, 2 max_iter K/4 cycles for two radix-4 engines.
+  // At least one trial must end with some but not all blocks written, or the draws have missed
+  // the case the test is for.
   function kfec_ref_desc random_desc(int unsigned c, int unsigned k, int unsigned max_iter);
     kfec_ref_desc d = turbo_desc(c * (k - CB_CRC_LEN) - 24, 24, KFEC_REF_CRC24A, 0, 0, 0, 0,
                                  rng.range(1, 32), et_flags(ET_OFF), max_iter);
@@ -699,6 +702,8 @@ class kfec_tb_abort_count_tests extends kfec_tb_completion_tests;
     end
     foreach (outcomes[name])
       kfec_tb_log::info($sformatf("%0d of %0d trials: %s", outcomes[name], RANDOM_TRIALS, name));
+    kfec_tb_log::check(outcomes.exists("aborted with some blocks written"),
+                       "no trial was aborted with some but not all of its blocks written");
     env.check_quiet();
   endtask
 

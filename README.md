@@ -57,7 +57,7 @@ Release 1.2 is the commit that raises VERSION to 1.2. It adds:
 
 Since release 1.2, main counts in the `cb_count` and `half_iters` of ABORTED and BUS_ERROR entries only the code blocks finished before the drop, sets `CQ_DONE` with the entry that fills the CQ, and lays the units out against minimum port delays that hold their boundaries. VERSION still reads 1.2.
 
-What release 1.2 and main do not meet, and every weakness we know of, is listed in `doc/known_issues.rst`, which holds no data corruption and no hang.
+What release 1.2 and main do not meet, and every weakness we know of, is listed in the known issues, which hold no data corruption and no hang.
 
 ## Repository
 
@@ -87,7 +87,7 @@ The test command is `make test`. The other targets are:
 | `make synth-split TOP=kfec_ldpc_dec` | cell area and flops of the LDPC decoder by part (APP memory, check messages, edge signs, layer FIFO, decision copies, code tables, cyclic shifter, check-node lanes and the rest as control) on the netlist of `make synth`, which prints it after a synthesis of `kfec_ldpc_dec`. The parts are those of the power split, and the run fails if a part holds no cell or the cells do not add up to the area the flow reports |
 | `make pnr` | layout of each unit in `PNR_UNITS` from the same configuration and constraints, then the routed figures. The top is laid out unit by unit because it is far past the specification's limit of 40,000 cells for a whole layout, and most of its logic does not shrink with smaller K or E. The turbo decoder goes as its memories (`kfec_turbo_mem`), its four control units and its engine, and the engine, which did not route whole, as its four units. The LDPC decoder goes at 16 lanes with its table, scheduler and control at full size, and its cyclic shifter alone at 96 lanes with its ports timed for its share of the decoder's cycle |
 | `make gate` | the flop, latch and clock-gate models of the netlist build against the library cells in Icarus, the synthesized netlist from unknown state in Icarus, and top-level tests on the netlist in Verilator |
-| `make power` | OpenSTA power at the typical corner on the synthesized top, with the activity of every pin from a zero-delay Verilator simulation of the netlist (SAIF): busy in max-log and in log-MAP mode, and idle. The run fails if a clock-gate output is not used exactly twice per enabled cycle, if a pin outside the listed constant set (`dv/power/constant_pins.txt`) has no activity, or if the annotated count is missing. It prints busy power split by unit, energy per trellis step of each engine part, and the energy per K = 6,144 block. `POWER_RUNS=busy_ldpc` adds back-to-back N = 2,304, rate-1/2, Z = 96 code blocks at eight fixed iterations on a top with the 96-lane LDPC decoder, split by unit and by decoder part. The netlist build of the whole top takes about an hour and 19 GB |
+| `make power` | OpenSTA power at the typical corner on the synthesized top, with the activity of every pin from a zero-delay Verilator simulation of the netlist (SAIF): busy in max-log and in log-MAP mode, and idle. The run fails if a clock-gate output is not used exactly twice per enabled cycle, if a pin outside the listed constant set (`dv/power/constant_pins.txt`) has no activity, or if the annotated count is missing. It prints busy power split by unit, energy per trellis step of each engine part, and the energy per K = 6,144 block. Adding `busy_ldpc` to `POWER_RUNS` runs back-to-back N = 2,304, rate-1/2, Z = 96 code blocks at eight fixed iterations on a top with the 96-lane LDPC decoder, split by unit and by decoder part. The netlist build of the whole top takes about an hour and 19 GB |
 | `make power-ldpc TOP=kfec_ldpc_dec` | OpenSTA power at the typical corner on the synthesized LDPC decoder alone. Its netlist is replayed cycle by cycle from a trace of its ports that a recorder bound to it writes in the RTL simulation of `tb_top` from reset: busy on back-to-back N = 2,304, rate-1/2, Z = 96 code blocks at eight fixed iterations, and idle. The replay fails on any output other than recorded, and the checks of `make power` apply, with the decoder's own clock port checked against the cycles in which it ran. It prints busy power by part, the code-block interval, the energy per code block and idle power. `POWER_LDPC_SOURCE=ldpc` takes a busy trace alone from `tb_ldpc` at the lanes of a reduced decoder |
 | `make drc-masters SYNTH_WORK=<work> TOP=<unit>` | the router violations of one kind and layer in a layout's last DRC report (Metal2 shorts unless told otherwise), counted by the cell masters and nets at their locations |
 | `make power-ldpc-rtl` | the traces of `make power-ldpc` replayed into the RTL decoder, a check of the recorder and the replay without a netlist |
@@ -120,13 +120,13 @@ Each figure below was measured by the make target beside it. The paragraph after
 | formal | every task proved or bounded at its stated depth | 11 full proofs, 8 bounded tasks (depths 12 to 40), 9 cover tasks reached | `make formal` |
 | units alone after synthesis, 15.6 ns clock, setup with every fanout buffered | no negative slack | The engine's units at commit 090af5b, with the loop registers at the slow corner against the 10.4 ns guide: `kfec_siso_fwd` +5.85 ns slow and +8.79 ns fast (12,664 cells, 435 flops, alpha loop 9.32 ns), `kfec_siso_bwd` +6.63 and +9.63 ns (13,195 cells, 593 flops, beta loop 8.96 ns), `kfec_siso_llr` +3.83 and +7.98 ns (29,578 cells, 997 flops), `kfec_siso_win` +4.27 and +5.42 ns (9,259 cells, 4,401 flops). `kfec_ldpc_dec` +6.07 ns slow and +6.16 ns fast (386,064 cells, 73,671 flops, 3 SRAM macros, 7.28 mm²), hold -0.36 ns slow before clock-tree synthesis on flop-to-SRAM-input paths, commit 577c509, with the area by part in the table below. `kfec_ldpc_shift` alone at 96 lanes +8.92 ns slow and +10.54 ns fast (13,817 cells) between the port delays of its share of the decoder's cycle. The other units have routed figures in the layout table | `make synth TOP=<unit> LISTS=<list>` |
 | whole top after synthesis, 15.6 ns clock | no negative slack at either corner | main (commit 8b5428c), with the LDPC decoder at 96 lanes and the unit constraints: 827,707 cells with 82 SRAM macros in 20.16 mm². With every fanout buffered and no wires, setup +3.614 ns slow (from the AXI write-address ready input to the write engine's entry register) and +6.067 ns fast, hold -0.885 ns slow and -0.278 ns fast before clock-tree synthesis, from the AXI read-data input into the read engine's buffer macro. The forward loop takes 10.418 ns, 0.018 ns over the 10.4 ns guide, and the backward loop 10.228 ns, and no loop register reaches another unit. Release 1.2 (commit 7a15faa) had 838,350 cells in 20.25 mm², +4.235 and +6.127 ns, and loops of 10.058 and 9.700 ns. At commit 31bd2b6, before the LDPC decoder: 425,397 cells, +3.01 ns slow and +6.13 ns fast with every fanout buffered | `make synth TOP=kfec_top LISTS=kfec_top` |
-| gate-level check of the synthesized top | decode and encode end to end, control outputs known after reset from X | on the netlist of the whole top with the LDPC decoder at 96 lanes (`make synth TOP=kfec_top LISTS=kfec_top`, commit 8b5428c, whose RTL is that of main, 827,707 cells; testbench of commit 3e181c5): `tb_cells`, `tb_gate` from X, and `gate_jobs`, `gate_ldpc` (five jobs, LDPC codes of Z = 8 and Z = 13 besides turbo and convolutional ones, 215 checks), `smoke`, `turbo_dec` and `cc_dec` of `tb_top` on the netlist pass. The Verilator build of the netlist took 915 s and 13.4 GB at `JOBS=8` | `make gate` |
+| gate-level check of the synthesized top | decode and encode end to end, control outputs known after reset from X | on the netlist of the whole top with the LDPC decoder at 96 lanes (`make synth TOP=kfec_top LISTS=kfec_top`, commit 8b5428c, 827,707 cells, with the testbench of commit 3e181c5): `tb_cells`, `tb_gate` from X, and `gate_jobs`, `gate_ldpc` (five jobs, LDPC codes of Z = 8 and Z = 13 besides turbo and convolutional ones, 215 checks), `smoke`, `turbo_dec` and `cc_dec` of `tb_top` on the netlist pass. The Verilator build of the netlist took 915 s, and `make gate` peaked at 13.4 GB at `JOBS=8` | `make gate` |
 | layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | laid out again since commit 9df5907 against the unit hold budget of the architecture notes (Layout constraints), with the worst hold from an input and to an output: 21 units close (`kfec_irq`, `kfec_desc_fetch`, `kfec_power_ctrl`, `kfec_queue_sched`, `kfec_rx_output`, `kfec_csr`, `kfec_tx_path`, `kfec_dma_rd`, `kfec_dma_wr`, `kfec_viterbi`, `kfec_rate_recovery`, `kfec_siso_fwd`, `kfec_siso_bwd`, `kfec_siso_llr`, `kfec_siso_win`, `kfec_ldpc_dec` at 16 lanes, `kfec_ldpc_shift` at 96 lanes, `kfec_iter_ctrl`, `kfec_turbo_crc_chk`, `kfec_turbo_fetch` and `kfec_turbo_tail`), and `kfec_llr_buf` and `kfec_turbo_mem` miss after two attempts, see the table and the known issues. The engine, which missed its layout whole, goes as its four units. The glue of the top, the decode path and the turbo decoder (unit clock gates, reset synchronizer and a few flops between units) is in no unit, see the known issues. Figures in the table below | `make pnr` |
 | CI, `.ci/run` on a clean clone with an empty `HOME` | about half an hour, within the two-hour limit | 346 tests passed. Two cores (`taskset`), commit f0be8c7, with layouts on the other six: 5,290 s (lint 170 s, elab 61 s, test 3,129 s, coverage 13 s, formal 414 s, mutants 1,499 s), 1,910 s inside the limit, past the half-hour aim | `.ci/run` |
-| idle power, one queue enabled and empty, typical corner, whole top with the LDPC decoder at 96 lanes | under 5 % of busy | idle 1.135 mW, busy 118.03 mW on back-to-back K = 6,144 decodes in max-log mode: 0.96 %, before layout (no clock tree or wire load), netlist of `make synth TOP=kfec_top LISTS=kfec_top` (827,707 cells, commit 8b5428c, whose RTL is that of main). The LDPC decoder alone idles at 0.101 mW against 206.6 mW busy (0.05 %) | `make power`, `make power-ldpc` |
+| idle power, one queue enabled and empty, typical corner, whole top with the LDPC decoder at 96 lanes | under 5 % of busy | idle 1.135 mW, busy 118.03 mW on back-to-back K = 6,144 decodes in max-log mode: 0.96 %, before layout (no clock tree or wire load), netlist of `make synth TOP=kfec_top LISTS=kfec_top` (827,707 cells, commit 8b5428c). The LDPC decoder alone idles at 0.101 mW against 206.6 mW busy (0.05 %) | `make power`, `make power-ldpc` |
 | energy of one K = 6,144 block, eight fixed iterations (busy power times the block interval of the same simulation), max-log mode, same netlist | no higher than release 1.0 by the same method (74.24 uJ) | 46.14 uJ (118.03 mW, 25,058 cycles): met. 43.40 uJ on the netlist of commit 31bd2b6, before the engine's split into units and without the LDPC decoder | `make power` |
 | the same in log-MAP mode with the reset table | reported | 50.78 uJ (129.91 mW) | `make power` |
-| energy per LDPC code block, N = 2,304, rate 1/2, Z = 96, eight fixed iterations, back to back | reported | 10.35 uJ on the whole top (same netlist, run `busy_ldpc`): 252.31 mW over a code-block interval of 2,629.9 cycles, of which the LDPC decoder takes 8.40 uJ, the loader 0.71, the LLR buffer 0.38, the unit clock gates 0.22, the DMA engines 0.34 and the descriptor fetch 0.18. Within the decoder the layer FIFO draws 73.6 mW, the APP memory 63.3, the check-node lanes 20.4, the check messages 19.5, control 11.0, the shifters 6.9, the edge signs 3.8, the decision copies 3.7 and the code tables 2.7. The decoder's own netlist (commit 577c509), replayed from a trace of its ports, gives 8.47 uJ | `make power POWER_RUNS=busy_ldpc`, `make power-ldpc` |
+| energy per LDPC code block, N = 2,304, rate 1/2, Z = 96, eight fixed iterations, back to back | reported | 10.35 uJ on the whole top (same netlist, run `busy_ldpc`): 252.31 mW over a code-block interval of 2,629.9 cycles, of which the LDPC decoder takes 8.40 uJ, the loader 0.71, the LLR buffer 0.38, the unit clock gates 0.22, the DMA engines 0.34 and the descriptor fetch 0.18. Within the decoder the layer FIFO draws 73.6 mW, the APP memory 63.3, the check-node lanes 20.4, the check messages 19.5, control 11.0, the shifters 6.9, the edge signs 3.8, the decision copies 3.7 and the code tables 2.7. The decoder's own netlist (commit 577c509), replayed from a trace of its ports, gives 8.47 uJ | `make power POWER_RUNS="busy busy_logmap idle busy_ldpc"`, `make power-ldpc` |
 
 Busy power by unit (`make power`), in mW, each design measured from its own commit's netlist with the same method: activity of every pin from a zero-delay simulation of the synthesized top over 100,000 cycles of back-to-back K = 6,144 decodes at eight iterations, every clock-gate output checked against its enabled cycles, typical corner, no clock tree or wire load. These figures replace those of the earlier method, which propagated the activity of unnamed nets in OpenSTA and read the engines far higher (268.8 mW against 78.2 mW for commit 5f66847).
 
@@ -147,7 +147,7 @@ Busy power by unit (`make power`), in mW, each design measured from its own comm
 | block interval, cycles | 49,922.5 | 25,072.5 | 25,072.5 | 25,058.0 | 25,058.0 | 25,058.0 | 25,058.0 | 25,058.0 | 25,058.0 |
 | energy per block | 74.24 uJ | 81.58 uJ | 53.81 uJ | 43.40 uJ | 47.96 uJ | 46.13 uJ | 52.28 uJ | 46.14 uJ | 50.78 uJ |
 
-Energy per trellis step of one engine (`make power`), in pJ: the part's power per engine times the block interval over the 49,152 steps an engine takes per block (16 half-iterations of 3,072 steps). The limit of each part is its radix-2 value. The engine limit is the budget power (release 1.0's 74.24 uJ over the block interval of commit 31bd2b6, 189.92 mW) less everything outside the engines (59.35 mW), so 130.57 mW for both engines or 519.3 pJ per step of one. The sum of the part limits, 390.70 pJ, is inside it. Taken again on the release 1.2 netlist, whose parts outside the engines draw 61.92 mW, the engine limit would be 509.0 pJ.
+Energy per trellis step of one engine (`make power`), in pJ: the part's power per engine times the block interval over the 49,152 steps an engine takes per block (16 half-iterations of 3,072 steps). The limit of each part is its radix-2 value. The engine limit is the budget power (release 1.0's 74.24 uJ over the block interval of commit 31bd2b6, 189.92 mW) less everything outside the engines (59.35 mW), so 130.57 mW for both engines or 519.3 pJ per step of one. The sum of the part limits, 390.70 pJ, is inside it. Taken again on the netlist of commit 8b5428c, whose parts outside the engines draw 62.23 mW, the engine limit would be 507.8 pJ.
 
 | part | release 1.0 (limit) | radix-4, before log-MAP | release 1.1, max-log mode | commit 31bd2b6, max-log mode | commit 31bd2b6, log-MAP mode | release 1.2, max-log mode | release 1.2, log-MAP mode | commit 8b5428c, max-log mode | commit 8b5428c, log-MAP mode |
 |---|---|---|---|---|---|---|---|---|---|
@@ -158,7 +158,7 @@ Energy per trellis step of one engine (`make power`), in pJ: the part's power pe
 | NII and engine control | 20.22 | 10.05 | 9.47 | 4.44 | 4.45 | 6.24 | 6.23 | 6.35 | 6.34 |
 | engine | 390.70 | 382.35 | 311.00 | 205.47 | 251.94 | 223.02 | 285.56 | 221.93 | 269.17 |
 
-Release 1.0 is commit 30adf2c, the radix-4 column is commit 44e95f3, the radix-4 decoder before its energy work and before the log-MAP mode, and release 1.1 is commit 5f66847. Commit 31bd2b6 has the reworked engines (window start vectors loaded at the register input, log-MAP logic held still in max-log mode, beta registered as it leaves the recursion, bit-reversed LIFO addresses, LIFO popped from its read register) and no LDPC decoder. Its engine computes as the engine of main, which has since been split into four units with copies of its loop registers, bit for bit and at the same latency. In max-log mode the engines draw 51.67 mW, well below the 96.10 mW of commit 44e95f3, and the whole engine spends 205.47 pJ per step against its limit of 519.3 pJ. Release 1.2 is measured on the top with the LDPC decoder at 16 lanes (`make synth TOP=kfec_top LISTS=kfec_top PARAMS=LDPC_LANES=16`, RTL of commit 0e35186, synthesized before the keep on the engine's mode registers), whose power build took 1,415 s and 12.5 GB. Commit 8b5428c, whose RTL is that of main, is measured on the whole top with the LDPC decoder at 96 lanes, whose power build took 3,394 s and 19.1 GB at `JOBS=8`. Its engine RTL is that of release 1.2, so the change in the engine figures comes from synthesis, which now keeps the mode register of each engine unit apart. The engines of release 1.2 are split into units, whose copies of the loop registers and flops at the unit boundaries take the backward part from 29.59 to 45.77 pJ per step and the forward part from 32.77 to 37.19 pJ, while the output part falls from 92.00 to 85.54 pJ. The whole engine spends 223.02 pJ per step against its limit of 519.3 pJ. The forward, backward and output parts still spend more per step than their radix-2 limits, a miss after two attempts listed in the known issues.
+Release 1.0 is commit 30adf2c, the radix-4 column is commit 44e95f3, the radix-4 decoder before its energy work and before the log-MAP mode, and release 1.1 is commit 5f66847. Commit 31bd2b6 has the reworked engines (window start vectors loaded at the register input, log-MAP logic held still in max-log mode, beta registered as it leaves the recursion, bit-reversed LIFO addresses, LIFO popped from its read register) and no LDPC decoder. Its engine computes as the engine of main, which has since been split into four units with copies of its loop registers, bit for bit and at the same latency. In max-log mode the engines draw 51.67 mW, well below the 96.10 mW of commit 44e95f3, and the whole engine spends 205.47 pJ per step against its limit of 519.3 pJ. Release 1.2 is measured on the top with the LDPC decoder at 16 lanes (`make synth TOP=kfec_top LISTS=kfec_top PARAMS=LDPC_LANES=16`, RTL of commit 0e35186, synthesized before the keep on the engine's mode registers), whose power build took 1,415 s and 12.5 GB. Commit 8b5428c, whose RTL is that of main, is measured on the whole top with the LDPC decoder at 96 lanes, whose power build took 3,394 s and 19.1 GB at `JOBS=8`. Its engine RTL is that of release 1.2, and its netlist was synthesized with the keep on each engine unit's mode register, which the release 1.2 netlist lacked. The engines of release 1.2 are split into units, whose copies of the loop registers and flops at the unit boundaries take the backward part from 29.59 to 45.77 pJ per step and the forward part from 32.77 to 37.19 pJ, while the output part falls from 92.00 to 85.54 pJ. The whole engine spends 223.02 pJ per step against its limit of 519.3 pJ. The forward, backward and output parts still spend more per step than their radix-2 limits, a miss after two attempts listed in the known issues.
 
 LDPC decoder at 96 lanes by part: cell area and flops after synthesis (`make synth TOP=kfec_ldpc_dec LISTS=kfec_ldpc_dec`, commit 577c509), and busy power on back-to-back N = 2,304, rate-1/2, Z = 96 code blocks at eight fixed iterations with the energy per code block of 2,629 cycles (`make power-ldpc`, same netlist, traces from commit c0ee6ca). Cells without a name are placed by the named cells they feed, as in the unit split.
 
@@ -175,7 +175,7 @@ LDPC decoder at 96 lanes by part: cell area and flops after synthesis (`make syn
 | code tables | 17,541 | 2,516 | 0.273 | 2.64 | 0.108 |
 | decoder | 386,064 | 73,671 | 7.276 | 206.59 | 8.473 |
 
-Unit layouts (`make pnr`), routed figures at the slow and fast corners. Rows with a commit are laid out against the unit hold budget of the architecture notes (Layout constraints), with the constraints and scripts of that commit and the unit's RTL as on main. Rows marked earlier used an input minimum delay of 0.78 ns and an output minimum of -0.2 ns, which counted on 0.58 ns of hold at every unit boundary that no unit guaranteed:
+Unit layouts (`make pnr`), routed figures at the slow and fast corners. Rows with a commit are laid out against the unit hold budget of the architecture notes (Layout constraints), with the constraints and scripts of that commit and the unit's RTL as on main. The row marked earlier used an input minimum delay of 0.78 ns and an output minimum of -0.2 ns, which counted on 0.58 ns of hold at every unit boundary that no unit guaranteed:
 
 | unit | commit | nets | cell area | setup slow / fast | hold slow / fast | input / output hold, slow / fast | result |
 |---|---|---|---|---|---|---|---|
@@ -204,4 +204,4 @@ Unit layouts (`make pnr`), routed figures at the slow and fast corners. Rows wit
 | `kfec_turbo_fetch` | f9ca724 | 4,961 | 60,886 um² | +2.172 / +4.557 ns | +0.467 / +0.155 ns | +0.492 / +0.229 ns, +0.918 / +0.155 ns | closed |
 | `kfec_turbo_tail` | 9df5907 | 1,236 | 15,274 um² | +6.460 / +9.188 ns | +0.469 / +0.195 ns | +0.610 / +0.302 ns, +1.095 / +0.228 ns | closed |
 
-CI ran on two cores on a clean clone of commit f0be8c7, whose RTL is that of main. The commits after it change documents, comments, the layout constraints and scripts outside CI. The whole top was synthesized on main (commit 8b5428c), and `make gate` and `make power` ran on that netlist. `make power-ldpc` comes from the netlist of commit 577c509, whose decoder RTL is that of main. The simulated figures of the table above come from `make test`. The glue between units is in no layout and the top has not been placed whole, see `doc/known_issues.rst`. The decoding figures are also checked bit for bit against the reference model in every block.
+CI ran on two cores on a clean clone of commit f0be8c7, whose RTL is that of main. The commits after it change documents, comments, the layout constraints and scripts outside CI. The whole top was synthesized on main (commit 8b5428c), and `make gate` and `make power` ran on that netlist. `make power-ldpc` comes from the netlist of commit 577c509, whose decoder RTL is that of main. The simulated figures of the table above come from `make test`. The glue between units is in no layout and the top has not been placed whole, see the known issues. The decoding figures are also checked bit for bit against the reference model in every block.
