@@ -55,7 +55,7 @@ Release 1.2 is the commit that raises VERSION to 1.2. It adds:
 - layout flow fixes (extra hold uncertainty at the SRAM clock pins during repair, rows that the power grid does not reach removed, tracks at the LEF pitches, a keep on the engine units' mode registers in synthesis), with which every unit of `make pnr` closed under the constraints of that release, the engine as its four units and the LDPC decoder at 16 lanes beside its shifter at 96,
 - the whole top synthesized and timed with the LDPC decoder, and the gate-level check run on it with an LDPC job.
 
-Since release 1.2, main counts in the `cb_count` and `half_iters` of ABORTED and BUS_ERROR entries only the code blocks finished before the drop, sets `CQ_DONE` with the entry that fills the CQ, and lays the units out against minimum port delays that hold their boundaries. VERSION still reads 1.2.
+Since release 1.2, main counts in the `cb_count` and `half_iters` of ABORTED and BUS_ERROR entries only the code blocks finished before the drop, sets `CQ_DONE` with the entry that fills the CQ, and lays the units out against minimum port delays that hold their boundaries. Its whole top, with the LDPC decoder at 96 lanes, has been synthesized, checked at gate level and power-analysed, the LDPC busy run included. VERSION still reads 1.2.
 
 What release 1.2 and main do not meet, and every weakness we know of, is listed in the known issues, which hold no data corruption and no hang.
 
