@@ -20,7 +20,7 @@ Targets not met or not measured
 * The forward, backward and output parts of each engine spend more per trellis step than their radix-2 limits, a miss after two attempts, accepted. By ``make power`` on the whole top of commit 8b5428c (max-log mode) they spend 38.03, 46.76 and 85.70 pJ per step against limits of 17.42, 26.25 and 72.24 pJ, and the whole engine 221.93 pJ against 519.3 pJ, with 46.14 uJ per block against 74.24 uJ. The copies of the loop registers and the flops at the unit boundaries account for the rise of the forward and backward parts since commit 31bd2b6. On the netlist of commit 31bd2b6 (the reworked engines before their split, max-log mode) they spent 32.77, 29.59 and 92.00 pJ per step, the whole engine 205.47 pJ, the window LIFO 46.68 pJ against 254.58 pJ, and a block 43.40 uJ. The first attempt (release 1.1, commit 5f66847) spent 36.20, 35.00 and 97.16 pJ. The block meets its energy budget while three parts miss theirs. The split inside each part was not measured. The output unit, which still forms alpha of the odd step again from the LIFO entry with eight ``max*`` per pair, is the first place to look.
 * The power figures are taken on the synthesized netlist before layout, so they have no clock tree and no wire load. OpenSTA does not use the annotation of the SRAM macros' output pins (1,738 pins in the turbo busy runs and 1,138 in ``busy_ldpc``, commit 8b5428c), so their net switching power is left out. In ``busy_ldpc`` two more output pins, not on a macro, are also below their simulated rate, and we have not traced them. Verilator counts one toggle too many on each net that is high when the window opens. The constant-pin list of ``make power`` matched no pin in any run, so its exclusion has never been exercised. The split by unit places unnamed cells by the named cells they feed, which is a heuristic. In ``make power-ldpc`` the decoder's netlist runs alone, with its unit clock gate outside it, and its data outputs are compared with the trace only while their valid is high, since the registers behind them are not reset.
 * The recursion loops grow by half or more once placed, even in a unit of 13,000 cells whose loop register drives only its own loop. The alpha loop of ``kfec_siso_fwd`` takes 9.32 ns after synthesis and had 1.19 ns of setup slack after detailed placement, 0.03 ns after global routing and 0.881 ns once routed (``make pnr``, commit bd76cd8). The beta loop of ``kfec_siso_bwd`` takes 8.96 ns after synthesis, with 0.97, 0.05 and 0.617 ns of slack at the same steps. Laid out again under the unit hold budget (commit f9ca724) they close with 0.681 and 0.598 ns once routed, each time on the path from the loop register to its copy, which takes the same next value. Both units close, but with less than a nanosecond to spare at the slow corner.
-* CI misses its half-hour aim. ``.ci/run`` on two cores (``taskset``), on a clean clone of commit f0be8c7 with an empty ``HOME`` while layouts ran on the other six cores, took 5,290 s (lint 170 s, elab 61 s, test 3,129 s, coverage 13 s, formal 414 s, mutants 1,499 s), 1,910 s inside the two-hour limit. The seven channel figures of 2,000 blocks take most of ``make test``. The commits after it change documents, comments, the layout constraints and scripts outside CI, and CI has not run again on them.
+* CI misses its half-hour aim. ``.ci/run`` on two cores (``taskset``), on a clean clone of commit 5cec5c7 with an empty ``HOME``, took 4,952 s (lint 188 s, elab 80 s, test 3,028 s, coverage 11 s, formal 335 s, mutants 1,310 s), 2,248 s inside the two-hour limit. The seven channel figures of 2,000 blocks take most of ``make test``.
 * The LDPC decoder has 7.28 mm², nearly twice the turbo decoder. By ``make synth TOP=kfec_ldpc_dec LISTS=kfec_ldpc_dec`` (commit 577c509) the layer FIFO takes 1.45 mm² (21,600 flops), the APP memory 1.31 mm² (19,200 flops), the check messages 1.27 mm² (18,720 flops), the check-node lanes 1.21 mm², the decision copies 0.68 mm², the shifters 0.46 mm², control 0.33 mm², the edge signs 0.31 mm² with their three SRAM macros and the code tables 0.27 mm². A second read port of the APP memory with a second shifter, which would form the Q values again instead of keeping them in the layer FIFO, was not tried. By ``make power`` on the whole top the layer FIFO and the APP memory also draw two thirds of the decoder's busy power (73.6 and 63.3 of 204.8 mW), most of it in the read selects and write logic of their flop arrays, so they are where the energy per code block would be cut first.
 
 Weaknesses
@@ -57,7 +57,7 @@ Weaknesses
 * For an ABORTED entry, and for a BUS_ERROR entry whose descriptor was read, ``cb_count`` and ``half_iters`` depend on timing, so the statistics tests check ``STAT_CBS`` and ``STAT_HALF_ITERS`` between bounds after such jobs. The decode output sees a kill in the cycle it rises and the transmit path a cycle later, so a decoded block handed over in that cycle does not count while an encoded block whose rate matching ends in it does. The exact counts are asserted in the checkers of both units against their own count of blocks, which restates the rule of the design. Only the assertion that a job never dropped reports every block, and the top-level tests ``abort_cb_count_*``, ``bus_err_cb_count``, ``tx_abort_cb_count``, ``cc_dec_abort_cb_count_*``, ``ldpc_abort_cb_count_*`` and ``cc_enc_abort_cb_count_*``, check it from outside.
 * A ``CQ_HEAD`` written backwards, which is not a legal consumption, can fill the CQ without an entry and sets no bit, so a driver that does so can still wait for ever.
 * Two rules of the interface specification have no test: a read burst and a write burst of one queue failing at the same edge (the write is recorded in ``ERR_ADDR`` and ``ERR_INFO``), and an abort that takes effect exactly five cycles before a completion entry's ``awvalid`` would rise (ABORTED, because the entry was not started when the abort took effect).
-* Ten branches and eleven lines stay unhit in ``make coverage`` without exclusion, in the CI run of commit c0ee6ca. The list below was taken from the run of commit e63a09c, which left the same counts unhit:
+* Ten branches and eleven lines stay unhit in ``make coverage`` without exclusion, in the CI run of commit 5cec5c7. The list below was taken from the run of commit e63a09c, which left the same counts unhit:
 
   - The implied else of the convolutional encoder's hand-over wait, a branch only. We believe it unreachable but have not proved it.
   - The ``default`` arms of the register write decode and of the Q-channel state ``case``, a line and a branch each.

@@ -122,7 +122,7 @@ Each figure below was measured by the make target beside it. The paragraph after
 | whole top after synthesis, 15.6 ns clock | no negative slack at either corner | main (commit 8b5428c), with the LDPC decoder at 96 lanes and the unit constraints: 827,707 cells with 82 SRAM macros in 20.16 mm². With every fanout buffered and no wires, setup +3.614 ns slow (from the AXI write-address ready input to the write engine's entry register) and +6.067 ns fast, hold -0.885 ns slow and -0.278 ns fast before clock-tree synthesis, from the AXI read-data input into the read engine's buffer macro. The forward loop takes 10.418 ns, 0.018 ns over the 10.4 ns guide, and the backward loop 10.228 ns, and no loop register reaches another unit. Release 1.2 (commit 7a15faa) had 838,350 cells in 20.25 mm², +4.235 and +6.127 ns, and loops of 10.058 and 9.700 ns. At commit 31bd2b6, before the LDPC decoder: 425,397 cells, +3.01 ns slow and +6.13 ns fast with every fanout buffered | `make synth TOP=kfec_top LISTS=kfec_top` |
 | gate-level check of the synthesized top | decode and encode end to end, control outputs known after reset from X | on the netlist of the whole top with the LDPC decoder at 96 lanes (`make synth TOP=kfec_top LISTS=kfec_top`, commit 8b5428c, 827,707 cells, with the testbench of commit 3e181c5): `tb_cells`, `tb_gate` from X, and `gate_jobs`, `gate_ldpc` (five jobs, LDPC codes of Z = 8 and Z = 13 besides turbo and convolutional ones, 215 checks), `smoke`, `turbo_dec` and `cc_dec` of `tb_top` on the netlist pass. The Verilator build of the netlist took 915 s, and `make gate` peaked at 13.4 GB at `JOBS=8` | `make gate` |
 | layout, unit by unit, 15.6 ns clock | every net routed, no router DRC violation, no negative slack at either corner | laid out again since commit 9df5907 against the unit hold budget of the architecture notes (Layout constraints), with the worst hold from an input and to an output: 21 units close (`kfec_irq`, `kfec_desc_fetch`, `kfec_power_ctrl`, `kfec_queue_sched`, `kfec_rx_output`, `kfec_csr`, `kfec_tx_path`, `kfec_dma_rd`, `kfec_dma_wr`, `kfec_viterbi`, `kfec_rate_recovery`, `kfec_siso_fwd`, `kfec_siso_bwd`, `kfec_siso_llr`, `kfec_siso_win`, `kfec_ldpc_dec` at 16 lanes, `kfec_ldpc_shift` at 96 lanes, `kfec_iter_ctrl`, `kfec_turbo_crc_chk`, `kfec_turbo_fetch` and `kfec_turbo_tail`), and `kfec_llr_buf` and `kfec_turbo_mem` miss after two attempts, see the table and the known issues. The engine, which missed its layout whole, goes as its four units. The glue of the top, the decode path and the turbo decoder (unit clock gates, reset synchronizer and a few flops between units) is in no unit, see the known issues. Figures in the table below | `make pnr` |
-| CI, `.ci/run` on a clean clone with an empty `HOME` | about half an hour, within the two-hour limit | 346 tests passed. Two cores (`taskset`), commit f0be8c7, with layouts on the other six: 5,290 s (lint 170 s, elab 61 s, test 3,129 s, coverage 13 s, formal 414 s, mutants 1,499 s), 1,910 s inside the limit, past the half-hour aim | `.ci/run` |
+| CI, `.ci/run` on a clean clone with an empty `HOME` | about half an hour, within the two-hour limit | 356 tests passed. Two cores (`taskset`), commit 5cec5c7, with nothing heavy on the other six: 4,952 s (lint 188 s, elab 80 s, test 3,028 s, coverage 11 s, formal 335 s, mutants 1,310 s), 2,248 s inside the limit, past the half-hour aim | `.ci/run` |
 | idle power, one queue enabled and empty, typical corner, whole top with the LDPC decoder at 96 lanes | under 5 % of busy | idle 1.135 mW, busy 118.03 mW on back-to-back K = 6,144 decodes in max-log mode: 0.96 %, before layout (no clock tree or wire load), netlist of `make synth TOP=kfec_top LISTS=kfec_top` (827,707 cells, commit 8b5428c). The LDPC decoder alone idles at 0.101 mW against 206.6 mW busy (0.05 %) | `make power`, `make power-ldpc` |
 | energy of one K = 6,144 block, eight fixed iterations (busy power times the block interval of the same simulation), max-log mode, same netlist | no higher than release 1.0 by the same method (74.24 uJ) | 46.14 uJ (118.03 mW, 25,058 cycles): met. 43.40 uJ on the netlist of commit 31bd2b6, before the engine's split into units and without the LDPC decoder | `make power` |
 | the same in log-MAP mode with the reset table | reported | 50.78 uJ (129.91 mW) | `make power` |
@@ -204,4 +204,4 @@ Unit layouts (`make pnr`), routed figures at the slow and fast corners. Rows wit
 | `kfec_turbo_fetch` | f9ca724 | 4,961 | 60,886 um² | +2.172 / +4.557 ns | +0.467 / +0.155 ns | +0.492 / +0.229 ns, +0.918 / +0.155 ns | closed |
 | `kfec_turbo_tail` | 9df5907 | 1,236 | 15,274 um² | +6.460 / +9.188 ns | +0.469 / +0.195 ns | +0.610 / +0.302 ns, +1.095 / +0.228 ns | closed |
 
-CI ran on two cores on a clean clone of commit f0be8c7, whose RTL is that of main. The commits after it change documents, comments, the layout constraints and scripts outside CI. The whole top was synthesized on main (commit 8b5428c), and `make gate` and `make power` ran on that netlist. `make power-ldpc` comes from the netlist of commit 577c509, whose decoder RTL is that of main. The simulated figures of the table above come from `make test`. The glue between units is in no layout and the top has not been placed whole, see the known issues. The decoding figures are also checked bit for bit against the reference model in every block.
+CI ran on two cores on a clean clone of commit 5cec5c7. The commits after it change only the README and the known issues. The whole top was synthesized on main (commit 8b5428c), and `make gate` and `make power` ran on that netlist. `make power-ldpc` comes from the netlist of commit 577c509, whose decoder RTL is that of main. The simulated figures of the table above come from `make test`. The glue between units is in no layout and the top has not been placed whole, see the known issues. The decoding figures are also checked bit for bit against the reference model in every block.
