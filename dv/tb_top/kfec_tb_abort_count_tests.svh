@@ -10,13 +10,21 @@ class kfec_tb_abort_count_tests extends kfec_tb_completion_tests;
   endfunction
 
   // PORT RECORDS
-  // Whether the read beat of one ID that holds the byte at addr was accepted by the given cycle.
-  function bit beat_taken(int unsigned id, longint unsigned addr, longint unsigned by_cycle);
+  // Cycle in which the read beat of one ID that holds the byte at addr was accepted, if it was.
+  function bit beat_cycle(int unsigned id, longint unsigned addr, output longint unsigned cycle);
     kfec_axi_burst burst = read_burst_holding(id, addr);
     int unsigned index;
+    cycle = 0;
     if (burst == null) return 0;
     index = int'((addr - {burst.addr[63:3], 3'b000}) / 8);
-    return index < burst.beat_cycles.size() && burst.beat_cycles[index] <= by_cycle;
+    if (index >= burst.beat_cycles.size()) return 0;
+    cycle = burst.beat_cycles[index];
+    return 1;
+  endfunction
+
+  function bit beat_taken(int unsigned id, longint unsigned addr, longint unsigned by_cycle);
+    longint unsigned cycle;
+    return beat_cycle(id, addr, cycle) && cycle <= by_cycle;
   endfunction
 
   // Read data beats accepted by the given cycle, of the bursts of one ID that overlap [lo, hi).
@@ -31,46 +39,16 @@ class kfec_tb_abort_count_tests extends kfec_tb_completion_tests;
     return beats;
   endfunction
 
-  // Like written_through, counting only the responses taken by the given cycle.
-  function longint unsigned written_by(int unsigned id, longint unsigned addr,
-                                       longint unsigned by_cycle);
-    longint unsigned reach = addr;
-    bit grown = 1;
-    while (grown) begin
-      grown = 0;
-      foreach (env.axi.write_trace[i]) begin
-        kfec_axi_burst burst = env.axi.write_trace[i];
-        if (burst.id == id && burst.resp == AXI_RESP_OKAY && burst.response_cycle <= by_cycle
-            && burst.addr <= reach && burst.end_addr() > reach) begin
-          reach = burst.end_addr();
-          grown = 1;
-        end
-      end
-    end
-    return reach;
-  endfunction
-
   // End of the bytes from addr on that write bursts of one ID cover without a gap with every
   // data beat accepted, answered or not.
   function longint unsigned accepted_through(int unsigned id, longint unsigned addr);
     kfec_axi_burst bursts[$];
-    longint unsigned reach = addr;
-    bit grown = 1;
     foreach (env.axi.write_trace[i])
       if (env.axi.write_trace[i].id == id && env.axi.write_trace[i].resp == AXI_RESP_OKAY)
         bursts.push_back(env.axi.write_trace[i]);
     foreach (env.axi.b_queue[id][i])
       if (env.axi.b_queue[id][i].resp == AXI_RESP_OKAY) bursts.push_back(env.axi.b_queue[id][i]);
-    while (grown) begin
-      grown = 0;
-      foreach (bursts[i]) begin
-        if (bursts[i].addr <= reach && bursts[i].end_addr() > reach) begin
-          reach = bursts[i].end_addr();
-          grown = 1;
-        end
-      end
-    end
-    return reach;
+    return reach_from(bursts, addr);
   endfunction
 
   // Write bursts of one ID into [lo, hi) whose response has been taken, and the first of
@@ -173,15 +151,10 @@ class kfec_tb_abort_count_tests extends kfec_tb_completion_tests;
 
   // Cycle of the last LLR beat of a job that has completed
   function longint unsigned last_beat_cycle(kfec_tb_job job);
-    longint unsigned addr = last_llr_addr(job, job.desc.c - 1);
-    kfec_axi_burst burst = read_burst_holding(RD_CLIENT_LLR, addr);
-    int unsigned index;
-    if (burst == null)
-      kfec_tb_log::fatal($sformatf("no LLR burst holds the last byte of %s", job.describe()));
-    index = int'((addr - {burst.addr[63:3], 3'b000}) / 8);
-    if (index >= burst.beat_cycles.size())
+    longint unsigned cycle;
+    if (!beat_cycle(RD_CLIENT_LLR, last_llr_addr(job, job.desc.c - 1), cycle))
       kfec_tb_log::fatal($sformatf("the last LLR beat of %s was not taken", job.describe()));
-    return burst.beat_cycles[index];
+    return cycle;
   endfunction
 
   // WAITS
@@ -206,14 +179,7 @@ class kfec_tb_abort_count_tests extends kfec_tb_completion_tests;
                            output longint unsigned cycle);
     longint unsigned start = env.now();
     while (env.now() - start < JOB_WAIT) begin
-      kfec_axi_burst burst = read_burst_holding(id, addr);
-      if (burst != null) begin
-        int unsigned index = int'((addr - {burst.addr[63:3], 3'b000}) / 8);
-        if (index < burst.beat_cycles.size()) begin
-          cycle = burst.beat_cycles[index];
-          return;
-        end
-      end
+      if (beat_cycle(id, addr, cycle)) return;
       env.cycles(1);
     end
     kfec_tb_log::fatal($sformatf("no read beat of ID %0d at %h for %s within %0d cycles", id, addr,
@@ -307,95 +273,15 @@ class kfec_tb_abort_count_tests extends kfec_tb_completion_tests;
                  {"after the ", what});
   endtask
 
-  // VITERBI DECODE, ABORT DURING THE LLR GATHER
-  // A convolutional job has one code block by the descriptor checks, so C > 1 cannot be
-  // built. With E near E_MAX the gather takes thousands of beats, and an abort soon after
-  // the first LLR burst meets a block whose LLRs are not all in.
-  task automatic test_cc_dec_abort_cb_count_gather();
-    int unsigned k = rng.range(400, 512);
-    int unsigned e = rng.range(E_MAX - 2000, E_MAX);
-    kfec_ref_desc d = cc_desc(k, 16, KFEC_REF_CRC16, e, rng.range(1, 32));
-    kfec_tb_job job;
+  // ABORT DURING THE LLR GATHER
+  // With E near E_MAX the gather takes thousands of beats, and an abort soon after the first
+  // LLR burst meets a block whose LLRs are not all in. The job is set up on one queue.
+  task automatic abort_in_gather(kfec_tb_job job, int unsigned e, string what);
     longint unsigned fetch_cycle;
     longint unsigned first_read;
     longint unsigned effect;
     int unsigned requested;
     int unsigned needed;
-    single_queue();
-    job = env.decode_job(d, LLR_NOISELESS);
-    mark_aborted(job);
-    submit_and_fetch(job, fetch_cycle);
-    wait_first_read(job, RD_CLIENT_LLR, job.input_addr, job.input_addr + e, first_read);
-    abort_at(first_read + rng.range(0, 200), effect);
-    settle_abort(0);
-
-    requested = beats_requested(RD_CLIENT_LLR, job.input_addr, job.input_addr + e, effect);
-    needed = beats_covering(job.input_addr, e);
-    kfec_tb_log::info($sformatf("K = %0d, E = %0d: descriptor read at cycle %0d, first LLR burst at %0d, abort effective by %0d, %0d of %0d LLR beats requested by then",
-                                k, e, fetch_cycle, first_read, effect, requested, needed));
-    kfec_tb_log::check(requested > 0 && requested < needed, $sformatf(
-                       "window missed: %0d of %0d LLR beats requested when the abort took effect",
-                       requested, needed));
-    check_entry(job, KFEC_REF_STATUS_ABORTED, 0, 0, "abort in the Viterbi LLR gather");
-    expect_stats(KFEC_REF_STATUS_ABORTED, 0, 0, "after the abort in the Viterbi LLR gather");
-    env.check_quiet();
-  endtask
-
-  // VITERBI DECODE, ABORT WITH THE HARD BITS WRITTEN
-  // Write responses are held back, so the job cannot complete before the abort. Once every
-  // data beat of its hard bits has been accepted, the decoder has handed the block over,
-  // and the abort that follows must count it. A convolutional job has no half-iterations.
-  task automatic test_cc_dec_abort_cb_count_written();
-    int unsigned k = rng.range(40, 512);
-    kfec_ref_desc d = cc_desc(k, 16, KFEC_REF_CRC16, rng.range(k + 4, 3 * k + 40),
-                              rng.range(1, 32));
-    kfec_tb_job job;
-    longint unsigned placed;
-    longint unsigned effect;
-    longint unsigned first_accept;
-    longint unsigned first_response;
-    single_queue();
-    job = env.decode_job(d, LLR_NOISELESS);
-    kfec_tb_log::check(job.model.cqe.status == KFEC_REF_STATUS_OK,
-                       $sformatf("the model does not decode %s", job.describe()));
-    mark_aborted(job);
-    hold_write_responses(1);
-    env.submit(0, job);
-    wait_output_accepted(job, placed);
-    kfec_tb_log::check(answered(WR_CLIENT_HARD, job.output_addr, job.output_addr + job.output_len,
-                                first_accept, first_response) == 0,
-                       "a hard-bit write was answered while responses are held");
-    abort_at(placed, effect);
-    hold_write_responses(0);
-    settle_abort(0);
-
-    void'(answered(WR_CLIENT_HARD, job.output_addr, job.output_addr + job.output_len, first_accept,
-                   first_response));
-    kfec_tb_log::info($sformatf("K = %0d: hard bits accepted by cycle %0d, abort effective by %0d, first hard-bit response at %0d",
-                                k, placed, effect, first_response));
-    kfec_tb_log::check(first_response > effect, $sformatf(
-                       "window missed: the first hard-bit response at cycle %0d came before the abort took effect at %0d",
-                       first_response, effect));
-    expect_written(job, "hard bits");
-    check_entry(job, KFEC_REF_STATUS_ABORTED, 1, 0, "abort with the Viterbi hard bits written");
-    expect_stats(KFEC_REF_STATUS_ABORTED, 1, 0,
-                 "after the abort with the Viterbi hard bits written");
-    env.check_quiet();
-  endtask
-
-  // LDPC DECODE, ABORT DURING THE LLR GATHER
-  task automatic test_ldpc_abort_cb_count_gather();
-    kfec_ref_ldpc_code matrix = code("r12_z96");
-    int unsigned e = rng.range(E_MAX - 4000, E_MAX);
-    kfec_ref_desc d = one_block(matrix, 0, e, rng.range(0, 3), et_flags(ET_OFF), rng.range(1, 8));
-    kfec_tb_job job;
-    longint unsigned fetch_cycle;
-    longint unsigned first_read;
-    longint unsigned effect;
-    int unsigned requested;
-    int unsigned needed;
-    single_queue();
-    job = ldpc_job(d, LLR_NOISELESS);
     mark_aborted(job);
     submit_and_fetch(job, fetch_cycle);
     wait_first_read(job, RD_CLIENT_LLR, job.input_addr, job.input_addr + e, first_read);
@@ -405,14 +291,82 @@ class kfec_tb_abort_count_tests extends kfec_tb_completion_tests;
     requested = beats_requested(RD_CLIENT_LLR, job.input_addr, job.input_addr + e, effect);
     needed = beats_covering(job.input_addr, e);
     kfec_tb_log::info($sformatf("%s, E = %0d: descriptor read at cycle %0d, first LLR burst at %0d, abort effective by %0d, %0d of %0d LLR beats requested by then",
-                                matrix.describe(), e, fetch_cycle, first_read, effect, requested,
-                                needed));
+                                what, e, fetch_cycle, first_read, effect, requested, needed));
     kfec_tb_log::check(requested > 0 && requested < needed, $sformatf(
                        "window missed: %0d of %0d LLR beats requested when the abort took effect",
                        requested, needed));
-    check_entry(job, KFEC_REF_STATUS_ABORTED, 0, 0, "abort in the LDPC LLR gather");
-    expect_stats(KFEC_REF_STATUS_ABORTED, 0, 0, "after the abort in the LDPC LLR gather");
+    check_entry(job, KFEC_REF_STATUS_ABORTED, 0, 0, {"abort in the LLR gather of ", what});
+    expect_stats(KFEC_REF_STATUS_ABORTED, 0, 0, {"after the abort in the LLR gather of ", what});
     env.check_quiet();
+  endtask
+
+  // ABORT WITH THE OUTPUT PLACED
+  // Write responses are held back, so the job cannot complete before the abort. Once every
+  // data beat of its output has been accepted, its one block was finished, and the abort
+  // that follows must count it. A convolutional job has no half-iterations.
+  task automatic abort_with_output_placed(kfec_tb_job job, int unsigned client, string what);
+    longint unsigned placed;
+    longint unsigned effect;
+    longint unsigned first_accept;
+    longint unsigned first_response;
+    mark_aborted(job);
+    hold_write_responses(1);
+    env.submit(0, job);
+    wait_output_accepted(job, placed);
+    kfec_tb_log::check(answered(client, job.output_addr, job.output_addr + job.output_len,
+                                first_accept, first_response) == 0,
+                       {"an output write of ", what, " was answered while responses are held"});
+    abort_at(placed, effect);
+    hold_write_responses(0);
+    settle_abort(0);
+
+    void'(answered(client, job.output_addr, job.output_addr + job.output_len, first_accept,
+                   first_response));
+    kfec_tb_log::info($sformatf("%s: output accepted by cycle %0d, abort effective by %0d, first response at %0d",
+                                what, placed, effect, first_response));
+    kfec_tb_log::check(first_response > effect, $sformatf(
+                       "window missed: the first output response of %s at cycle %0d came before the abort took effect at %0d",
+                       what, first_response, effect));
+    expect_written(job, what);
+    check_entry(job, KFEC_REF_STATUS_ABORTED, 1, 0, {"abort with the output placed, ", what});
+    expect_stats(KFEC_REF_STATUS_ABORTED, 1, 0, {"after the abort with the output placed, ", what});
+    env.check_quiet();
+  endtask
+
+  // VITERBI DECODE, ABORT DURING THE LLR GATHER
+  // A convolutional job has one code block by the descriptor checks, so C > 1 cannot be built.
+  task automatic test_cc_dec_abort_cb_count_gather();
+    int unsigned k = rng.range(400, 512);
+    int unsigned e = rng.range(E_MAX - 2000, E_MAX);
+    kfec_ref_desc d = cc_desc(k, 16, KFEC_REF_CRC16, e, rng.range(1, 32));
+    single_queue();
+    abort_in_gather(env.decode_job(d, LLR_NOISELESS), e,
+                    $sformatf("the Viterbi decode of K = %0d", k));
+  endtask
+
+  // VITERBI DECODE, ABORT WITH THE HARD BITS WRITTEN
+  // The hard bits at the port show that the decoder handed the block over.
+  task automatic test_cc_dec_abort_cb_count_written();
+    int unsigned k = rng.range(40, 512);
+    kfec_ref_desc d = cc_desc(k, 16, KFEC_REF_CRC16, rng.range(k + 4, 3 * k + 40),
+                              rng.range(1, 32));
+    kfec_tb_job job;
+    single_queue();
+    job = env.decode_job(d, LLR_NOISELESS);
+    kfec_tb_log::check(job.model.cqe.status == KFEC_REF_STATUS_OK,
+                       $sformatf("the model does not decode %s", job.describe()));
+    abort_with_output_placed(job, WR_CLIENT_HARD,
+                             $sformatf("the hard bits of the Viterbi decode of K = %0d", k));
+  endtask
+
+  // LDPC DECODE, ABORT DURING THE LLR GATHER
+  task automatic test_ldpc_abort_cb_count_gather();
+    kfec_ref_ldpc_code matrix = code("r12_z96");
+    int unsigned e = rng.range(E_MAX - 4000, E_MAX);
+    kfec_ref_desc d = one_block(matrix, 0, e, rng.range(0, 3), et_flags(ET_OFF), rng.range(1, 8));
+    single_queue();
+    abort_in_gather(ldpc_job(d, LLR_NOISELESS), e, $sformatf("the LDPC decode of %s",
+                                                            matrix.describe()));
   endtask
 
   // LDPC DECODE, ABORT WHILE THE ONLY BLOCK ITERATES
@@ -577,36 +531,12 @@ class kfec_tb_abort_count_tests extends kfec_tb_completion_tests;
   task automatic test_cc_enc_abort_cb_count_placed();
     int unsigned k = rng.range(40, 512);
     kfec_tb_job job;
-    longint unsigned placed;
-    longint unsigned effect;
-    longint unsigned first_accept;
-    longint unsigned first_response;
     single_queue();
     job = env.make_encode(0, k - 16, 16, KFEC_REF_CRC16, 0, rng.range(k, E_MAX / 4), 0, 0,
                           rng.range(1, 32));
-    mark_aborted(job);
-    hold_write_responses(1);
-    env.submit(0, job);
-    wait_output_accepted(job, placed);
-    kfec_tb_log::check(answered(WR_CLIENT_CODED, job.output_addr, job.output_addr + job.output_len,
-                                first_accept, first_response) == 0,
-                       "a coded-bit write was answered while responses are held");
-    abort_at(placed, effect);
-    hold_write_responses(0);
-    settle_abort(0);
-
-    void'(answered(WR_CLIENT_CODED, job.output_addr, job.output_addr + job.output_len, first_accept,
-                   first_response));
-    kfec_tb_log::info($sformatf("K = %0d, E = %0d: coded bits accepted by cycle %0d, abort effective by %0d, first response at %0d",
-                                k, job.desc.e1, placed, effect, first_response));
-    kfec_tb_log::check(first_response > effect, $sformatf(
-                       "window missed: the first coded-bit response at cycle %0d came before the abort took effect at %0d",
-                       first_response, effect));
-    expect_written(job, "coded bits");
-    check_entry(job, KFEC_REF_STATUS_ABORTED, 1, 0,
-                "abort with the convolutional coded bits written");
-    expect_stats(KFEC_REF_STATUS_ABORTED, 1, 0, "after the abort with the coded bits written");
-    env.check_quiet();
+    abort_with_output_placed(job, WR_CLIENT_CODED,
+                             $sformatf("the coded bits of the convolutional encode of K = %0d, E = %0d",
+                                       k, job.desc.e1));
   endtask
 
   // TURBO DECODE, ABORT AT A RANDOM CYCLE

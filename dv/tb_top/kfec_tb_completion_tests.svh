@@ -45,23 +45,37 @@ class kfec_tb_completion_tests extends kfec_tb_ldpc_figures;
     return null;
   endfunction
 
-  // End of the bytes from addr on that write bursts of one ID cover without a gap and whose
-  // OKAY response has been taken.
-  function longint unsigned written_through(int unsigned id, longint unsigned addr);
+  // End of the bytes from addr on that the given bursts cover without a gap.
+  function longint unsigned reach_from(kfec_axi_burst bursts[$], longint unsigned addr);
     longint unsigned reach = addr;
     bit grown = 1;
     while (grown) begin
       grown = 0;
-      foreach (env.axi.write_trace[i]) begin
-        kfec_axi_burst burst = env.axi.write_trace[i];
-        if (burst.id == id && burst.resp == AXI_RESP_OKAY && burst.addr <= reach
-            && burst.end_addr() > reach) begin
-          reach = burst.end_addr();
+      foreach (bursts[i]) begin
+        if (bursts[i].addr <= reach && bursts[i].end_addr() > reach) begin
+          reach = bursts[i].end_addr();
           grown = 1;
         end
       end
     end
     return reach;
+  endfunction
+
+  // The same over the write bursts of one ID whose OKAY response was taken by the given cycle.
+  // The trace holds a write burst from its response on.
+  function longint unsigned written_by(int unsigned id, longint unsigned addr,
+                                       longint unsigned by_cycle);
+    kfec_axi_burst bursts[$];
+    foreach (env.axi.write_trace[i]) begin
+      kfec_axi_burst burst = env.axi.write_trace[i];
+      if (burst.id == id && burst.resp == AXI_RESP_OKAY && burst.response_cycle <= by_cycle)
+        bursts.push_back(burst);
+    end
+    return reach_from(bursts, addr);
+  endfunction
+
+  function longint unsigned written_through(int unsigned id, longint unsigned addr);
+    return written_by(id, addr, '1);
   endfunction
 
   // SET-UP
