@@ -204,4 +204,4 @@ Unit layouts (`make pnr`), routed figures at the slow and fast corners. Rows wit
 | `kfec_turbo_fetch` | f9ca724 | 4,961 | 60,886 um² | +2.172 / +4.557 ns | +0.467 / +0.155 ns | +0.492 / +0.229 ns, +0.918 / +0.155 ns | closed |
 | `kfec_turbo_tail` | 9df5907 | 1,236 | 15,274 um² | +6.460 / +9.188 ns | +0.469 / +0.195 ns | +0.610 / +0.302 ns, +1.095 / +0.228 ns | closed |
 
-CI ran on two cores on a clean clone of commit 5cec5c7. The commits after it change only the README and the known issues. The whole top was synthesized on main (commit 8b5428c), and `make gate` and `make power` ran on that netlist. `make power-ldpc` comes from the netlist of commit 577c509, whose decoder RTL is that of main. The simulated figures of the table above come from `make test`. The glue between units is in no layout and the top has not been placed whole, see the known issues. The decoding figures are also checked bit for bit against the reference model in every block.
+CI ran on two cores on a clean clone of commit 5cec5c7. The commits after it change the README, the known issues and the shared helpers of the dropped-job count tests (commit bfce38d), after which those tests, `smoke` and two coalescing tests of `tb_top` were run again and pass. The whole top was synthesized on main (commit 8b5428c), and `make gate` and `make power` ran on that netlist. `make power-ldpc` comes from the netlist of commit 577c509, whose decoder RTL is that of main. The simulated figures of the table above come from `make test`. The glue between units is in no layout and the top has not been placed whole, see the known issues. The decoding figures are also checked bit for bit against the reference model in every block.
